@@ -11,6 +11,16 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
+# Verilator's C++ goes through ccache when it is installed. Paths are taken
+# relative to the repository so that mutant copies share the cache entries.
+CCACHE_BIN  := $(shell command -v ccache 2> /dev/null)
+ifneq ($(CCACHE_BIN),)
+export OBJCACHE       ?= ccache
+export CCACHE_DIR     ?= $(abspath $(BUILD)/ccache)
+export CCACHE_BASEDIR ?= $(abspath .)
+export CCACHE_NOHASHDIR = 1
+endif
+
 # ----------------------------------------------------------------------------
 # Unit tests that run in CI
 # ----------------------------------------------------------------------------

@@ -3,7 +3,7 @@
 # run_one.sh : build and test one mutant in its own copy
 # ============================================================================
 # Usage: run_one.sh OUT ID FILE LINE OLD NEW TEST
-# Prints the mutant's verdict: KILLED, SURVIVED, NOBUILD or GONE.
+# Prints the mutant's verdict: KILLED, SURVIVED, NOBUILD, TIMEOUT or GONE.
 set -uo pipefail
 
 out="$1" id="$2" file="$3" line="$4" old="$5" new="$6" test="$7"
@@ -23,9 +23,17 @@ if ! (cd "${dir}" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
     exit 0
 fi
 
-# The test command may carry arguments, so it is split on spaces
-if (cd "${dir}" && timeout 1800 bash ${test} > mutant_test.log 2>&1); then
+# The test command may carry arguments, so it is split on spaces. A test
+# that fails to build, fails lint or runs out of wall-clock time has not
+# caught the fault, so only a failing check counts as a kill.
+(cd "${dir}" && timeout 1800 bash ${test} > mutant_test.log 2>&1)
+code=$?
+if [ "${code}" -eq 0 ]; then
     echo "${id} SURVIVED"
+elif [ "${code}" -eq 124 ] || grep -q 'wall-clock limit' "${dir}/mutant_test.log"; then
+    echo "${id} TIMEOUT"
+elif grep -Eq '^FAIL (build|verilator lint|slang|setup)' "${dir}/mutant_test.log"; then
+    echo "${id} NOBUILD"
 else
     echo "${id} KILLED"
 fi
