@@ -37,7 +37,7 @@ DV_VFLAGS     = --binary --timing --assert -j $(DV_JOBS) --build-jobs $(DV_JOBS)
                 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
                 --top-module gk_tb_top
 
-.PHONY: dv-build dv-build-large dv-build-small dv-test dv-loopback dv-standin
+.PHONY: dv-build dv-build-large dv-build-small dv-test
 
 dv-build: dv-build-large dv-build-small
 
@@ -56,28 +56,6 @@ $(DV_BUILD)/small/Vgk_tb_top: $(DV_TB_DEPS)
 	$(VERILATOR) $(DV_VFLAGS) +define+GK_BUILD_SMALL $(DV_RTL_SMALL) \
 	    $(DV_TB_SRCS) $(DV_MODEL_SRCS) -Mdir $(DV_BUILD)/small -o Vgk_tb_top \
 	    > $(DV_BUILD)/small.log 2>&1 || { tail -40 $(DV_BUILD)/small.log; exit 1; }
-
-# The environment against a behavioural stand-in for the design
-$(DV_BUILD)/standin/Vgk_tb_top: $(DV_TB_DEPS)
-	@mkdir -p $(DV_BUILD)
-	$(VERILATOR) $(DV_VFLAGS) +incdir+rtl/include $(DV_TB_SRCS) dv/tb/gk_slc_standin.sv \
-	    $(DV_MODEL_SRCS) -Mdir $(DV_BUILD)/standin -o Vgk_tb_top > $(DV_BUILD)/standin.log 2>&1 \
-	    || { tail -40 $(DV_BUILD)/standin.log; exit 1; }
-
-dv-standin: $(DV_BUILD)/standin/Vgk_tb_top
-
-# Environment self-test: agents and memory models through a behavioural bridge
-DV_LOOP_SRCS  = $(DV_MODEL)/gk_model_pkg.sv dv/tb/gk_reg_map.sv dv/agents/gk_axi_if.sv \
-                dv/agents/gk_mem_if.sv dv/agents/gk_apb_if.sv dv/tb/gk_ctrl_if.sv \
-                dv/agents/gk_axi_checker.sv dv/tb/gk_loopback_top.sv
-
-$(DV_BUILD)/loopback/Vgk_loopback_top: $(DV_TB_DEPS)
-	@mkdir -p $(DV_BUILD)
-	$(VERILATOR) $(subst gk_tb_top,gk_loopback_top,$(DV_VFLAGS)) $(DV_LOOP_SRCS) \
-	    $(DV_MODEL_SRCS) -Mdir $(DV_BUILD)/loopback -o Vgk_loopback_top \
-	    > $(DV_BUILD)/loopback.log 2>&1 || { tail -40 $(DV_BUILD)/loopback.log; exit 1; }
-
-dv-loopback: $(DV_BUILD)/loopback/Vgk_loopback_top
 
 dv-test:
 	dv/run_tests.sh

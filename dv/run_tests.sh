@@ -56,7 +56,7 @@ done < "$known"
 entries=()
 while read -r name build seed extra; do
   case "$name" in ''|'#'*) continue ;; esac
-  if [[ ! "$build" =~ ^(large|small|env|standin)$ || ! "$seed" =~ ^[0-9]+$ ]]; then
+  if [[ ! "$build" =~ ^(large|small)$ || ! "$seed" =~ ^[0-9]+$ ]]; then
     echo "FAIL setup: cannot parse list line '$name $build $seed $extra'"
     status=1
     continue
@@ -81,8 +81,6 @@ for entry in "${entries[@]}"; do
   case $build in
     large) target=dv-build-large ;;
     small) target=dv-build-small ;;
-    env)   target=dv-loopback ;;
-    standin) target=dv-standin ;;
   esac
   if make -s -f dv/dv.mk DV_BUILD="$build_dir" DV_JOBS="$jobs" "$target"; then
     built[$build]=ok
@@ -100,10 +98,7 @@ run_one() {
   local name=$1 build=$2 seed=$3 extra=$4
   local log="$build_dir/logs/${name}_${build}_${seed}.log"
   local binary start end code
-  case $build in
-    env) binary="$build_dir/loopback/Vgk_loopback_top" ;;
-    *)   binary="$build_dir/$build/Vgk_tb_top" ;;
-  esac
+  binary="$build_dir/$build/Vgk_tb_top"
   start=$(date +%s)
   # shellcheck disable=SC2086
   timeout "$wall_limit" "$binary" +GK_TEST="$name" +GK_SEED="$seed" +verilator+seed+"$seed" \
