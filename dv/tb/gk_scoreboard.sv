@@ -14,7 +14,7 @@ class gk_scoreboard;
   // --------------------------------------------------------------------------
   // Request start, before the address handshake
   // --------------------------------------------------------------------------
-  function void request_start(gk_axi_txn txn);
+  virtual function void request_start(gk_axi_txn txn);
     int handle;
     if (!enabled) return;
     handle = gk_model_pkg::gk_model_begin(txn.port, int'(txn.part), int'(txn.id),
@@ -46,7 +46,7 @@ class gk_scoreboard;
   // --------------------------------------------------------------------------
   // Read data, checked beat by beat as it arrives
   // --------------------------------------------------------------------------
-  function void read_beat(gk_axi_txn txn, int beat);
+  virtual function void read_beat(gk_axi_txn txn, int beat);
     int          bad;
     int          unique_value;
     int          resp;
@@ -70,13 +70,13 @@ class gk_scoreboard;
                              txn.rresp[beat], resp));
   endfunction
 
-  function void read_done(gk_axi_txn txn);
+  virtual function void read_done(gk_axi_txn txn);
     if (!enabled || txn.handle < 0) return;
     reads_checked++;
     void'(gk_model_pkg::gk_model_done(txn.handle));
   endfunction
 
-  function void write_done(gk_axi_txn txn);
+  virtual function void write_done(gk_axi_txn txn);
     int resp;
     if (!enabled || txn.handle < 0) return;
     writes_checked++;
