@@ -3,9 +3,10 @@
 // ============================================================================
 class gk_test_reset_traffic extends gk_test;
 
-  int     count = 200;
-  longint first_ready;
-  longint walk_end;
+  int        count = 200;
+  longint    first_ready;
+  longint    walk_end;
+  gk_axi_txn first_txns [$];
 
   virtual function void configure();
     void'($value$plusargs("GK_COUNT=%d", count));
@@ -38,9 +39,14 @@ class gk_test_reset_traffic extends gk_test;
       join_none
       env.wait_cycles(1500 + $urandom_range(3000));
       env.traffic_stop = 1'b1;
-      for (int port = 0; port < env.num_sp; port++)
-        env.release_txns.push_back(env.make_write(port, port, env.addr(300 + port * 4, 40, 1, 32),
-                                                  1, 5, 1, 1, 1'b1));
+      first_txns.delete();
+      for (int port = 0; port < env.num_sp; port++) begin
+        first_txns.push_back(env.make_write(port, port, env.addr(300 + port * 4, 40, 1, 32), 1, 5,
+                                            1, 1, 1'b1));
+        first_txns.push_back(env.make_read(port, port, env.addr(300 + port * 4, 40, 2, 0), 7, 5,
+                                           1, 2));
+      end
+      foreach (first_txns[index]) env.release_txns.push_back(first_txns[index]);
       fork
         watch_ready();
       join_none
@@ -61,6 +67,19 @@ class gk_test_reset_traffic extends gk_test;
       end
       env.wait_idle();
       wait (env.traffic_running == 0);
+
+      // The requests of the first cycle waited for the walk and completed
+      if (first_ready >= 0 && first_ready - env.reset_release < env.init_walk_cycles() - 1)
+        gk_tb::error($sformatf("round %0d: slave port ready %0d cycles after reset, the walk takes %0d",
+                               round, first_ready - env.reset_release, env.init_walk_cycles()));
+      foreach (first_txns[index])
+        if (!first_txns[index].done)
+          gk_tb::error($sformatf("round %0d: %s presented in the first cycle after reset did not complete",
+                                 round, first_txns[index].sprint()));
+        else if (first_txns[index].t_addr < env.reset_release)
+          gk_tb::error($sformatf("round %0d: %s accepted at %0d, before reset ended at %0d", round,
+                                 first_txns[index].sprint(), first_txns[index].t_addr,
+                                 env.reset_release));
       env.traffic_stop = 1'b0;
     end
 
