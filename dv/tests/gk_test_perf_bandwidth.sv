@@ -4,11 +4,13 @@
 class gk_test_perf_bandwidth extends gk_test;
 
   int        window = 3000;
+  int        spread = 256;
   bit [47:0] sectors [$];
   bit        running;
 
   virtual function void configure();
     void'($value$plusargs("GK_WINDOW=%d", window));
+    void'($value$plusargs("GK_SPREAD=%d", spread));
     env.quiet();
     env.near.latency    = 60;
     env.near.wr_latency = 60;
@@ -48,21 +50,29 @@ class gk_test_perf_bandwidth extends gk_test;
            ">=", 90.0);
   endtask
 
+  // Sectors at random distinct sets and tags, with every subsector present
   virtual task run();
+    bit used [int];
     bring_up();
-
-    // Sixteen sectors over every bank and near port, each fully present
-    for (int index = 0; index < 16; index++) sectors.push_back(env.addr(index, 9, 0, 0));
+    while (sectors.size() < spread) begin
+      int set = $urandom_range(env.sets - 1);
+      if (used.exists(set)) continue;
+      used[set] = 1'b1;
+      sectors.push_back(env.addr(set, 1 + $urandom_range(999), 0, 0));
+    end
     foreach (sectors[index])
       for (int sub = 0; sub < 16; sub++)
-        env.master[sub % env.num_sp].send(env.make_read(sub % env.num_sp, 0,
-                                                        sectors[index] | 48'(sub << 8), 7, 5, 1,
-                                                        sub));
+        env.master[sub % env.num_sp].send(env.make_write(sub % env.num_sp, 0,
+                                                         sectors[index] | 48'(sub << 8), 7, 5, 1,
+                                                         sub, 1'b1));
     env.wait_idle();
-    gk_tb::info("all sectors present");
+    gk_tb::info($sformatf("%0d sectors present", spread));
 
-    measure("all-hit read bandwidth, 64 B", 1, 16);
-    measure("all-hit read bandwidth, 256 B", 7, 16);
+    measure("all-hit read bandwidth, 64 B", 1, spread);
+    measure("all-hit read bandwidth, 256 B", 7, spread);
+
+    // One sector for comparison: every read goes to one bank
+    sectors = sectors[0:0];
     measure("one-sector read bandwidth", 7, 1);
   endtask
 
