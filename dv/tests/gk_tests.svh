@@ -1,6 +1,7 @@
 // ============================================================================
 // gk_tests.svh : test list and selection by name
 // ============================================================================
+`include "gk_maint_scoreboard.sv"
 `include "gk_test_smoke.sv"
 `include "gk_test_read_hit_miss.sv"
 `include "gk_test_victim_clean_dirty.sv"
@@ -29,6 +30,10 @@
 `include "gk_test_o4_nt_pin.sv"
 `include "gk_test_o5_maint_busy_sector.sv"
 `include "gk_test_l3_nt_displace_write.sv"
+`include "gk_test_maint_traffic.sv"
+`include "gk_test_corner_evict_filling.sv"
+`include "gk_test_corner_partial_race.sv"
+`include "gk_test_corner_quota_cut.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -66,6 +71,10 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("o4_nt_pin", gk_test_o4_nt_pin)
     `GK_TEST_CASE("o5_maint_busy_sector", gk_test_o5_maint_busy_sector)
     `GK_TEST_CASE("l3_nt_displace_write", gk_test_l3_nt_displace_write)
+    `GK_TEST_CASE("maint_traffic", gk_test_maint_traffic)
+    `GK_TEST_CASE("corner_evict_filling", gk_test_corner_evict_filling)
+    `GK_TEST_CASE("corner_partial_race", gk_test_corner_partial_race)
+    `GK_TEST_CASE("corner_quota_cut", gk_test_corner_quota_cut)
     default: return null;
   endcase
 endfunction
