@@ -206,19 +206,26 @@ class gk_test_maint_traffic extends gk_test;
     end
   endtask
 
-  // Every partition inside its maximum, at any time after a commit
+  // Every partition inside its maximum, at any time after a commit. Each
+  // kind of mismatch is one error listing the partitions, so that a counter
+  // fault does not use up the error limit before the data checks run.
   task automatic check_limits(string what);
     longint unsigned total = 0;
+    string           over  = "";
+    string           subs  = "";
     read_counters(1'b0);
     for (int part = 0; part < env.num_parts; part++) begin
       total += counts[part][4];
       if (counts[part][4] > longint'(part_regs[part][gk_model_pkg::GK_PART_MAX]))
-        gk_tb::error($sformatf("%s: partition %0d holds %0d sectors, maximum %0d", what, part,
-                               counts[part][4], part_regs[part][gk_model_pkg::GK_PART_MAX]));
+        over = {over, $sformatf(" p%0d:%0d>%0d", part, counts[part][4],
+                                part_regs[part][gk_model_pkg::GK_PART_MAX])};
       if (counts[part][5] > 16 * counts[part][4])
-        gk_tb::error($sformatf("%s: partition %0d has %0d valid subsectors in %0d sectors", what,
-                               part, counts[part][5], counts[part][4]));
+        subs = {subs, $sformatf(" p%0d:%0d/%0d", part, counts[part][5], counts[part][4])};
     end
+    if (over != "") gk_tb::error($sformatf("%s: occupancy above the maximum:%s", what, over));
+    if (subs != "")
+      gk_tb::error($sformatf("%s: more valid subsectors than 16 per sector held (valid/sectors):%s",
+                             what, subs));
     if (total > capacity())
       gk_tb::error($sformatf("%s: %0d sectors held in a cache of %0d", what, total, capacity()));
   endtask
@@ -226,10 +233,12 @@ class gk_test_maint_traffic extends gk_test;
   // After the whole-cache clean-invalidate: pieces counted exactly once,
   // every far beat charged, and nothing held
   task automatic check_quiescent_counters(int phase);
-    longint unsigned far_rd = 0;
-    longint unsigned far_wr = 0;
+    longint unsigned far_rd  = 0;
+    longint unsigned far_wr  = 0;
     longint unsigned seen_rd = 0;
     longint unsigned seen_wr = 0;
+    string           pieces  = "";
+    string           held    = "";
     read_counters(1'b1);
     for (int index = rd_mark; index < env.far.rd_log.size(); index++)
       far_rd += 64 * env.far.rd_log[index].beats();
@@ -237,14 +246,19 @@ class gk_test_maint_traffic extends gk_test;
       far_wr += 64 * env.far.wr_log[index].beats();
     for (int part = 0; part < env.num_parts; part++) begin
       if (counts[part][0] + counts[part][1] != msb.pieces[part])
-        gk_tb::error($sformatf("phase %0d: partition %0d counts %0d hits and %0d misses for %0d pieces",
-                               phase, part, counts[part][0], counts[part][1], msb.pieces[part]));
+        pieces = {pieces, $sformatf(" p%0d:%0d+%0d/%0d", part, counts[part][0], counts[part][1],
+                                    msb.pieces[part])};
       if (counts[part][4] != 0 || counts[part][5] != 0)
-        gk_tb::error($sformatf("phase %0d: partition %0d holds %0d sectors and %0d subsectors after a whole-cache clean-invalidate",
-                               phase, part, counts[part][4], counts[part][5]));
+        held = {held, $sformatf(" p%0d:%0d/%0d", part, counts[part][4], counts[part][5])};
       seen_rd += counts[part][2];
       seen_wr += counts[part][3];
     end
+    if (pieces != "")
+      gk_tb::error($sformatf("phase %0d: hits and misses do not add up to the pieces sent (hits+misses/pieces):%s",
+                             phase, pieces));
+    if (held != "")
+      gk_tb::error($sformatf("phase %0d: counts left after a whole-cache clean-invalidate (sectors/valid subsectors):%s",
+                             phase, held));
     if (seen_rd != far_rd)
       gk_tb::error($sformatf("phase %0d: far read counters sum to %0d bytes, far port carried %0d",
                              phase, seen_rd, far_rd));
