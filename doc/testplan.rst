@@ -1,0 +1,274 @@
+==============================
+gurkha-slc Top-Level Test Plan
+==============================
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench drives the slave ports with one AXI4 master agent
+per port, answers the near and far ports with memory models of configurable
+latency, backpressure, reordering and error injection, and programs the
+block through an APB4 master. Expected values come from the transaction-level
+reference model over DPI, which is written from the interface specification.
+In exact mode one request is outstanding and the model predicts every hit,
+miss, victim, write-back and counter. In concurrent mode the model checks
+every returned byte against the values that the ordering rules allow, and a
+whole-cache clean ends the test with a comparison of far memory against the
+model's image.
+
+Tests are listed in dv/tests/list.txt with their build and fixed seed, and
+dv/run_tests.sh builds each build once and runs them. A test passes when
+its log ends with GK_RESULT PASS. Performance tests print their figures as
+GK_FIGURE lines, with the target and whether it was met. A test that fails
+for a known reason stays in the list and is entered, with that reason, in
+dv/tests/known_issues.txt.
+
+Random tests switch the partition of each port by the LRU-stack model of
+task switching in "Sector Cache Design and Performance", Section 2.2, with
+exponentially distributed quanta of 64 requests on average.
+
+Checks under invalidation and errors
+====================================
+
+The reference model cannot follow an invalidate or a far error under
+concurrent traffic, so maint_traffic checks those parts with a scoreboard of
+its own. Sectors whose tag is 2000 or more are volatile. They never reach
+the model, and every far error is armed on them. A read of a volatile byte,
+and of any byte while an invalidate outside the volatile sectors runs, must
+return either its far-memory value at the last quiescent point or a value
+written to it since. RUSER 1 is accepted only on a subsector that a far
+error or a poisoned far line could have reached, SLVERR on R only with
+RUSER 1, and SLVERR on B only for a write to such a subsector.
+
+Each phase ends at a quiescent point. Far errors are disarmed, a
+whole-cache clean compares far memory with the model when no invalidate ran
+in the phase, and a whole-cache clean-invalidate leaves far memory as the
+only copy. The counters are then checked against the rules of the
+specification that hold without the model, as listed below.
+
+=============================== ==========================================================================
+Counter or status               Check at the quiescent point
+=============================== ==========================================================================
+CNT_HITS + CNT_MISSES           Equals the pieces of the bursts sent in the phase, per partition
+CNT_FAR_RD, summed              Equals 64 bytes per far R beat in the phase
+CNT_FAR_WR, summed              Equals 64 bytes per far W beat in the phase
+CNT_OCCUPANCY                   At most PART_MAX before the clean-invalidate, 0 after it
+CNT_VALID_SUBSECTORS            At most 16 per held sector before the clean-invalidate, 0 after it
+INT_STATUS bits 0 to 6          FAR_RD_ERR, FAR_WR_ERR and PART_ERR set exactly when the phase had the event
+irq                             High exactly when an enabled status bit is set, low after the clear
+=============================== ==========================================================================
+
+After a window with an invalidate, the model is reset and loaded with far
+memory and the partition registers, and the scoreboard starts again from
+far memory. The last phase runs no such invalidate, so the final image is
+compared with the model.
+
+Tests
+=====
+
+The table below lists every test in dv/tests/list.txt, the requirement or
+rule of the specification that it checks, and the builds it runs in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 9 47
+
+   * - Requirement or specification rule
+     - Test
+     - Build
+     - What it checks
+   * - Registers, identification and one access per port
+     - smoke
+     - large, small
+     - ID, BUILD, SETS and CAPACITY values, one write and read back on
+       every slave port
+   * - Reset and initialization (walk, INIT_BUSY limit)
+     - init_walk
+     - large, small
+     - No READY and no master transfer while INIT_BUSY reads 1, INIT_BUSY
+       clear within the walk plus 8 cycles, APB served during the walk, and
+       a read presented in the first cycle after reset completes on every
+       port
+   * - Reset and initialization (reset under traffic)
+     - reset_traffic
+     - large, small
+     - Two resets at random points of random traffic, outputs low during
+       reset, no READY before the walk ends, INIT_BUSY limit, a write and a
+       read presented in the first cycle after each reset accepted only
+       after the walk and completed with the data that the model gives from
+       far memory, final image after traffic
+   * - Outcome of a piece, sector order
+     - read_hit_miss
+     - large, small
+     - Sector miss, hit and subsector miss predicted exactly by the model,
+       data seen across ports
+   * - Eviction, write-back of dirty subsectors only
+     - victim_clean_dirty
+     - large, small
+     - A clean victim leaves with no far write, a dirty victim writes back
+       only its dirty subsectors, every far write against the model
+   * - Pieces, full and partial writes
+     - partial_full_write
+     - large, small
+     - Partial writes to absent subsectors fetch and merge, full writes do
+       not fetch, narrow beats that cover a subsector count as full
+   * - Critical beat first
+     - critical_first
+     - large
+     - Far fetch starts at the 64-byte beat requested, for reads and partial
+       writes
+   * - Transfers at the slave ports, pieces
+     - burst_types
+     - large, small
+     - INCR, WRAP and FIXED of every size, unaligned starts and a 128-beat
+       burst, against the model
+   * - Every read returns the last data written, final image
+     - random_traffic
+     - large, small
+     - Four seeds of random bursts on every port with backpressure,
+       reordering memories, partition switching and bad partition IDs, data
+       and responses against the model, final image after a full clean
+   * - Maintenance under traffic, quota commits, far errors, counters
+     - maint_traffic
+     - large, small
+     - Every maintenance operation in every scope, a quota cut with a
+       partition flush, and far read and write errors, started at random
+       times under random traffic; data, responses, counters and interrupts
+       at quiescent points (see the section above) and the final image
+   * - Corner case: an eviction while another subsector of the same sector
+       is filling
+     - corner_evict_filling
+     - large, small
+     - In a one-way partition, a sector miss arrives while a subsector of
+       the only resident sector is filling. The dirty write-back of that
+       sector starts after the last far R beat of the fill, the clean
+       subsector is not written back, and every subsector reads back
+       correctly
+   * - Corner case: a partial write to an absent subsector racing a read
+       of it
+     - corner_partial_race
+     - large, small
+     - The write and the read are issued within two cycles of each other
+       on two ports, in absent and present sectors. Exactly one far read
+       serves both, the read returns all or none of the written bytes, and
+       a later read sees the merged data
+   * - Corner case: a quota cut with a partition flush under traffic
+     - corner_quota_cut
+     - large, small
+     - A commit cuts the maximum and way mask of a partition holding dirty
+       sectors, and the partition is flushed, while every port reads and
+       writes. Occupancy stays within the new maximum, COMMIT_STATUS is as
+       the model predicts, and no dirty data is lost in the final image
+   * - Corner case: an uncorrectable tag error on a dirty sector, review L4
+     - none at the top level
+     - 
+     - Tag RAM error injection is not available at the top level. The tag
+       bank unit test injects double errors
+   * - Corner case: a dirty buffered subsector evicted while its sector
+       refills into the main array
+     - l3_nt_displace_write, rc2_hint_recover
+     - large, small
+     - The NT buffer is not built, so these tests cannot show the case yet
+   * - Memory errors, poison, partition ID out of range, interrupt
+     - errors
+     - large, small
+     - Far read error on one beat of a fill, poisoned reads until a full
+       write, poison from far memory, write-back with poison, SLVERR for a
+       partition outside the build, INT_STATUS and irq
+   * - Worked sequences in a one-way partition
+     - worked_sequences
+     - large, small
+     - Miss counts of (ab)^n and (a^n b)^n against the non-temporal rows of
+       the documents
+   * - Read-hit latency
+     - perf_latency
+     - large, small
+     - At most 8 cycles from the AR handshake to the near AR, on every port
+       and bank
+   * - All-hit bandwidth, review B2 and B3
+     - perf_bandwidth
+     - large, small
+     - Four ports (two in the small build) reading hits of 64 and 256 bytes
+       spread over 256 sectors at random sets, near memory at 60 cycles
+       never stalling, at least 90% of the upstream read bandwidth. The
+       one-sector case is reported beside them
+   * - Isolation
+     - perf_isolation
+     - large, small
+     - Partition 0 with a minimum of a quarter of capacity and 16 reserved
+       trackers (4 of 32 in the small build) reads a working set in a quarter
+       of the ways of 64 sets while every other partition streams sector
+       misses into the same sets, far memory at 150 cycles. Hit rate within
+       2 points of the solo run and p99 read latency at most 1.3 times solo,
+       with partition 0 alone on port 0 and with partition 0 on every port
+       beside miss streams limited to 4 reads in flight per partition and
+       port
+   * - Bandwidth sharing and far utilization, review B4
+     - perf_share
+     - large
+     - Far bytes per partition within 3% of its share over 200,000 cycles,
+       far port at least 90% busy with some partitions idle
+   * - Review O1: a refused lookup keeps its chain place
+     - o1_replay_order
+     - large, small
+     - Same-ID writes to one subsector, the first refused for lack of a
+       write-back record, are performed in AW order
+   * - Review O2, S1: same-ID order across partition queues
+     - o2_same_id_partitions
+     - large, small
+     - Same-ID reads and writes of one port in different partitions leave
+       and complete in AXI order
+   * - Review O3: read hit, then an eviction of its way
+     - o3_read_hit_evict
+     - large, small
+     - With the near model completing writes ahead of reads, the hit
+       returns the old sector's data
+   * - Review O4, M1: NT hit racing a displacement
+     - o4_nt_pin
+     - large, small
+     - Hits and displacements meet on one NT entry (no NT buffer yet)
+   * - Review O5: maintenance on a sector that is never idle
+     - o5_maint_busy_sector
+     - large
+     - Clean and clean-invalidate complete while one sector is accessed
+       every 32 cycles
+   * - Review L1, M3: same-set lookups
+     - l1_same_set
+     - large
+     - A write hit and a same-set read at distances 1 to 8, then the
+       eviction, with the written data in far memory
+   * - Review L2, B5: fill deadlock at quota
+     - l2_fill_deadlock
+     - large, small
+     - Miss streams over dirty sectors of partitions at their maximum
+       complete, with the watchdog armed
+   * - Review L3: dirty NT entry displaced by a write
+     - l3_nt_displace_write
+     - large, small
+     - The displaced entry reaches far memory with its data
+   * - Review L5, S6: maintenance completion
+     - rc6_maint_complete
+     - large, small
+     - Every write answered before MAINT_CMD is in far memory when the
+       operation completes, with other ports writing meanwhile
+   * - Review S2: hint recovery
+     - rc2_hint_recover
+     - large
+     - A sector pushed out of the NT buffer turns temporal again
+   * - Review S3: victim classes
+     - rc3_victim_order
+     - large, small
+     - Victim choice under minima and maxima, predicted exactly by the
+       model
+   * - Review S4: reorder reserve
+     - rc4_rob_reserve
+     - large, small
+     - A partition completes a hit through its reserved reorder space while
+       another fills the shared part
+   * - Review S5: sector held until the near write ends
+     - rc5_hold_until_ack
+     - large
+     - Reads and writes of a subsector whose partial write is still on its
+       way to near memory
