@@ -156,6 +156,8 @@ static struct {
   u64              occupancy[MAX_PARTS];
   u64              valid_subsectors[MAX_PARTS];
   u64              counter[MAX_PARTS][GK_CNT_FAR_WR + 1];
+  u64              pieces[MAX_PARTS];
+  u64              near_error[2];    /* subsector + 1 of the next failing read, write */
 
   unsigned int     seed;
   struct map       image;
@@ -658,6 +660,8 @@ void gk_model_reset(void)
   memset(m.occupancy, 0, sizeof m.occupancy);
   memset(m.valid_subsectors, 0, sizeof m.valid_subsectors);
   memset(m.counter, 0, sizeof m.counter);
+  memset(m.pieces, 0, sizeof m.pieces);
+  memset(m.near_error, 0, sizeof m.near_error);
   parts_reset();
   m.nt_clock = 0;
   m.tags_known = 1;
@@ -1071,6 +1075,8 @@ int gk_model_begin(int port, int part, int id, int write, unsigned long long add
   request->piece = (int *)calloc((size_t)request->beats, sizeof(int));
   for (int beat = 1; beat < request->beats; beat++)
     request->piece[beat] = request->piece[beat - 1] + piece_starts(request, beat);
+  if (part >= 0 && part < m.parts)
+    m.pieces[part] = (m.pieces[part] + (u64)request->piece[request->beats - 1] + 1) & COUNTER_MASK;
   return handle;
 }
 
@@ -1247,9 +1253,18 @@ static void piece_lookup(struct request *request, const struct piece *piece)
         m.valid_subsectors[entry->part]++;
       }
       entry->dirty |= sub_bit;
+      if (m.near_error[1] == piece->subsector + 1) {
+        m.near_error[1] = 0;
+        request->write_error = 1;
+      }
     } else if (poisoned) {
       result->field[GK_LF_POISON] = 1;
       mark_poison(request, piece, 0xF);
+    } else if (m.near_error[0] == piece->subsector + 1) {
+      m.near_error[0] = 0;
+      result->field[GK_LF_POISON] = 1;
+      mark_poison(request, piece, 0xF);
+      mark_error(request, piece, 0xF);
     }
     plru_touch(set, hit_way);
     counter_add(part, GK_CNT_HITS, 1);
@@ -1751,6 +1766,8 @@ unsigned long long gk_model_counter(int part, int counter)
     return m.occupancy[part];
   if (counter == GK_CNT_VALID_SUBSECTORS)
     return m.valid_subsectors[part];
+  if (counter == GK_CNT_PIECES)
+    return m.pieces[part];
   if (counter < 0 || counter > GK_CNT_FAR_WR)
     return 0;
   return m.counter[part][counter];
@@ -1759,6 +1776,7 @@ unsigned long long gk_model_counter(int part, int counter)
 void gk_model_counters_clear(void)
 {
   memset(m.counter, 0, sizeof m.counter);
+  memset(m.pieces, 0, sizeof m.pieces);
 }
 
 static const struct way *way_at(int set, int way)
@@ -1809,6 +1827,11 @@ int gk_model_set_poisoned(int set)
   if (set < 0 || set >= m.sets)
     return 0;
   return m.set[set].poisoned;
+}
+
+int gk_model_tags_known(void)
+{
+  return m.tags_known;
 }
 
 /* ----------------------------------------------------------------------------
@@ -2036,6 +2059,20 @@ void gk_model_clear_set_poison(int set)
 {
   if (set >= 0 && set < m.sets)
     m.set[set].poisoned = 0;
+}
+
+int gk_model_plru_flip(int set, int node)
+{
+  if (set < 0 || set >= m.sets || node < 0 || node >= m.ways - 1)
+    return fail("plru_flip: set %d node %d out of range", set, node);
+  m.set[set].plru ^= (uint16_t)(1u << node);
+  return 0;
+}
+
+int gk_model_near_error(unsigned long long addr, int write)
+{
+  m.near_error[write ? 1 : 0] = ((addr & 0xFFFFFFFFFFFFull) >> 8) + 1;
+  return 0;
 }
 
 /* ----------------------------------------------------------------------------

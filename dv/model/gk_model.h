@@ -90,7 +90,8 @@ enum gk_counter {
   GK_CNT_FAR_RD           = 2,    /* bytes */
   GK_CNT_FAR_WR           = 3,    /* bytes */
   GK_CNT_OCCUPANCY        = 4,    /* sectors held in the main array */
-  GK_CNT_VALID_SUBSECTORS = 5
+  GK_CNT_VALID_SUBSECTORS = 5,
+  GK_CNT_PIECES           = 6     /* pieces begun, hits plus misses in any order */
 };
 
 /* per-partition configuration, as in the register block */
@@ -290,6 +291,10 @@ int gk_model_hint(unsigned long long addr, int part);        /* 1 = non-temporal
 int gk_model_nt_lookup(unsigned long long addr);  /* slot holding the subsector or -1 */
 int gk_model_set_poisoned(int set);
 
+/* 0 once a request was done without exec: hits, misses, victims and
+ * occupancy are then not predicted until the next reset */
+int gk_model_tags_known(void);
+
 /* ----------------------------------------------------------------------------
  * Maintenance and errors
  * ------------------------------------------------------------------------- */
@@ -304,6 +309,14 @@ int gk_model_maint(int op, int scope, int part, unsigned long long first,
  * the error is injected and before that lookup. */
 int gk_model_tag_error(int set, int way, int kind);
 void gk_model_clear_set_poison(int set);
+
+/* a bit of the pseudo-LRU array flipped by the testbench */
+int gk_model_plru_flip(int set, int node);
+
+/* The next hit on the subsector that reads near memory (write 0) or
+ * writes it (write 1) gets an error response: SLVERR with poison on every
+ * beat of a read piece, or SLVERR on the B of a write. */
+int gk_model_near_error(unsigned long long addr, int write);
 
 /* ----------------------------------------------------------------------------
  * Worked sequences

@@ -58,6 +58,7 @@ package gk_model_pkg;
   localparam int GK_CNT_FAR_WR           = 3;
   localparam int GK_CNT_OCCUPANCY        = 4;
   localparam int GK_CNT_VALID_SUBSECTORS = 5;
+  localparam int GK_CNT_PIECES           = 6;
 
   localparam int GK_PART_MIN             = 0;
   localparam int GK_PART_MAX             = 1;
@@ -156,6 +157,7 @@ package gk_model_pkg;
   import "DPI-C" function int gk_model_hint(input longint unsigned addr, input int part);
   import "DPI-C" function int gk_model_nt_lookup(input longint unsigned addr);
   import "DPI-C" function int gk_model_set_poisoned(input int set);
+  import "DPI-C" function int gk_model_tags_known();
 
   // --------------------------------------------------------------------------
   // Maintenance, errors and worked sequences
@@ -165,6 +167,8 @@ package gk_model_pkg;
                                              input longint unsigned last);
   import "DPI-C" function int gk_model_tag_error(input int set, input int way, input int kind);
   import "DPI-C" function void gk_model_clear_set_poison(input int set);
+  import "DPI-C" function int gk_model_plru_flip(input int set, input int node);
+  import "DPI-C" function int gk_model_near_error(input longint unsigned addr, input int write);
   import "DPI-C" function int gk_model_sequence(input int which, input int n, input int part,
                                                 input longint unsigned a,
                                                 input longint unsigned b,

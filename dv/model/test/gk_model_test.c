@@ -1029,6 +1029,64 @@ static void test_random_exact(void)
              gk_model_counter(2, GK_CNT_FAR_WR) + gk_model_counter(3, GK_CNT_FAR_WR));
 }
 
+/* ----------------------------------------------------------------------------
+ * Near errors, piece counts and pseudo-LRU bits set by the testbench
+ * ------------------------------------------------------------------------- */
+static void test_injection(void)
+{
+  unsigned long long base = 0x500000000ull;
+  uint32_t data[8];
+  uint32_t lanes;
+  int poison;
+
+  setup(GK_BUILD_SMALL, 4);
+  read32(1, base);
+  read32(1, base + 0x100);
+
+  /* a near R error fails every beat of the read hit, and only once */
+  CHECK(gk_model_near_error(base + 0x10, 0) == 0, "inject near read error");
+  int handle = gk_model_begin(0, 1, 0, 0, base, 7, 5, GK_BURST_INCR);
+  gk_model_exec(handle);
+  for (int beat = 0; beat < 8; beat++) {
+    gk_model_rexpect(handle, beat, data, &lanes, &poison);
+    CHECK(poison == 1 && gk_model_rresp(handle, beat) == GK_RESP_SLVERR, "beat %d failed", beat);
+  }
+  gk_model_done(handle);
+  CHECK(read32(1, base) == GK_KIND_HIT && gk_model_lookup_field(0, GK_LF_POISON) == 0,
+        "next hit is clean");
+
+  /* a near B error fails the B of the write hit only */
+  CHECK(gk_model_near_error(base + 0x100, 1) == 0, "inject near write error");
+  handle = write_beats(0, 1, 1, base + 0x100, 0, 0x51, 0xFFFFFFFF);
+  gk_model_exec(handle);
+  CHECK(gk_model_resp(handle) == GK_RESP_SLVERR, "write hit answered SLVERR");
+  gk_model_done(handle);
+  handle = write_beats(0, 1, 1, base + 0x100, 0, 0x52, 0xFFFFFFFF);
+  gk_model_exec(handle);
+  CHECK(gk_model_resp(handle) == GK_RESP_OKAY, "next write OKAY");
+  gk_model_done(handle);
+
+  /* every piece is counted once as a hit or a miss */
+  CHECK(gk_model_counter(1, GK_CNT_PIECES) ==
+            gk_model_counter(1, GK_CNT_HITS) + gk_model_counter(1, GK_CNT_MISSES),
+        "pieces %llu, hits %llu, misses %llu", gk_model_counter(1, GK_CNT_PIECES),
+        gk_model_counter(1, GK_CNT_HITS), gk_model_counter(1, GK_CNT_MISSES));
+  handle = gk_model_begin(0, 2, 0, 0, base + 0x1F0, 1, 5, GK_BURST_INCR);
+  CHECK(gk_model_counter(2, GK_CNT_PIECES) == 2, "a burst across a subsector is two pieces");
+  gk_model_done(handle);
+  gk_model_counters_clear();
+  CHECK(gk_model_counter(2, GK_CNT_PIECES) == 0, "pieces cleared with the counters");
+
+  /* a flipped root bit sends the next victim to the other half */
+  setup(GK_BUILD_SMALL, 4);
+  CHECK(gk_model_plru(0) == 0, "pseudo-LRU resets to zero");
+  CHECK(gk_model_plru_flip(0, 0) == 0 && gk_model_plru(0) == 1, "root flipped");
+  read32(0, base);
+  CHECK(gk_model_lookup_field(0, GK_LF_WAY) == 4, "first fill goes right, to way 4");
+  CHECK(gk_model_plru_flip(0, 7) < 0, "node 7 does not exist with eight ways");
+  CHECK(gk_model_tags_known() == 1, "tags known in exact mode");
+}
+
 int main(void)
 {
   struct {
@@ -1041,6 +1099,7 @@ int main(void)
     {"hint table", test_hint},
     {"data and write-backs", test_data},
     {"errors and poison", test_errors},
+    {"injected errors and counts", test_injection},
     {"concurrency", test_concurrency},
     {"concurrency against a simulated memory", test_race},
     {"random exact traffic against a plain memory", test_random_exact},
