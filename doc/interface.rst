@@ -860,6 +860,30 @@ bit), and each row has a third codeword for its set poison flag. Every
 lookup decodes every codeword of the row it reads, so an error is found
 in any way of the set, whichever sector the lookup is for.
 
+The row of set s is held in tag bank s[1:0] at RAM address s >> 2. Way w
+occupies bits [w*C+C-1 : w*C] of the row, and the poison flag codeword
+follows the last way at bit WAYS*C. The fields of a way are placed as
+below, where I is the width of the identity data (the tag width plus the
+4-bit partition ID). The order of the bits inside a data field and the
+check matrix are left to the implementation, so a test that injects
+errors relies only on which bits belong to which codeword.
+
+====================== =========== ======= ======= ==============
+Field                  Offset      Large   Small   Small, 256 sets
+====================== =========== ======= ======= ==============
+Identity data          0           27      29      32
+Identity check bits    I           7       7       7
+State data             I + 7       33      33      33
+State check bits       I + 40      7       7       7
+Way field (C)                      74      76      79
+Poison flag            WAYS*C      1       1       1
+Poison flag check bits WAYS*C + 1  3       3       3
+Row                                1188    612     636
+====================== =========== ======= ======= ==============
+
+The pseudo-LRU bits of set s are held in a separate array of bank s[1:0]
+at address s >> 2, with node i in bit i.
+
 A single-bit error in any codeword is corrected, the row is rewritten with
 the corrected word, ERR_CE_COUNT is increased by one and INT_STATUS.TAG_CE
 is set. Each error is counted once. A double-bit error is uncorrectable. It
