@@ -60,7 +60,8 @@ $(DV_BUILD)/small/Vgk_tb_top: $(DV_TB_DEPS)
 # The environment against a behavioural stand-in for the design
 $(DV_BUILD)/standin/Vgk_tb_top: $(DV_TB_DEPS)
 	@mkdir -p $(DV_BUILD)
-	$(VERILATOR) $(DV_VFLAGS) +incdir+rtl/include $(DV_TB_SRCS) dv/tb/gk_slc_standin.sv \
+	$(VERILATOR) $(DV_VFLAGS) +define+GK_TB_STANDIN +incdir+rtl/include $(DV_TB_SRCS) \
+	    dv/tb/gk_slc_standin.sv \
 	    $(DV_MODEL_SRCS) -Mdir $(DV_BUILD)/standin -o Vgk_tb_top > $(DV_BUILD)/standin.log 2>&1 \
 	    || { tail -40 $(DV_BUILD)/standin.log; exit 1; }
 

@@ -19,6 +19,8 @@ class gk_near_mem;
   int               rd_err_pct   = 0;
   int               wr_err_pct   = 0;
   int               reorder_pct  = 0;
+  int               fail_reads;     // SLVERR on the next reads
+  int               fail_writes;    // and on the next writes
   bit               ready_after_valid;
   bit [63:0]        seed         = 64'h5eed_0000_0000_0001;
   bit               far_background;
@@ -136,6 +138,10 @@ class gk_near_mem;
         burst.t_accept = gk_tb::cycle;
         burst.t_ready  = gk_tb::cycle + latency;
         burst.resp     = gk_tb::chance(rd_err_pct) ? 2'b10 : 2'b00;
+        if (fail_reads > 0) begin
+          burst.resp = 2'b10;
+          fail_reads--;
+        end
         check_addr(port, burst);
         if (!write_first)
           for (int beat = 0; beat < burst.beats(); beat++)
@@ -258,6 +264,10 @@ class gk_near_mem;
         write_line(burst.beat_addr(beat), data, strb);
       end
       burst.resp    = gk_tb::chance(wr_err_pct) ? 2'b10 : 2'b00;
+      if (fail_writes > 0) begin
+        burst.resp = 2'b10;
+        fail_writes--;
+      end
       burst.t_ready = gk_tb::cycle + (write_first ? 1 : wr_latency);
       b_queue[port].push_back(burst);
       wr_log.push_back(burst);

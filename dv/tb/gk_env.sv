@@ -8,6 +8,31 @@ class gk_far_op;
   int        beats;
   int        part;
   int        cause;
+  int        poison;
+endclass
+
+// One near transfer named by set, way and subsector
+class gk_near_op;
+  bit is_write;
+  int set;
+  int way;
+  int sub;
+  bit whole;
+
+  static function gk_near_op make(bit is_write, int set, int way, int sub, bit whole);
+    gk_near_op op = new();
+    op.is_write = is_write;
+    op.set      = set;
+    op.way      = way;
+    op.sub      = sub;
+    op.whole    = whole;
+    return op;
+  endfunction
+
+  function string sprint();
+    return $sformatf("%s of set %0d way %0d subsector %0d", is_write ? "write" : "read", set, way,
+                     sub);
+  endfunction
 endclass
 
 class gk_env;
@@ -50,6 +75,11 @@ class gk_env;
   bit                traffic_stop;
   bit                reported_loud;
   int                traffic_running;
+  longint            far_rd_mark;
+  longint            far_wr_mark;
+  bit                layout_checked;
+  int                near_rd_mark;
+  int                near_wr_mark;
 
   function new(bit small_build, int num_sp, int num_np, int num_parts, int ways, int way_bits,
                int set_bits, virtual gk_ctrl_if ctrl);
@@ -165,6 +195,8 @@ class gk_env;
       gk_axi_txn txn = release_txns.pop_front();
       master[txn.port].send(txn);
     end
+    far_rd_mark = far.rd_bytes;
+    far_wr_mark = far.wr_bytes;
     ctrl.rst_n    <= 1'b1;
     @(posedge ctrl.clk);
     reset_release = gk_tb::cycle;
@@ -333,14 +365,147 @@ class gk_env;
     run_txn(txn);
   endtask
 
-  // One burst in exact mode, with its far reads checked against the model
+  // One burst in exact mode, with its far reads, near transfers and
+  // hit and miss counts checked against the model
   task automatic run_txn(gk_axi_txn txn);
     int rd_mark = far.rd_log.size();
+    near_rd_mark = near.rd_log.size();
+    near_wr_mark = near.wr_log.size();
     master[txn.port].execute(txn);
     if (sb.exact) begin
+      gk_near_op expected [$];
       collect_far_ops();
+      predict_near_ops(expected);
       check_far_reads(rd_mark, txn.sprint());
+      check_near_ops(expected, txn.sprint());
+      if (int'(txn.part) < num_parts) check_lookup_counts(int'(txn.part), txn.sprint());
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Near-memory transfers against the model's lookups
+  // --------------------------------------------------------------------------
+  // Each lookup of the last exec names its near transfers by set, way and
+  // subsector: hits read or write their way, fills and full writes write
+  // the chosen way, and a victim's dirty or poisoned subsectors are read out
+  // of that way before the new sector is written.
+  function void predict_near_ops(ref gk_near_op expected[$]);
+    for (int index = 0; index < gk_model_pkg::gk_model_lookup_count(); index++) begin
+      int  kind  = int'(gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_KIND));
+      bit  write = gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_WRITE) != 0;
+      int  set   = int'(gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_SET));
+      int  way   = int'(gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_WAY));
+      int  sub   = int'(gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_ADDR) >> 8) %
+          16;
+      case (kind)
+        gk_model_pkg::GK_KIND_HIT: expected.push_back(gk_near_op::make(write, set, way, sub, 0));
+        gk_model_pkg::GK_KIND_POISON_HIT:
+          if (write) expected.push_back(gk_near_op::make(1'b1, set, way, sub, 0));
+        gk_model_pkg::GK_KIND_SUB_MISS:
+          expected.push_back(gk_near_op::make(1'b1, set, way, sub, 1));
+        gk_model_pkg::GK_KIND_SECTOR_MISS: begin
+          int dirty = int'(gk_model_pkg::gk_model_lookup_field(
+              index, gk_model_pkg::GK_LF_VICTIM_WB_MASK));
+          if (gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_VICTIM) != 0)
+            for (int victim_sub = 0; victim_sub < 16; victim_sub++)
+              if (dirty[victim_sub]) expected.push_back(gk_near_op::make(0, set, way, victim_sub, 1));
+          expected.push_back(gk_near_op::make(1'b1, set, way, sub, 1));
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function gk_near_op near_seen(gk_mem_burst burst, bit write);
+    bit [47:0] addr = burst.addr;
+    return gk_near_op::make(write, int'(addr >> (12 + way_bits)), int'(addr >> 12) % ways,
+                            int'(addr[11:8]), burst.beats() == 4 && addr[7:0] == 8'h0);
+  endfunction
+
+  // Waits for the predicted transfers, then a little longer for extra ones
+  task automatic check_near_ops(gk_near_op expected[$], string what);
+    longint start = gk_tb::cycle;
+    int     count = expected.size();
+    while ((near.rd_log.size() - near_rd_mark) + (near.wr_log.size() - near_wr_mark) < count &&
+           gk_tb::cycle - start < 2000)
+      @(posedge ctrl.clk);
+    wait_cycles(16);
+    for (int index = near_rd_mark; index < near.rd_log.size(); index++)
+      match_near(expected, near_seen(near.rd_log[index], 1'b0), what);
+    for (int index = near_wr_mark; index < near.wr_log.size(); index++)
+      match_near(expected, near_seen(near.wr_log[index], 1'b1), what);
+    foreach (expected[slot])
+      gk_tb::error($sformatf("%s: near %s never seen", what, expected[slot].sprint()));
+    near_rd_mark = near.rd_log.size();
+    near_wr_mark = near.wr_log.size();
+  endtask
+
+  function void match_near(ref gk_near_op expected[$], gk_near_op seen, string what);
+    foreach (expected[slot])
+      if (expected[slot].is_write == seen.is_write && expected[slot].set == seen.set &&
+          expected[slot].sub == seen.sub && expected[slot].way == seen.way) begin
+        if (expected[slot].whole && !seen.whole)
+          gk_tb::error($sformatf("%s: near %s is not a whole subsector", what, seen.sprint()));
+        expected.delete(slot);
+        return;
+      end
+    foreach (expected[slot])
+      if (expected[slot].is_write == seen.is_write && expected[slot].set == seen.set &&
+          expected[slot].sub == seen.sub) begin
+        if (expected[slot].way != seen.way) begin
+          gk_tb::error($sformatf("%s: near %s in way %0d, model chose way %0d", what, seen.sprint(),
+                                 seen.way, expected[slot].way));
+          describe_set(seen.set);
+        end
+        else if (expected[slot].whole && !seen.whole)
+          gk_tb::error($sformatf("%s: near %s is not a whole subsector", what, seen.sprint()));
+        expected.delete(slot);
+        return;
+      end
+    gk_tb::error($sformatf("%s: unexpected near %s", what, seen.sprint()));
+  endfunction
+
+  // Model state of one set and the quotas, printed when a way differs
+  function void describe_set(int set);
+    for (int index = 0; index < gk_model_pkg::gk_model_lookup_count(); index++)
+      gk_tb::info($sformatf("  lookup %0d: kind %0d set %0d way %0d hint %0d victim %0d part %0d sector %012h",
+          index, gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_KIND),
+          gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_SET),
+          int'(gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_WAY)),
+          gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_HINT_NT),
+          gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_VICTIM),
+          gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_VICTIM_PART),
+          gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_VICTIM_SECTOR)));
+    gk_tb::info($sformatf("  set %0d after the lookup, pseudo-LRU %04h", set,
+                          gk_model_pkg::gk_model_plru(set)));
+    for (int way = 0; way < ways; way++)
+      if (gk_model_pkg::gk_model_way_valid(set, way))
+        gk_tb::info($sformatf("    way %2d: part %0d sector %012h valid %04h dirty %04h reuse %0d", way,
+                              gk_model_pkg::gk_model_way_part(set, way),
+                              gk_model_pkg::gk_model_way_sector(set, way),
+                              gk_model_pkg::gk_model_way_valid_mask(set, way),
+                              gk_model_pkg::gk_model_way_dirty_mask(set, way),
+                              gk_model_pkg::gk_model_way_reuse(set, way)));
+    for (int part = 0; part < num_parts; part++)
+      gk_tb::info($sformatf("    partition %0d: occupancy %0d min %0d max %0d mask %04h", part,
+                            gk_model_pkg::gk_model_counter(part, gk_model_pkg::GK_CNT_OCCUPANCY),
+                            gk_model_pkg::gk_model_get_part(part, gk_model_pkg::GK_PART_MIN, 1),
+                            gk_model_pkg::gk_model_get_part(part, gk_model_pkg::GK_PART_MAX, 1),
+                            gk_model_pkg::gk_model_get_part(part, gk_model_pkg::GK_PART_WAY_MASK, 1)));
+  endfunction
+
+  // Hits and misses of the requester after each exact request
+  task automatic check_lookup_counts(int part, string what);
+    longint unsigned value;
+    apb.write(gk_reg_map::REG_CNT_SNAPSHOT, 32'h1);
+    apb.read64(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_HITS), value);
+    if (value != gk_model_pkg::gk_model_counter(part, gk_model_pkg::GK_CNT_HITS))
+      gk_tb::error($sformatf("%s: partition %0d hits %0d, model %0d", what, part, value,
+                             gk_model_pkg::gk_model_counter(part, gk_model_pkg::GK_CNT_HITS)));
+    apb.read64(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_MISSES), value);
+    if (value != gk_model_pkg::gk_model_counter(part, gk_model_pkg::GK_CNT_MISSES))
+      gk_tb::error($sformatf("%s: partition %0d misses %0d, model %0d", what, part, value,
+                             gk_model_pkg::gk_model_counter(part, gk_model_pkg::GK_CNT_MISSES)));
   endtask
 
   // --------------------------------------------------------------------------
@@ -357,6 +522,7 @@ class gk_env;
       op.beats    = int'(gk_model_pkg::gk_model_far_field(index, gk_model_pkg::GK_FF_STRB));
       op.part     = int'(gk_model_pkg::gk_model_far_field(index, gk_model_pkg::GK_FF_PART));
       op.cause    = int'(gk_model_pkg::gk_model_far_field(index, gk_model_pkg::GK_FF_CAUSE));
+      op.poison   = int'(gk_model_pkg::gk_model_far_field(index, gk_model_pkg::GK_FF_POISON));
       if (op.is_write) far_expected.push_back(op);
       else pending_reads.push_back(op);
     end
@@ -399,15 +565,22 @@ class gk_env;
       gk_mem_burst burst = far.wr_log[index];
       bit [47:0]   base  = {burst.addr[47:8], 8'd0};
       int          beats = 0;
+      int          poison = 0;
       bit          found = 1'b0;
       for (int beat = 0; beat < burst.beats(); beat++)
-        if (burst.strb[beat] != 0) beats |= 1 << int'(burst.beat_addr(beat) - base) / 64;
+        if (burst.strb[beat] != 0) begin
+          beats |= 1 << int'(burst.beat_addr(beat) - base) / 64;
+          if (burst.poison[beat]) poison |= 1 << int'(burst.beat_addr(beat) - base) / 64;
+        end
       foreach (expected[slot])
         if (!found && expected[slot].addr == base) begin
           found = 1'b1;
           if (expected[slot].beats != 0 && expected[slot].beats != beats)
             gk_tb::error($sformatf("%s: far write of %012h writes beats %b, model says %b", what,
                                    base, beats[3:0], expected[slot].beats[3:0]));
+          if ((poison & beats) != (expected[slot].poison & beats))
+            gk_tb::error($sformatf("%s: far write of %012h has WUSER on beats %b, model says %b",
+                                   what, base, poison[3:0], expected[slot].poison[3:0]));
           expected.delete(slot);
         end
       if (!found) gk_tb::error($sformatf("%s: unexpected far write %s", what, burst.sprint()));
@@ -416,6 +589,83 @@ class gk_env;
       gk_tb::error($sformatf("%s: far write of %012h (cause %0d) never seen", what,
                              expected[slot].addr, expected[slot].cause));
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Tag rows and pseudo-LRU bits in the RAM models
+  // --------------------------------------------------------------------------
+  // Row layout as given in the specification's section on tag ECC
+  function int identity_bits();
+    return 48 - 12 - set_bits + 4;
+  endfunction
+
+  function int way_field_bits();
+    return identity_bits() + 7 + 33 + 7;
+  endfunction
+
+  function int tag_row_bits();
+    return ways * way_field_bits() + 4;
+  endfunction
+
+  // First data and first check bit of a codeword (0 identity, 1 state,
+  // 2 set poison flag)
+  function int data_bit(int way, int word);
+    case (word)
+      0:       return way * way_field_bits();
+      1:       return way * way_field_bits() + identity_bits() + 7;
+      default: return ways * way_field_bits();
+    endcase
+  endfunction
+
+  function int check_bit(int way, int word);
+    case (word)
+      0:       return way * way_field_bits() + identity_bits();
+      1:       return way * way_field_bits() + identity_bits() + 40;
+      default: return ways * way_field_bits() + 1;
+    endcase
+  endfunction
+
+  task automatic tag_array(int op, int set, int bit_index,
+                           output bit [gk_tag_access::MAX_ROW_BITS-1:0] data);
+    gk_tag_access::op        = op;
+    gk_tag_access::bank      = set % 4;
+    gk_tag_access::row       = set / 4;
+    gk_tag_access::bit_index = bit_index;
+    gk_tag_access::pending   = 1'b1;
+    do @(posedge ctrl.clk); while (gk_tag_access::pending);
+    data = gk_tag_access::data;
+    if (!layout_checked) begin
+      layout_checked = 1'b1;
+      if (gk_tag_access::row_bits != tag_row_bits())
+        gk_tb::error($sformatf("tag RAM rows hold %0d bits, the specified layout %0d",
+                               gk_tag_access::row_bits, tag_row_bits()));
+      if (gk_tag_access::plru_bits != ways - 1)
+        gk_tb::error($sformatf("pseudo-LRU rows hold %0d bits, the specification %0d",
+                               gk_tag_access::plru_bits, ways - 1));
+    end
+  endtask
+
+  task automatic tag_row(int set, output bit [gk_tag_access::MAX_ROW_BITS-1:0] row);
+    tag_array(gk_tag_access::OP_READ_ROW, set, 0, row);
+  endtask
+
+  task automatic tag_flip(int set, int bit_index);
+    bit [gk_tag_access::MAX_ROW_BITS-1:0] unused;
+    tag_array(gk_tag_access::OP_FLIP_ROW, set, bit_index, unused);
+  endtask
+
+  task automatic plru_row(int set, output int bits);
+    bit [gk_tag_access::MAX_ROW_BITS-1:0] row;
+    tag_array(gk_tag_access::OP_READ_PLRU, set, 0, row);
+    bits = int'(row[15:0]);
+  endtask
+
+  // The model's pseudo-LRU bit is flipped with the design's
+  task automatic plru_flip(int set, int node);
+    bit [gk_tag_access::MAX_ROW_BITS-1:0] unused;
+    tag_array(gk_tag_access::OP_FLIP_PLRU, set, node, unused);
+    if (gk_model_pkg::gk_model_plru_flip(set, node) < 0)
+      gk_tb::error($sformatf("model pseudo-LRU flip: %s", gk_model_pkg::gk_model_error()));
+  endtask
 
   // --------------------------------------------------------------------------
   // Registers
@@ -535,6 +785,100 @@ class gk_env;
       compare_counter(part, "valid subsectors", longint'(word),
                       gk_model_pkg::GK_CNT_VALID_SUBSECTORS);
     end
+  endtask
+
+  // Hit, miss and far-byte counters cleared in the design and the model
+  task automatic clear_counters();
+    apb.write(gk_reg_map::REG_CNT_SNAPSHOT, 32'h2);
+    gk_model_pkg::gk_model_counters_clear();
+    far_rd_mark = far.rd_bytes;
+    far_wr_mark = far.wr_bytes;
+  endtask
+
+  // Far port idle, with no transfer queued in the far-memory model
+  task automatic wait_far_quiet();
+    int     quiet = 0;
+    longint start = gk_tb::cycle;
+    while (quiet < 64 && gk_tb::cycle - start < maint_limit) begin
+      @(posedge ctrl.clk);
+      if (far.rd_queue.size() == 0 && far.aw_queue.size() == 0 && far.b_queue.size() == 0 &&
+          far.r_burst == null && far.vif.arvalid !== 1'b1 && far.vif.awvalid !== 1'b1 &&
+          far.vif.wvalid !== 1'b1 && far.vif.bvalid !== 1'b1)
+        quiet++;
+      else quiet = 0;
+    end
+    if (quiet < 64) gk_tb::error($sformatf("far port still busy %0d cycles after the last response",
+                                           maint_limit));
+  endtask
+
+  // Every test ends here. With tag state known the counters must equal the
+  // model's. After concurrent traffic only what every order gives is
+  // checked, and a whole-cache invalidate must then bring the state counts
+  // of every partition to zero.
+  task automatic end_of_test();
+    if (in_reset) return;
+    wait_idle();
+    wait_far_quiet();
+    if (gk_model_pkg::gk_model_tags_known() != 0) begin
+      check_counters();
+      gk_tb::info("end of test: counters of every partition equal the model's");
+      return;
+    end
+    check_counters_any_order();
+    maint(gk_model_pkg::GK_MAINT_INVAL, gk_model_pkg::GK_SCOPE_ALL, 0, 48'h0, 48'h0);
+    apb.write(gk_reg_map::REG_CNT_SNAPSHOT, 32'h1);
+    for (int part = 0; part < num_parts; part++) begin
+      bit [31:0] word;
+      apb.read(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_OCCUPANCY), word);
+      if (word != 0)
+        gk_tb::error($sformatf("partition %0d occupancy %0d after a whole-cache invalidate", part,
+                               word));
+      apb.read(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_VALID_SUBS), word);
+      if (word != 0)
+        gk_tb::error($sformatf("partition %0d valid subsectors %0d after a whole-cache invalidate",
+                               part, word));
+    end
+    gk_tb::info("end of test: counters checked for any order of the concurrent traffic");
+  endtask
+
+  task automatic check_counters_any_order();
+    longint unsigned hits;
+    longint unsigned misses;
+    longint unsigned far_rd;
+    longint unsigned far_wr;
+    longint unsigned far_rd_sum = 0;
+    longint unsigned far_wr_sum = 0;
+    bit [31:0]       occupancy;
+    bit [31:0]       valid;
+    apb.write(gk_reg_map::REG_CNT_SNAPSHOT, 32'h1);
+    for (int part = 0; part < num_parts; part++) begin
+      longint unsigned pieces = gk_model_pkg::gk_model_counter(part, gk_model_pkg::GK_CNT_PIECES);
+      apb.read64(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_HITS), hits);
+      apb.read64(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_MISSES), misses);
+      apb.read64(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_FAR_RD), far_rd);
+      apb.read64(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_FAR_WR), far_wr);
+      apb.read(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_OCCUPANCY), occupancy);
+      apb.read(gk_reg_map::cnt_reg(part, gk_reg_map::CNT_VALID_SUBS), valid);
+      if (hits + misses != pieces)
+        gk_tb::error($sformatf("partition %0d: %0d hits and %0d misses for %0d pieces", part, hits,
+                               misses, pieces));
+      if (far_rd > 256 * misses || far_rd % 64 != 0)
+        gk_tb::error($sformatf("partition %0d: %0d far read bytes for %0d misses", part, far_rd,
+                               misses));
+      if (far_wr % 64 != 0)
+        gk_tb::error($sformatf("partition %0d: %0d far write bytes", part, far_wr));
+      if (valid > 16 * occupancy || occupancy > sets * ways)
+        gk_tb::error($sformatf("partition %0d: occupancy %0d with %0d valid subsectors", part,
+                               occupancy, valid));
+      far_rd_sum += far_rd;
+      far_wr_sum += far_wr;
+    end
+    if (far_rd_sum != longint'(far.rd_bytes - far_rd_mark))
+      gk_tb::error($sformatf("far read bytes counted %0d, far port carried %0d", far_rd_sum,
+                             far.rd_bytes - far_rd_mark));
+    if (far_wr_sum != longint'(far.wr_bytes - far_wr_mark))
+      gk_tb::error($sformatf("far write bytes counted %0d, far port carried %0d", far_wr_sum,
+                             far.wr_bytes - far_wr_mark));
   endtask
 
   function void compare_counter(int part, string name, longint unsigned seen, int counter);

@@ -13,6 +13,7 @@
 `include "gk_near_mem.sv"
 `include "gk_far_mem.sv"
 `include "gk_scoreboard.sv"
+`include "gk_tag_access.sv"
 `include "gk_env.sv"
 `include "gk_test.sv"
 `include "gk_tests.svh"
@@ -350,6 +351,53 @@ module gk_tb_top;
   end
 
   // --------------------------------------------------------------------------
+  // Tag and pseudo-LRU arrays, for error injection
+  // --------------------------------------------------------------------------
+  // The bound RAM checker keeps its own copy of the array, so a flipped bit
+  // is copied there as well.
+`define GK_TAG_ARRAYS(BANK) \
+      BANK: begin \
+        gk_tag_access::row_bits  = $bits(u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[0]); \
+        gk_tag_access::plru_bits = $bits(u_dut.g_bank[BANK].u_bank.u_front.u_plru_ram.g_flop.mem[0]); \
+        case (gk_tag_access::op) \
+          gk_tag_access::OP_FLIP_ROW: begin \
+            u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row][gk_tag_access::bit_index] = \
+                ~u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row][gk_tag_access::bit_index]; \
+            u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.u_lib_ram_1rw_chk.shadow[gk_tag_access::row] = \
+                u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row]; \
+          end \
+          gk_tag_access::OP_FLIP_PLRU: begin \
+            u_dut.g_bank[BANK].u_bank.u_front.u_plru_ram.g_flop.mem[gk_tag_access::row][gk_tag_access::bit_index] = \
+                ~u_dut.g_bank[BANK].u_bank.u_front.u_plru_ram.g_flop.mem[gk_tag_access::row][gk_tag_access::bit_index]; \
+            u_dut.g_bank[BANK].u_bank.u_front.u_plru_ram.u_lib_ram_1r1w_chk.shadow[gk_tag_access::row] = \
+                u_dut.g_bank[BANK].u_bank.u_front.u_plru_ram.g_flop.mem[gk_tag_access::row]; \
+          end \
+          default: ; \
+        endcase \
+        if (gk_tag_access::op == gk_tag_access::OP_READ_PLRU || \
+            gk_tag_access::op == gk_tag_access::OP_FLIP_PLRU) \
+          gk_tag_access::data = gk_tag_access::MAX_ROW_BITS'(u_dut.g_bank[BANK].u_bank.u_front.u_plru_ram.g_flop.mem[gk_tag_access::row]); \
+        else \
+          gk_tag_access::data = gk_tag_access::MAX_ROW_BITS'(u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row]); \
+      end
+
+  // The behavioural stand-in has no tag arrays
+`ifndef GK_TB_STANDIN
+  always @(negedge clk)
+    if (gk_tag_access::pending) begin
+      case (gk_tag_access::bank)
+        `GK_TAG_ARRAYS(0)
+        `GK_TAG_ARRAYS(1)
+        `GK_TAG_ARRAYS(2)
+        `GK_TAG_ARRAYS(3)
+        default: ;
+      endcase
+      gk_tag_access::pending = 1'b0;
+    end
+`endif
+`undef GK_TAG_ARRAYS
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
   gk_env  env;
@@ -393,6 +441,11 @@ module gk_tb_top;
     test.configure();
     env.start();
     test.run();
+`ifdef GK_TB_STANDIN
+    gk_tb::info("end of test: counters not checked, the stand-in has none");
+`else
+    env.end_of_test();
+`endif
     env.sb.report();
     if (gk_tb::errors == 0) begin
       $display("GK_RESULT PASS %s", test_name);

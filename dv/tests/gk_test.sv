@@ -51,6 +51,63 @@ class gk_test;
       else env.read(port, part, env.addr(set, tag, tag % 16, 0));
   endtask
 
+  // --------------------------------------------------------------------------
+  // Tag errors, error log and interrupt
+  // --------------------------------------------------------------------------
+  localparam int WORD_IDENTITY = 0;
+  localparam int WORD_STATE    = 1;
+  localparam int WORD_FLAG     = 2;
+
+  // A single error flips one data bit. A double error flips two check bits,
+  // so the data read from the damaged word is still exact and the counts
+  // derived from it stay predictable.
+  task automatic tag_error(int set, int way, int word, bit double_bit, int kind,
+                           output int log_type);
+    int first = double_bit ? env.check_bit(way, word) : env.data_bit(way, word);
+    env.tag_flip(set, first);
+    if (double_bit) env.tag_flip(set, first + 1);
+    log_type = gk_model_pkg::gk_model_tag_error(set, way, kind);
+    if (log_type < 0) gk_tb::error($sformatf("model tag error: %s", gk_model_pkg::gk_model_error()));
+  endtask
+
+  function int model_way(int index = 0);
+    return int'(gk_model_pkg::gk_model_lookup_field(index, gk_model_pkg::GK_LF_WAY));
+  endfunction
+
+  task automatic expect_log(int log_type, int set, int way, bit overflow, string what);
+    bit [31:0] expected = 32'h0;
+    if (log_type != 0)
+      expected = {1'b1, overflow, 1'b0, 13'(set), 8'h0, 4'(way), 1'b0, 3'(log_type)};
+    env.apb.read_expect(gk_reg_map::REG_ERR_LOG, expected, 32'hffff_ffff,
+                        {"ERR_LOG after ", what});
+  endtask
+
+  task automatic expect_ce_count(int count, string what);
+    env.apb.read_expect(gk_reg_map::REG_ERR_CE_COUNT, 32'(count), 32'hffff_ffff,
+                        {"ERR_CE_COUNT after ", what});
+  endtask
+
+  // INT_STATUS must hold exactly these bits. irq must follow the enables,
+  // and writing the bits back must clear them and drop irq.
+  task automatic expect_int(bit [31:0] bits, string what);
+    bit [31:0] status;
+    bit [31:0] enable;
+    env.apb.read(gk_reg_map::REG_INT_STATUS, status);
+    env.apb.read(gk_reg_map::REG_INT_ENABLE, enable);
+    if (status != bits)
+      gk_tb::error($sformatf("INT_STATUS %08h after %s, expected %08h", status, what, bits));
+    if (env.apb.vif.irq !== ((status & enable) != 0))
+      gk_tb::error($sformatf("irq %b after %s with INT_STATUS %08h and INT_ENABLE %08h",
+                             env.apb.vif.irq, what, status, enable));
+    env.apb.write(gk_reg_map::REG_INT_STATUS, status);
+    env.wait_cycles(2);
+    env.apb.read(gk_reg_map::REG_INT_STATUS, status);
+    if (status != 0)
+      gk_tb::error($sformatf("INT_STATUS %08h after writing its bits back (%s)", status, what));
+    if (env.apb.vif.irq !== 1'b0)
+      gk_tb::error($sformatf("irq still high after INT_STATUS was cleared (%s)", what));
+  endtask
+
   function void report(string figure, real value, string unit_name, string relation,
                        real target);
     bit met;

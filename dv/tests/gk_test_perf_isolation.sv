@@ -57,7 +57,7 @@ class gk_test_perf_isolation extends gk_test;
     longint unsigned misses;
     longint          sorted [$];
     latency.delete();
-    env.apb.write(gk_reg_map::REG_CNT_SNAPSHOT, 32'h2);
+    env.clear_counters();
     running = 1'b1;
     fork
       reuse_stream();
