@@ -41,12 +41,22 @@ class gk_test_errors extends gk_test;
     env.write(0, 2, sector | 48'h200, 7, 5, 1, 1, 1'b1);
     env.read(0, 2, sector | 48'h200, 7, 5);
 
-    // Poison stored in far memory reaches RUSER through a fill
+    // A far R error under a partial write fails its B and poisons the subsector
+    env.far.inject_read_error(sector | 48'h300, 4'b1000);
+    void'(gk_model_pkg::gk_model_far_error(longint'(sector | 48'h300), 32'h8));
+    env.write(0, 2, sector | 48'h320, 1, 5, 1, 2, 1'b0);
+    expect_int(gk_reg_map::INT_FAR_RD_ERR, "FAR_RD_ERR under a merged write");
+    env.read(0, 2, sector | 48'h300, 7, 5);
+    expect_kind("read of the merged subsector", gk_model_pkg::GK_KIND_POISON_HIT);
+
+    // Poison stored in far memory reaches RUSER through a fill, with no interrupt
     poisoned = env.addr(1751, 1, 4, 0);
     line     = env.far.read_line(poisoned | 48'h40);
     env.far.write_line(poisoned | 48'h40, line, '1, 1'b1);
     void'(gk_model_pkg::gk_model_far_sync(longint'(poisoned | 48'h40), line, 1));
     env.read(0, 2, poisoned, 7, 5);
+    env.apb.read_expect(gk_reg_map::REG_INT_STATUS, 32'h0, 32'hffff_ffff,
+                        "INT_STATUS after a far beat with RUSER");
 
     // A poisoned subsector is written back with poison when its sector leaves
     env.read(0, 2, sector | 48'h800, 0, 5);
