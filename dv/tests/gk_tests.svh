@@ -29,6 +29,14 @@
 `include "gk_test_o4_nt_pin.sv"
 `include "gk_test_o5_maint_busy_sector.sv"
 `include "gk_test_l3_nt_displace_write.sv"
+`include "gk_test_tag_ce.sv"
+`include "gk_test_tag_ue_clean.sv"
+`include "gk_test_tag_ue_dirty.sv"
+`include "gk_test_tag_ue_both.sv"
+`include "gk_test_poison_clear.sv"
+`include "gk_test_err_log_irq.sv"
+`include "gk_test_exact_random.sv"
+`include "gk_test_same_set_misses.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -66,6 +74,14 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("o4_nt_pin", gk_test_o4_nt_pin)
     `GK_TEST_CASE("o5_maint_busy_sector", gk_test_o5_maint_busy_sector)
     `GK_TEST_CASE("l3_nt_displace_write", gk_test_l3_nt_displace_write)
+    `GK_TEST_CASE("tag_ce", gk_test_tag_ce)
+    `GK_TEST_CASE("tag_ue_clean", gk_test_tag_ue_clean)
+    `GK_TEST_CASE("tag_ue_dirty", gk_test_tag_ue_dirty)
+    `GK_TEST_CASE("tag_ue_both", gk_test_tag_ue_both)
+    `GK_TEST_CASE("poison_clear", gk_test_poison_clear)
+    `GK_TEST_CASE("err_log_irq", gk_test_err_log_irq)
+    `GK_TEST_CASE("exact_random", gk_test_exact_random)
+    `GK_TEST_CASE("same_set_misses", gk_test_same_set_misses)
     default: return null;
   endcase
 endfunction
