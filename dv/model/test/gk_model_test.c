@@ -1087,6 +1087,88 @@ static void test_injection(void)
   CHECK(gk_model_tags_known() == 1, "tags known in exact mode");
 }
 
+/* ----------------------------------------------------------------------------
+ * Temporality rules of the interface specification, one by one
+ * ------------------------------------------------------------------------- */
+static void test_nt_rules(void)
+{
+  unsigned long long stride = 16 * SECTOR;
+  unsigned long long a = 0x20000000ull;
+  unsigned long long b = a + stride;
+  unsigned long long c = a + 2 * stride;
+
+  /* a write hit sets the reuse bit, so the evicted sector stays temporal */
+  setup(GK_BUILD_SMALL, 16);
+  confine(0, 0x01);
+  int handle = write_beats(0, 0, 1, a, 0, 0x61, 0xFFFFFFFF);
+  gk_model_exec(handle);
+  gk_model_done(handle);
+  handle = write_beats(0, 0, 1, a + 0x20, 0, 0x62, 0xFFFFFFFF);
+  gk_model_exec(handle);
+  CHECK(gk_model_lookup_field(0, GK_LF_KIND) == GK_KIND_HIT, "write hit");
+  gk_model_done(handle);
+  read32(0, b);
+  CHECK(gk_model_hint(a, 0) == 0, "reused by a write, hint stays T");
+  CHECK(gk_model_hint(b, 1) == 0, "hint is per partition");
+
+  /* a subsector miss of a present sector fills the main array whatever the hint */
+  read32(0, c);
+  CHECK(gk_model_hint(b, 0) == 1, "b left without reuse");
+  read32(0, b);
+  CHECK(gk_model_lookup_field(0, GK_LF_KIND) == GK_KIND_NT_FILL, "b to the NT buffer");
+  read32(0, c + 0x100);
+  CHECK(gk_model_lookup_field(0, GK_LF_KIND) == GK_KIND_SUB_MISS, "subsector miss to the main array");
+
+  /* an NT write hit makes the entry dirty; its displacement writes it back,
+   * charged to the partition whose fill displaced it */
+  handle = write_beats(0, 0, 1, b + 0x40, 0, 0x63, 0xFFFFFFFF);
+  gk_model_exec(handle);
+  CHECK(gk_model_lookup_field(0, GK_LF_KIND) == GK_KIND_NT_HIT, "NT write hit");
+  gk_model_done(handle);
+  gk_model_set_part(2, GK_PART_MAX, 0);
+  CHECK(gk_model_commit() == 1, "partition 2 may hold no sector");
+  int found = 0;
+  for (int index = 0; index < 64; index++) {
+    CHECK(read32(2, 0x40000000ull + (unsigned long long)index * stride) == GK_KIND_NT_FILL,
+          "partition 2 at its maximum fills the NT buffer");
+    if (gk_model_lookup_field(0, GK_LF_NT_VICTIM) != 1)
+      continue;
+    found = gk_model_lookup_field(0, GK_LF_NT_VICTIM_ADDR) == b;
+    CHECK(found && index == 63, "b displaced by the 64th fill");
+    CHECK(gk_model_lookup_field(0, GK_LF_NT_VICTIM_WB) == 1, "dirty entry written back");
+    for (int op = 0; op < gk_model_far_count(); op++)
+      if (gk_model_far_field(op, GK_FF_WRITE) == 1)
+        CHECK(gk_model_far_field(op, GK_FF_CAUSE) == GK_CAUSE_NT_EVICT &&
+              gk_model_far_field(op, GK_FF_PART) == 2, "charged to the displacing partition");
+  }
+  CHECK(found, "b displaced from the NT buffer");
+  CHECK(gk_model_hint(b, 0) == 0, "displaced sector's hint back to T");
+
+  /* a poisoned set allocates nothing, in the NT buffer either */
+  setup(GK_BUILD_SMALL, 16);
+  confine(0, 0x01);
+  read32(0, a);
+  read32(0, b);
+  CHECK(gk_model_hint(a, 0) == 1, "a non-temporal");
+  CHECK(gk_model_tag_error(0, 0, GK_TERR_FLAG) == 5, "set 0 poisoned");
+  CHECK(read32(0, a) == GK_KIND_POISON_SET && gk_model_nt_lookup(a) < 0, "no NT fill");
+
+  /* invalidation by maintenance or by an error leaves the hints alone */
+  gk_model_clear_set_poison(0);
+  CHECK(gk_model_maint(GK_MAINT_INVAL, GK_SCOPE_ALL, 0, 0, 0) == 0, "invalidate all");
+  CHECK(gk_model_hint(a, 0) == 1 && gk_model_hint(b, 0) == 0, "hints kept by invalidate");
+  read32(0, c);
+  CHECK(gk_model_tag_error(0, 0, GK_TERR_IDENTITY) == 1, "identity error on c");
+  CHECK(gk_model_hint(c, 0) == 0, "hint kept by an error invalidation");
+
+  /* a partition at its maximum with no way in the set fills the NT buffer */
+  setup(GK_BUILD_SMALL, 16);
+  gk_model_set_part(3, GK_PART_MAX, 1);
+  CHECK(gk_model_commit() == 1, "partition 3 at most one sector");
+  read32(3, a);
+  CHECK(read32(3, a + 0x1000) == GK_KIND_NT_FILL, "no candidate, so the NT buffer");
+}
+
 int main(void)
 {
   struct {
@@ -1100,6 +1182,7 @@ int main(void)
     {"data and write-backs", test_data},
     {"errors and poison", test_errors},
     {"injected errors and counts", test_injection},
+    {"temporality rules", test_nt_rules},
     {"concurrency", test_concurrency},
     {"concurrency against a simulated memory", test_race},
     {"random exact traffic against a plain memory", test_random_exact},
