@@ -18,6 +18,8 @@ rtl/tag/gk_tag_bank.v
 rtl/tag/gk_tag_decide.v
 rtl/tag/gk_tag_err_drain.v
 rtl/tag/gk_tag_front.v
+rtl/tag/gk_tag_compare.v
+rtl/tag/gk_tag_resolve.v
 rtl/tag/gk_tag_hint.v
 rtl/tag/gk_tag_plru_pick.v
 rtl/tag/gk_tag_plru_update.v

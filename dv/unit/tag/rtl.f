@@ -16,5 +16,7 @@ rtl/tag/gk_tag_err_drain.v
 rtl/tag/gk_tag_hint.v
 rtl/tag/gk_tag_decide.v
 rtl/tag/gk_tag_front.v
+rtl/tag/gk_tag_compare.v
+rtl/tag/gk_tag_resolve.v
 rtl/tag/gk_tag_bank.v
 rtl/capacity/gk_capacity.v

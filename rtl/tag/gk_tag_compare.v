@@ -1,0 +1,253 @@
+// ============================================================================
+// gk_tag_compare.v : tag bank T4 compare and victim choice
+// ============================================================================
+`include "gk_defs.vh"
+
+module gk_tag_compare #(
+    parameter SET_W    = `GK_SET_W,
+    parameter WAYS     = `GK_WAYS,
+    parameter WAY_W    = `GK_WAY_W,
+    parameter NUM_PART = `GK_NUM_PART,
+    parameter ENTRY_W  = `GK_TRK_W,
+    parameter INFO_W   = 80,
+    parameter DROW_W   = 961
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Configuration and capacity classes
+    // ------------------------------------------------------------------------
+    input wire [NUM_PART*WAYS-1:0] cfg_waymask,
+    input wire [     NUM_PART-1:0] cap_over_max,
+    input wire [     NUM_PART-1:0] cap_at_max,
+    input wire [     NUM_PART-1:0] cap_above_min,
+    input wire [     NUM_PART-1:0] cap_below_min,
+    input wire [ `GK_SECTOR_W-1:0] mreq_lo,
+    input wire [ `GK_SECTOR_W-1:0] mreq_hi,
+
+    // ------------------------------------------------------------------------
+    // T3 stage and search answers
+    // ------------------------------------------------------------------------
+    input wire               t3_valid,
+    input wire [ INFO_W-1:0] t3_info,
+    input wire [ DROW_W-1:0] t3_row_data,
+    input wire [10*WAYS+1:0] t3_err,
+    input wire [   WAYS-2:0] t3_plru,
+    input wire [   WAYS-1:0] fsrch_busy_ways,
+    input wire [   WAYS-1:0] fsrch_busy_sub,
+    input wire               srch_chain,
+
+    // ------------------------------------------------------------------------
+    // Lookups ahead: T6 and the first shadow
+    // ------------------------------------------------------------------------
+    input wire                        t6_valid,
+    input wire [    `GK_SECTOR_W-1:0] t6_sector,
+    input wire [            WAYS-1:0] t6_claim,
+    input wire                        t6_row_fwd,
+    input wire [          DROW_W-1:0] t6_row_data,
+    input wire                        t6_plru_fwd,
+    input wire [            WAYS-2:0] t6_plru_data,
+    input wire                        shadow_valid,
+    input wire [SET_W-`GK_BANK_W-1:0] shadow_row,
+    input wire [    `GK_SECTOR_W-1:0] shadow_sector,
+    input wire                        shadow_dispatch,
+    input wire [           WAY_W-1:0] shadow_way,
+
+    // ------------------------------------------------------------------------
+    // T5 stage
+    // ------------------------------------------------------------------------
+    output wire               t4_valid,
+    output reg                t5_valid_reg,
+    output reg  [ INFO_W-1:0] t5_info_reg,
+    output reg  [ DROW_W-1:0] t5_row_reg,
+    output reg  [10*WAYS+1:0] t5_err_reg,
+    output reg  [   WAYS-2:0] t5_plru_reg,
+    output reg                t5_hit_reg,
+    output reg  [  WAY_W-1:0] t5_hit_way_reg,
+    output reg                t5_victim_found_reg,
+    output reg  [  WAY_W-1:0] t5_victim_way_reg,
+    output reg  [   WAYS-1:0] t5_busy_sub_reg,
+    output reg                t5_chain_reg,
+    output reg  [        2:0] t5_same_row_reg,
+    output reg  [        2:0] t5_same_sector_reg,
+    output reg                t5_mscope_reg,
+    output reg                t5_mbusy_reg
+);
+
+  `include "gk_tag_info.vh"
+
+  // ==========================================================================
+  // Field views
+  // ==========================================================================
+  reg                     t4_valid_reg;
+  reg  [      INFO_W-1:0] t4_info_reg;
+  reg  [      DROW_W-1:0] t4_row_reg;
+  reg  [       ERR_W-1:0] t4_err_reg;
+  reg  [      PLRU_W-1:0] t4_plru_reg;
+
+  wire [       ROW_W-1:0] t3_row = t3_info[I_ROW+:ROW_W];
+  wire [       ROW_W-1:0] t4_row = t4_info_reg[I_ROW+:ROW_W];
+  wire [       ROW_W-1:0] t5_row = t5_info_reg[I_ROW+:ROW_W];
+  wire [       ROW_W-1:0] t6_row = t6_sector[`GK_BANK_W+:ROW_W];
+
+  wire [`GK_SECTOR_W-1:0] t4_sector = t4_info_reg[I_SECTOR+:`GK_SECTOR_W];
+  wire [`GK_SECTOR_W-1:0] t5_sector = t5_info_reg[I_SECTOR+:`GK_SECTOR_W];
+
+  wire [  `GK_PART_W-1:0] t4_part = t4_info_reg[I_PART+:`GK_PART_W];
+  wire [       TAG_W-1:0] t4_tag = t4_info_reg[I_SECTAG+:TAG_W];
+
+  wire                    t5_internal = t5_info_reg[I_INTERNAL];
+  wire [       WAY_W-1:0] t4_mway = t4_info_reg[I_TAG+:WAY_W];
+  wire [       WAY_W-1:0] t5_mway = t5_info_reg[I_TAG+:WAY_W];
+  wire [             1:0] t4_mkind = t4_info_reg[I_PORT+:2];
+  wire                    t5_maint = t5_internal && (t5_info_reg[I_OP+:`GK_OP_W] != `GK_OP_READ);
+
+  assign t4_valid = t4_valid_reg;
+
+  // ==========================================================================
+  // T4 registers
+  // ==========================================================================
+  wire t3_snoop = t6_row_fwd && (t6_row == t3_row);
+  wire t3_plru_snoop = t6_plru_fwd && (t6_row == t3_row);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t4_valid_reg <= 1'b0;
+    end else begin
+      t4_valid_reg <= t3_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    t4_info_reg <= t3_info;
+    t4_row_reg  <= t3_snoop ? t6_row_data : t3_row_data;
+    t4_err_reg  <= t3_snoop ? {ERR_W{1'b0}} : t3_err;
+    t4_plru_reg <= t3_plru_snoop ? t6_plru_data : t3_plru;
+  end
+
+  // ==========================================================================
+  // T4: compare and victim choice
+  // ==========================================================================
+  wire t4_snoop = t6_row_fwd && (t6_row == t4_row);
+  wire [DROW_W-1:0] t4_set_row = t4_snoop ? t6_row_data : t4_row_reg;
+  wire [ERR_W-1:0] t4_set_err = t4_snoop ? {ERR_W{1'b0}} : t4_err_reg;
+  wire [PLRU_W-1:0] t4_set_plru = (t6_plru_fwd && (t6_row == t4_row)) ? t6_plru_data : t4_plru_reg;
+
+  reg [WAYS-1:0] t4_present;
+  reg [WAYS-1:0] t4_match;
+  reg [WAYS*`GK_PART_W-1:0] t4_owner;
+
+  integer w;
+  always @(*) begin
+    for (w = 0; w < WAYS; w = w + 1) begin
+      t4_present[w] = |t4_set_row[w*WAY_BITS+F_VALID+:2*`GK_SUBS];
+      t4_match[w] = t4_present[w] && (t4_set_row[w*WAY_BITS+:TAG_W] == t4_tag);
+      t4_owner[w*`GK_PART_W+:`GK_PART_W] = t4_set_row[w*WAY_BITS+TAG_W+:`GK_PART_W];
+    end
+  end
+
+  wire             t4_hit;
+  wire [WAY_W-1:0] t4_hit_way;
+
+  gk_prio_enc #(
+      .N    (WAYS),
+      .IDX_W(WAY_W)
+  ) u_hit_way (
+      .in   (t4_match),
+      .valid(t4_hit),
+      .idx  (t4_hit_way)
+  );
+
+  // Lookups ahead in the same set
+  wire t4_ahead_t5 = t5_valid_reg && (t5_row == t4_row);
+  wire t4_ahead_t6 = t6_valid && (t6_row == t4_row);
+  wire t4_ahead_s1 = shadow_valid && (shadow_row == t4_row);
+
+  // Busy ways: live records, and ways that lookups ahead in the set claim or
+  // dispatched too recently for the record search to have seen
+  wire [WAYS-1:0] one = {{(WAYS - 1) {1'b0}}, 1'b1};
+  wire [WAYS-1:0] t5_claim = ({WAYS{t5_hit_reg}} & (one << t5_hit_way_reg)) |
+                             ({WAYS{t5_victim_found_reg}} & (one << t5_victim_way_reg));
+  wire [WAYS-1:0] t4_busy = fsrch_busy_ways |
+                            ({WAYS{t4_ahead_t5 && !t5_internal}} & t5_claim) |
+                            ({WAYS{t4_ahead_t5 && t5_maint}} & (one << t5_mway)) |
+                            ({WAYS{t4_ahead_t6}} & t6_claim) |
+                            ({WAYS{t4_ahead_s1 && shadow_dispatch}} &
+                             (one << shadow_way));
+
+  wire t4_victim_found;
+  wire [WAY_W-1:0] t4_victim_way;
+
+  // ==========================================================================
+  // T4: maintenance scope
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WAY_BITS-1:0] t4_mbits = t4_set_row[t4_mway*WAY_BITS+:WAY_BITS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`GK_SECTOR_W-1:0] t4_msector = {t4_mbits[0+:TAG_W], t4_info_reg[I_SECTOR+:SET_W]};
+  wire [`GK_PART_W-1:0] t4_mowner = t4_mbits[TAG_W+:`GK_PART_W];
+  wire [WAYS-1:0] t4_owner_mask = cfg_waymask[t4_mowner*WAYS+:WAYS];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_PART-1:0] t4_owner_over = cap_over_max >> t4_mowner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg t4_mscope;
+
+  always @(*) begin
+    case (t4_mkind)
+      SCOPE_RANGE: t4_mscope = (t4_msector >= mreq_lo) && (t4_msector <= mreq_hi);
+      SCOPE_PART:  t4_mscope = (t4_mowner == t4_part);
+      SCOPE_ALL:   t4_mscope = 1'b1;
+      default:     t4_mscope = !t4_owner_mask[t4_mway] || t4_owner_over[0];
+    endcase
+  end
+
+  gk_tag_victim #(
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .NUM_PART(NUM_PART)
+  ) u_victim (
+      .present  (t4_present),
+      .owner    (t4_owner),
+      .busy     (t4_busy),
+      .waymask  (cfg_waymask[t4_part*WAYS+:WAYS]),
+      .part     (t4_part),
+      .over_max (cap_over_max),
+      .at_max   (cap_at_max),
+      .above_min(cap_above_min),
+      .below_min(cap_below_min),
+      .plru     (t4_set_plru),
+      .found    (t4_victim_found),
+      .way      (t4_victim_way)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t5_valid_reg <= 1'b0;
+    end else begin
+      t5_valid_reg <= t4_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    t5_info_reg <= t4_info_reg;
+    t5_row_reg <= t4_set_row;
+    t5_err_reg <= t4_set_err;
+    t5_plru_reg <= t4_set_plru;
+    t5_hit_reg <= t4_hit;
+    t5_hit_way_reg <= t4_hit_way;
+    t5_victim_found_reg <= t4_victim_found;
+    t5_victim_way_reg <= t4_victim_way;
+    t5_busy_sub_reg <= fsrch_busy_sub;
+    t5_chain_reg <= srch_chain;
+    t5_same_row_reg <= {t4_ahead_s1, t4_ahead_t6, t4_ahead_t5};
+    t5_same_sector_reg <= {
+      t4_ahead_s1 && (shadow_sector == t4_sector),
+      t4_ahead_t6 && (t6_sector == t4_sector),
+      t4_ahead_t5 && !t5_internal && (t5_sector == t4_sector)
+    };
+    t5_mscope_reg <= t4_mscope;
+    t5_mbusy_reg <= t4_busy[t4_mway];
+  end
+
+endmodule

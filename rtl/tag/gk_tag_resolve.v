@@ -1,0 +1,490 @@
+// ============================================================================
+// gk_tag_resolve.v : tag bank T5 decision and T6 outputs
+// ============================================================================
+`include "gk_defs.vh"
+
+module gk_tag_resolve #(
+    parameter SET_W   = `GK_SET_W,
+    parameter WAYS    = `GK_WAYS,
+    parameter WAY_W   = `GK_WAY_W,
+    parameter ENTRY_W = `GK_TRK_W,
+    parameter INFO_W  = 80,
+    parameter DROW_W  = 961
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // T5 stage
+    // ------------------------------------------------------------------------
+    input wire               t5_valid_reg,
+    input wire [ INFO_W-1:0] t5_info_reg,
+    input wire [ DROW_W-1:0] t5_row_reg,
+    input wire [10*WAYS+1:0] t5_err_reg,
+    input wire [   WAYS-2:0] t5_plru_reg,
+    input wire               t5_hit_reg,
+    input wire [  WAY_W-1:0] t5_hit_way_reg,
+    input wire               t5_victim_found_reg,
+    input wire [  WAY_W-1:0] t5_victim_way_reg,
+    input wire [   WAYS-1:0] t5_busy_sub_reg,
+    input wire               t5_chain_reg,
+    input wire [        2:0] t5_same_row_reg,
+    input wire [        2:0] t5_same_sector_reg,
+    input wire               t5_mscope_reg,
+    input wire               t5_mbusy_reg,
+
+    // ------------------------------------------------------------------------
+    // Capacity approval, credits and error reporting room
+    // ------------------------------------------------------------------------
+    output wire                  cap_req_valid,
+    output wire [`GK_PART_W-1:0] cap_req_part,
+    output wire                  cap_req_victim_valid,
+    output wire [`GK_PART_W-1:0] cap_req_victim_part,
+    input  wire                  cap_grant,
+    input  wire                  nr_credit,
+    input  wire                  fe_credit,
+    input  wire                  err_busy,
+    output wire                  repend,
+
+    // ------------------------------------------------------------------------
+    // T6 state for the front, compare stage and error drain
+    // ------------------------------------------------------------------------
+    output reg                         t6_valid_reg,
+    output wire [    `GK_SECTOR_W-1:0] t6_sector,
+    output reg  [            WAYS-1:0] t6_claim_reg,
+    output reg                         t6_row_write_reg,
+    output reg  [          DROW_W-1:0] t6_row_reg,
+    output reg                         t6_plru_write_reg,
+    output reg  [            WAYS-2:0] t6_plru_reg,
+    output reg                         t6_hint_write_reg,
+    output reg  [      `GK_PART_W-1:0] t6_hint_part_reg,
+    output reg                         t6_hint_nt_reg,
+    output reg                         t6_err_load_reg,
+    output reg  [         10*WAYS+1:0] t6_err_reg,
+    output wire                        t6_mdrop,
+    output reg  [      `GK_PART_W-1:0] t6_mdrop_part_reg,
+    output reg                         shadow_valid_reg,
+    output reg  [SET_W-`GK_BANK_W-1:0] shadow_row_reg,
+    output reg  [    `GK_SECTOR_W-1:0] shadow_sector_reg,
+    output wire                        shadow_dispatch,
+    output wire [           WAY_W-1:0] shadow_way,
+
+    // ------------------------------------------------------------------------
+    // Decision, dispatches, monitor events and maintenance response (T6)
+    // ------------------------------------------------------------------------
+    output wire                      dec_valid,
+    output wire [       ENTRY_W-1:0] dec_entry,
+    output wire [     `GK_DEC_W-1:0] dec_kind,
+    output wire [     `GK_RPL_W-1:0] dec_reason,
+    output wire                      nr_valid,
+    output wire [         SET_W-1:0] nr_set,
+    output wire [         WAY_W-1:0] nr_way,
+    output wire [     `GK_SUB_W-1:0] nr_sub,
+    output wire [    `GK_BEAT_W-1:0] nr_beat_first,
+    output wire [    `GK_BEAT_W-1:0] nr_beat_last,
+    output wire [               1:0] nr_port,
+    output wire [`GK_PORT_TAG_W-1:0] nr_tag,
+    output wire                      fe_valid,
+    output wire [       ENTRY_W-1:0] fe_entry,
+    output wire [   `GK_FE_OP_W-1:0] fe_op,
+    output wire [  `GK_SSADDR_W-1:0] fe_ssaddr,
+    output wire [    `GK_PART_W-1:0] fe_part,
+    output wire [               1:0] fe_port,
+    output wire [`GK_PORT_TAG_W-1:0] fe_tag,
+    output wire [    `GK_BEAT_W-1:0] fe_beat_first,
+    output wire [    `GK_BEAT_W-1:0] fe_beat_last,
+    output wire [         WAY_W-1:0] fe_way,
+    output wire                      fe_wb_valid,
+    output wire [  `GK_SECTOR_W-1:0] fe_wb_sector,
+    output wire [      `GK_SUBS-1:0] fe_wb_mask,
+    output wire [      `GK_SUBS-1:0] fe_wb_poison,
+    output wire [    `GK_PART_W-1:0] fe_wb_part,
+    output wire                      mon_valid,
+    output wire [    `GK_PART_W-1:0] mon_part,
+    output wire                      mon_hit,
+    output wire                      mon_miss,
+    output wire                      mon_vsub_inc,
+    output wire                      mon_evict,
+    output wire [    `GK_PART_W-1:0] mon_evict_part,
+    output wire [       `GK_SUB_W:0] mon_evict_vsubs,
+    output wire                      mrsp_valid,
+    output wire                      mrsp_retry,
+    output wire [         SET_W-1:0] mrsp_set,
+    output wire [         WAY_W-1:0] mrsp_way
+);
+
+  `include "gk_tag_info.vh"
+
+  // ==========================================================================
+  // T6 registers and the two shadows that follow it
+  // ==========================================================================
+  reg [INFO_W-1:0] t6_info_reg;
+  reg [`GK_DEC_W-1:0] t6_kind_reg;
+  reg [`GK_RPL_W-1:0] t6_reason_reg;
+  reg t6_stream_reg;
+  reg t6_dispatch_reg;
+  reg [`GK_FE_OP_W-1:0] t6_fe_op_reg;
+  reg [WAY_W-1:0] t6_way_reg;
+  reg t6_maint_reg;
+  reg t6_mretry_reg;
+  reg t6_mdrop_reg;
+  reg [`GK_PART_W-1:0] t6_wb_part_reg;
+  reg t6_wb_valid_reg;
+  reg [`GK_SECTOR_W-1:0] t6_wb_sector_reg;
+  reg [`GK_SUBS-1:0] t6_wb_mask_reg;
+  reg [`GK_SUBS-1:0] t6_wb_poison_reg;
+  reg t6_way_change_reg;
+  reg t6_lost_change_reg;
+  reg t6_mon_hit_reg;
+  reg t6_mon_vsub_inc_reg;
+  reg t6_mon_evict_reg;
+  reg [`GK_PART_W-1:0] t6_mon_evict_part_reg;
+  reg [`GK_SUB_W:0] t6_mon_evict_vsubs_reg;
+
+  reg [2*`GK_SUB_W-1:0] shadow_sub_reg;
+  reg [1:0] shadow_holds_reg;
+  reg [1:0] shadow_dispatch_reg;
+  reg [2*WAY_W-1:0] shadow_way_reg;
+  reg [2*`GK_SUBS-1:0] shadow_wb_mask_reg;
+
+  // ==========================================================================
+  // Field views
+  // ==========================================================================
+  wire [ROW_W-1:0] t6_row = t6_info_reg[I_ROW+:ROW_W];
+  assign t6_sector = t6_info_reg[I_SECTOR+:`GK_SECTOR_W];
+  wire [`GK_SUB_W-1:0] t5_sub = t5_info_reg[I_SUB+:`GK_SUB_W];
+  wire [`GK_PART_W-1:0] t5_part = t5_info_reg[I_PART+:`GK_PART_W];
+  wire [TAG_W-1:0] t5_tag = t5_info_reg[I_SECTAG+:TAG_W];
+  wire t5_internal = t5_info_reg[I_INTERNAL];
+  wire t6_internal = t6_info_reg[I_INTERNAL];
+  wire t6_lookup = t6_valid_reg && !t6_internal;
+  wire [WAY_W-1:0] t5_mway = t5_info_reg[I_TAG+:WAY_W];
+  wire t5_maint = t5_internal && (t5_info_reg[I_OP+:`GK_OP_W] != `GK_OP_READ);
+
+  wire t6_plru_fwd = t6_valid_reg && t6_plru_write_reg;
+  wire t6_row_fwd = t6_valid_reg && t6_row_write_reg;
+  wire [WAYS-1:0] one = {{(WAYS - 1) {1'b0}}, 1'b1};
+
+  // ==========================================================================
+  // T5: forwarding from T6 and the hit recheck
+  // ==========================================================================
+  // Bit 0 of the same-row flags now names the lookup in T6, bit 1 the first
+  // shadow and bit 2 the second.
+  wire t5_snoop = t6_row_fwd && t5_same_row_reg[0];
+  wire [DROW_W-1:0] t5_set_row = t5_snoop ? t6_row_reg : t5_row_reg;
+  wire [ERR_W-1:0] t5_set_err = t5_snoop ? {ERR_W{1'b0}} : t5_err_reg;
+  wire [PLRU_W-1:0] t5_set_plru = (t6_plru_fwd && t5_same_row_reg[0]) ? t6_plru_reg : t5_plru_reg;
+
+  // The lookup in T6 changed at most one way, and only that way can turn
+  // this lookup's hit into a miss or its miss into a hit.
+  wire t5_way_changed = t5_snoop && t6_way_change_reg;
+  wire t5_hit = t5_way_changed ?
+      (t5_same_sector_reg[0] || (t5_hit_reg && (t5_hit_way_reg != t6_way_reg))) : t5_hit_reg;
+  wire [WAY_W-1:0] t5_hit_way = (t5_way_changed && t5_same_sector_reg[0]) ? t6_way_reg :
+                                t5_hit_way_reg;
+  wire t5_stale = t5_snoop && t6_lost_change_reg;
+
+  // Records on the hit subsector, including dispatches made since the search.
+  // Poison reads and write-arounds touch no near location and leave none.
+  wire t6_record = t6_valid_reg && t6_dispatch_reg && (t6_wb_valid_reg ||
+      (!t6_internal && (t6_fe_op_reg != `GK_FE_POISON_READ) && (t6_fe_op_reg != FE_WRITE_AROUND)));
+
+  function own_record;
+    input dispatched;
+    input [WAY_W-1:0] way;
+    input [`GK_SUB_W-1:0] sub;
+    input [`GK_SUBS-1:0] wb_mask;
+    input [WAY_W-1:0] hit_way;
+    input [`GK_SUB_W-1:0] hit_sub;
+    begin
+      own_record = dispatched && (way == hit_way) && ((sub == hit_sub) || wb_mask[hit_sub]);
+    end
+  endfunction
+
+  wire t5_busy_sub = t5_busy_sub_reg[t5_hit_way] || (t5_same_row_reg[0] && own_record(
+      t6_record,
+      t6_way_reg,
+      t6_info_reg[I_SUB+:`GK_SUB_W],
+      t6_wb_valid_reg ? t6_wb_mask_reg : {`GK_SUBS{1'b0}},
+      t5_hit_way,
+      t5_sub
+  )) || (t5_same_row_reg[1] && own_record(
+      shadow_dispatch_reg[0],
+      shadow_way_reg[0+:WAY_W],
+      shadow_sub_reg[0+:`GK_SUB_W],
+      shadow_wb_mask_reg[0+:`GK_SUBS],
+      t5_hit_way,
+      t5_sub
+  )) || (t5_same_row_reg[2] && own_record(
+      shadow_dispatch_reg[1],
+      shadow_way_reg[WAY_W+:WAY_W],
+      shadow_sub_reg[`GK_SUB_W+:`GK_SUB_W],
+      shadow_wb_mask_reg[`GK_SUBS+:`GK_SUBS],
+      t5_hit_way,
+      t5_sub
+  ));
+
+  // Chains the tracker cannot see yet: older lookups of the sector that
+  // chained or replayed in the last three cycles
+  wire t6_holds = t6_lookup && ((t6_kind_reg == `GK_DEC_CHAIN) || (t6_kind_reg == `GK_DEC_REPLAY));
+  wire t5_chain = t5_valid_reg && !t5_internal && !t5_info_reg[I_HEAD] &&
+      (t5_chain_reg || (t5_same_sector_reg[0] && t6_holds) ||
+       (t5_same_sector_reg[1] && shadow_holds_reg[0]) ||
+       (t5_same_sector_reg[2] && shadow_holds_reg[1]));
+
+  // ==========================================================================
+  // T5: credits and error reporting room
+  // ==========================================================================
+  reg [`GK_CREDIT_W-1:0] nr_credits_reg;
+  reg [`GK_CREDIT_W-1:0] fe_credits_reg;
+
+  wire t5_has_errors = |t5_set_err[0+:4*WAYS+2];
+  wire t5_has_lost = |t5_set_err[2*WAYS+:2*WAYS] || t5_set_err[4*WAYS+1];
+  wire t5_err_block = t5_has_errors && (err_busy || (t6_valid_reg && t6_err_load_reg));
+
+  // ==========================================================================
+  // T5: decision
+  // ==========================================================================
+  wire [`GK_DEC_W-1:0] decide_kind;
+  wire [`GK_RPL_W-1:0] decide_reason;
+  wire decide_stream;
+  wire decide_dispatch;
+  wire [`GK_FE_OP_W-1:0] decide_fe_op;
+  wire [WAY_W-1:0] decide_way;
+  wire decide_wb_valid;
+  wire [`GK_SECTOR_W-1:0] decide_wb_sector;
+  wire [`GK_SUBS-1:0] decide_wb_mask;
+  wire [`GK_SUBS-1:0] decide_wb_poison;
+  wire [`GK_PART_W-1:0] decide_wb_part;
+  wire decide_maint;
+  wire decide_maint_retry;
+  wire decide_maint_drop;
+  wire [`GK_PART_W-1:0] decide_maint_drop_part;
+  wire [DROW_W-1:0] decide_row;
+  wire decide_row_write;
+  wire decide_way_change;
+  wire decide_lost_change;
+  wire decide_err_load;
+  wire [PLRU_W-1:0] decide_plru;
+  wire decide_plru_write;
+  wire decide_hint_write;
+  wire [`GK_PART_W-1:0] decide_hint_part;
+  wire decide_hint_nt;
+  wire decide_mon_hit;
+  wire decide_mon_vsub_inc;
+  wire decide_mon_evict;
+  wire [`GK_PART_W-1:0] decide_mon_evict_part;
+  wire [`GK_SUB_W:0] decide_mon_evict_vsubs;
+
+  gk_tag_decide #(
+      .SET_W(SET_W),
+      .WAYS (WAYS),
+      .WAY_W(WAY_W),
+      .TAG_W(TAG_W)
+  ) u_decide (
+      .valid               (t5_valid_reg),
+      .internal            (t5_internal),
+      .op                  (t5_info_reg[I_OP+:`GK_OP_W]),
+      .full                (t5_info_reg[I_FULL]),
+      .sub                 (t5_sub),
+      .part                (t5_part),
+      .tag                 (t5_tag),
+      .set                 (t5_info_reg[I_SECTOR+:SET_W]),
+      .row                 (t5_set_row),
+      .plru                (t5_set_plru),
+      .hit                 (t5_hit),
+      .hit_way             (t5_hit_way),
+      .victim_found        (t5_victim_found_reg),
+      .victim_way          (t5_victim_way_reg),
+      .chain               (t5_chain),
+      .busy_sub            (t5_busy_sub),
+      .stale               (t5_stale),
+      .has_errors          (t5_has_errors),
+      .has_lost            (t5_has_lost),
+      .err_block           (t5_err_block),
+      .nr_credit_ok        (nr_credits_reg != {`GK_CREDIT_W{1'b0}}),
+      .fe_credit_ok        (fe_credits_reg != {`GK_CREDIT_W{1'b0}}),
+      .maint_way           (t5_mway),
+      .maint_in_scope      (t5_mscope_reg),
+      .maint_busy          (t5_mbusy_reg),
+      .drop_busy           (err_busy || (t6_valid_reg && t6_err_load_reg)),
+      .cap_req_valid       (cap_req_valid),
+      .cap_req_victim_valid(cap_req_victim_valid),
+      .cap_req_victim_part (cap_req_victim_part),
+      .cap_grant           (cap_grant),
+      .dec_kind            (decide_kind),
+      .dec_reason          (decide_reason),
+      .stream              (decide_stream),
+      .dispatch            (decide_dispatch),
+      .fe_op               (decide_fe_op),
+      .action_way          (decide_way),
+      .wb_valid            (decide_wb_valid),
+      .wb_sector           (decide_wb_sector),
+      .wb_mask             (decide_wb_mask),
+      .wb_poison           (decide_wb_poison),
+      .wb_part             (decide_wb_part),
+      .maint               (decide_maint),
+      .maint_retry         (decide_maint_retry),
+      .maint_drop          (decide_maint_drop),
+      .maint_drop_part     (decide_maint_drop_part),
+      .repend              (repend),
+      .row_next            (decide_row),
+      .row_write           (decide_row_write),
+      .way_change          (decide_way_change),
+      .lost_change         (decide_lost_change),
+      .err_load            (decide_err_load),
+      .plru_next           (decide_plru),
+      .plru_write          (decide_plru_write),
+      .hint_write          (decide_hint_write),
+      .hint_part           (decide_hint_part),
+      .hint_nt             (decide_hint_nt),
+      .mon_hit             (decide_mon_hit),
+      .mon_vsub_inc        (decide_mon_vsub_inc),
+      .mon_evict           (decide_mon_evict),
+      .mon_evict_part      (decide_mon_evict_part),
+      .mon_evict_vsubs     (decide_mon_evict_vsubs)
+  );
+
+  assign cap_req_part = t5_part;
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nr_credits_reg <= `GK_NR_CREDITS;
+      fe_credits_reg <= `GK_FE_CREDITS;
+    end else begin
+      nr_credits_reg <= nr_credits_reg - {{(`GK_CREDIT_W - 1) {1'b0}}, decide_stream} +
+                        {{(`GK_CREDIT_W - 1) {1'b0}}, nr_credit};
+      fe_credits_reg <= fe_credits_reg - {{(`GK_CREDIT_W - 1) {1'b0}}, decide_dispatch} +
+                        {{(`GK_CREDIT_W - 1) {1'b0}}, fe_credit};
+    end
+  end
+
+  // ==========================================================================
+  // T6
+  // ==========================================================================
+  wire [WAYS-1:0] t5_claim_final = ({WAYS{t5_hit}} & (one << t5_hit_way)) |
+                                   ({WAYS{t5_victim_found_reg}} & (one << t5_victim_way_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t6_valid_reg <= 1'b0;
+    end else begin
+      t6_valid_reg <= t5_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    t6_info_reg <= t5_info_reg;
+    t6_kind_reg <= decide_kind;
+    t6_reason_reg <= decide_reason;
+    t6_stream_reg <= decide_stream;
+    t6_dispatch_reg <= decide_dispatch;
+    t6_fe_op_reg <= decide_fe_op;
+    t6_way_reg <= decide_way;
+    t6_claim_reg <= t5_maint ? (one << t5_mway) : t5_internal ? {WAYS{1'b0}} : t5_claim_final;
+    t6_maint_reg <= decide_maint;
+    t6_mretry_reg <= decide_maint_retry;
+    t6_mdrop_reg <= decide_maint_drop;
+    t6_mdrop_part_reg <= decide_maint_drop_part;
+    t6_wb_part_reg <= decide_wb_part;
+    t6_wb_valid_reg <= decide_wb_valid;
+    t6_wb_sector_reg <= decide_wb_sector;
+    t6_wb_mask_reg <= decide_wb_mask;
+    t6_wb_poison_reg <= decide_wb_poison;
+    t6_row_write_reg <= decide_row_write;
+    t6_row_reg <= decide_row;
+    t6_way_change_reg <= decide_way_change;
+    t6_lost_change_reg <= decide_lost_change;
+    t6_err_load_reg <= decide_err_load;
+    t6_err_reg <= t5_set_err;
+    t6_plru_write_reg <= decide_plru_write;
+    t6_plru_reg <= decide_plru;
+    t6_hint_write_reg <= decide_hint_write;
+    t6_hint_part_reg <= decide_hint_part;
+    t6_hint_nt_reg <= decide_hint_nt;
+    t6_mon_hit_reg <= decide_mon_hit;
+    t6_mon_vsub_inc_reg <= decide_mon_vsub_inc;
+    t6_mon_evict_reg <= decide_mon_evict;
+    t6_mon_evict_part_reg <= decide_mon_evict_part;
+    t6_mon_evict_vsubs_reg <= decide_mon_evict_vsubs;
+  end
+
+  // Shadows of the two lookups that left T6
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid_reg    <= 1'b0;
+      shadow_holds_reg    <= 2'b00;
+      shadow_dispatch_reg <= 2'b00;
+    end else begin
+      shadow_valid_reg    <= t6_lookup || t6_record;
+      shadow_holds_reg    <= {shadow_holds_reg[0], t6_holds};
+      shadow_dispatch_reg <= {shadow_dispatch_reg[0], t6_record};
+    end
+  end
+
+  always @(posedge clk) begin
+    shadow_row_reg <= t6_row;
+    shadow_sub_reg <= {shadow_sub_reg[0+:`GK_SUB_W], t6_info_reg[I_SUB+:`GK_SUB_W]};
+    shadow_way_reg <= {shadow_way_reg[0+:WAY_W], t6_way_reg};
+    shadow_wb_mask_reg <= {
+      shadow_wb_mask_reg[0+:`GK_SUBS], t6_wb_valid_reg ? t6_wb_mask_reg : {`GK_SUBS{1'b0}}
+    };
+    shadow_sector_reg <= t6_sector;
+  end
+
+  // ==========================================================================
+  // Outputs to the tracker, schedulers and fill engine
+  // ==========================================================================
+  assign dec_valid       = t6_lookup;
+  assign dec_entry       = t6_info_reg[I_ENTRY+:ENTRY_W];
+  assign dec_kind        = t6_kind_reg;
+  assign dec_reason      = t6_reason_reg;
+
+  assign nr_valid        = t6_lookup && t6_stream_reg;
+  assign nr_set          = t6_info_reg[I_SECTOR+:SET_W];
+  assign nr_way          = t6_way_reg;
+  assign nr_sub          = t6_info_reg[I_SUB+:`GK_SUB_W];
+  assign nr_beat_first   = t6_info_reg[I_FIRST+:`GK_BEAT_W];
+  assign nr_beat_last    = t6_info_reg[I_LAST+:`GK_BEAT_W];
+  assign nr_port         = t6_info_reg[I_PORT+:2];
+  assign nr_tag          = t6_info_reg[I_TAG+:`GK_PORT_TAG_W];
+
+  assign fe_valid        = t6_valid_reg && t6_dispatch_reg;
+  assign fe_entry        = t6_info_reg[I_ENTRY+:ENTRY_W];
+  assign fe_op           = t6_fe_op_reg;
+  assign fe_ssaddr       = t6_info_reg[I_SSADDR+:`GK_SSADDR_W];
+  assign fe_part         = t6_info_reg[I_PART+:`GK_PART_W];
+  assign fe_port         = t6_info_reg[I_PORT+:2];
+  assign fe_tag          = t6_info_reg[I_TAG+:`GK_PORT_TAG_W];
+  assign fe_beat_first   = t6_info_reg[I_FIRST+:`GK_BEAT_W];
+  assign fe_beat_last    = t6_info_reg[I_LAST+:`GK_BEAT_W];
+  assign fe_way          = t6_way_reg;
+  assign fe_wb_valid     = t6_wb_valid_reg;
+  assign fe_wb_sector    = t6_wb_sector_reg;
+  assign fe_wb_mask      = t6_wb_mask_reg;
+  assign fe_wb_poison    = t6_wb_poison_reg;
+  assign fe_wb_part      = t6_wb_part_reg;
+
+  assign mrsp_valid      = t6_valid_reg && t6_maint_reg;
+  assign mrsp_retry      = t6_mretry_reg;
+  assign mrsp_set        = t6_info_reg[I_SECTOR+:SET_W];
+  assign mrsp_way        = t6_info_reg[I_TAG+:WAY_W];
+
+  assign mon_valid       = t6_lookup && (t6_stream_reg || t6_dispatch_reg);
+  assign mon_part        = t6_info_reg[I_PART+:`GK_PART_W];
+  assign mon_hit         = mon_valid && t6_mon_hit_reg;
+  assign mon_miss        = mon_valid && !t6_mon_hit_reg;
+  assign mon_vsub_inc    = mon_valid && t6_mon_vsub_inc_reg;
+  assign mon_evict       = mon_valid && t6_mon_evict_reg;
+  assign mon_evict_part  = t6_mon_evict_part_reg;
+  assign mon_evict_vsubs = t6_mon_evict_vsubs_reg;
+
+  wire t6_mdrop_valid = t6_valid_reg && t6_mdrop_reg;
+  assign t6_mdrop        = t6_mdrop_valid;
+  assign shadow_dispatch = shadow_dispatch_reg[0];
+  assign shadow_way      = shadow_way_reg[0+:WAY_W];
+
+endmodule
