@@ -4,7 +4,8 @@
 module gk_lib_ram_1rw_chk #(
     parameter int WIDTH  = 32,
     parameter int DEPTH  = 64,
-    parameter int ADDR_W = 6
+    parameter int ADDR_W = 6,
+    parameter int HOLD   = 1
 ) (
     input logic              clk,
     input logic              en,
@@ -67,15 +68,17 @@ module gk_lib_ram_1rw_chk #(
   a_read_data :
   assert property (@(posedge clk) expect_reg |-> rdata == expected_reg);
 
+  // Without the hold register rdata is valid only in the cycle after a read
   a_read_held :
-  assert property (@(posedge clk) started_reg && !read_reg |-> $stable(rdata));
+  assert property (@(posedge clk) started_reg && !read_reg && (HOLD != 0) |-> $stable(rdata));
 
 endmodule
 
 bind gk_ram_1rw gk_lib_ram_1rw_chk #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .HOLD  (HOLD)
 ) u_lib_ram_1rw_chk (
     .clk  (clk),
     .en   (en),

@@ -4,7 +4,8 @@
 module gk_ram_1rw #(
     parameter WIDTH  = 32,
     parameter DEPTH  = 64,
-    parameter ADDR_W = 6
+    parameter ADDR_W = 6,
+    parameter HOLD   = 1
 ) (
     input  wire              clk,
     input  wire              en,
@@ -36,7 +37,8 @@ module gk_ram_1rw #(
       gk_ram_1rw_tiles #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .HOLD  (HOLD)
       ) u_tiles (
           .clk  (clk),
           .en   (en),

@@ -4,7 +4,8 @@
 module gk_ram_1rw_tiles #(
     parameter WIDTH  = 1184,
     parameter DEPTH  = 2048,
-    parameter ADDR_W = 11
+    parameter ADDR_W = 11,
+    parameter HOLD   = 1
 ) (
     input  wire              clk,
     input  wire              en,
@@ -253,23 +254,35 @@ module gk_ram_1rw_tiles #(
   // A macro output is undefined after a write or an idle cycle, so the word
   // read is kept in hold_reg and rdata switches to it one cycle after a read.
   // read_reg and read_row_reg have no reset because the array has none. They
-  // are known after the first cycle with en known.
-  reg              read_reg;
+  // are known after the first cycle with en known. With HOLD at 0 rdata is
+  // valid only in the cycle after the read, and the hold register is left out.
   reg  [ROW_W-1:0] read_row_reg;
-  reg  [WIDTH-1:0] hold_reg;
 
   wire [WIDTH-1:0] read_word = tile_rdata[read_row_reg*PAD_W+:WIDTH];
 
   always @(posedge clk) begin
-    read_reg <= en && !we;
     if (en && !we) begin
       read_row_reg <= row_sel;
     end
-    if (read_reg) begin
-      hold_reg <= read_word;
-    end
   end
 
-  assign rdata = read_reg ? read_word : hold_reg;
+  generate
+    if (HOLD) begin : g_hold
+      reg             read_reg;
+      reg [WIDTH-1:0] hold_reg;
+
+      always @(posedge clk) begin
+        read_reg <= en && !we;
+        if (read_reg) begin
+          hold_reg <= read_word;
+        end
+      end
+
+      assign rdata = read_reg ? read_word : hold_reg;
+
+    end else begin : g_direct
+      assign rdata = read_word;
+    end
+  endgenerate
 
 endmodule

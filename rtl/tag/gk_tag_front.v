@@ -88,6 +88,8 @@ module gk_tag_front #(
   reg  [INFO_W-1:0] t2_info_reg;
   reg               t2_plru_fwd_reg;
   reg  [PLRU_W-1:0] t2_plru_reg;
+  reg               t2_row_fwd_reg;
+  reg  [DROW_W-1:0] t2_row_data_reg;
 
   wire [ ROW_W-1:0] t1_row = t1_info[I_ROW+:ROW_W];
   wire [ ROW_W-1:0] t2_row = t2_info_reg[I_ROW+:ROW_W];
@@ -136,7 +138,8 @@ module gk_tag_front #(
       .push_valid (queue_push),
       .push_row   (row_index),
       .push_data  (row_data),
-      .find_row   (t2_row),
+      .find_valid (t1_load),
+      .find_row   (t1_row),
       .find_hit   (queue_hit),
       .find_data  (queue_data),
       .write_slot (queue_slot),
@@ -165,10 +168,13 @@ module gk_tag_front #(
   wire [RAW_W-1:0] ram_wdata = init_busy_reg ? {RAW_W{1'b0}} : write_raw;
   wire [RAW_W-1:0] ram_rdata;
 
+  // The row is taken only in the cycle after its read, so the wrapper keeps
+  // no hold register
   gk_ram_1rw #(
       .WIDTH (RAW_W),
       .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
+      .ADDR_W(ROW_W),
+      .HOLD  (0)
   ) u_row_ram (
       .clk  (clk),
       .en   (ram_enable),
@@ -283,7 +289,7 @@ module gk_tag_front #(
   assign lk_ready = lk_ready_reg;
 
   // ==========================================================================
-  // T2: RAM output, forwarding from the queue
+  // T2: RAM output, forwarding from the queue and from T6
   // ==========================================================================
   wire plru_fwd = update_valid && plru_write;
   wire row_fwd = update_valid && row_write;
@@ -300,6 +306,14 @@ module gk_tag_front #(
     t2_info_reg     <= t1_info;
     t2_plru_fwd_reg <= plru_fwd && (row_index == t1_row);
     t2_plru_reg     <= plru_data;
+    t2_row_fwd_reg  <= row_fwd && (row_index == t1_row);
+  end
+
+  // A row written in the T1 cycle is too late for the queue's read
+  always @(posedge clk) begin
+    if (row_fwd && (row_index == t1_row)) begin
+      t2_row_data_reg <= row_data;
+    end
   end
 
   wire [DROW_W-1:0] ram_row;
@@ -332,8 +346,9 @@ module gk_tag_front #(
 
   always @(posedge clk) begin
     t3_info_reg <= t2_info_reg;
-    t3_row_reg  <= t2_snoop ? row_data : queue_hit ? queue_data : ram_row;
-    t3_err_reg  <= (t2_snoop || queue_hit) ? {ERR_W{1'b0}} : ram_errors;
+    t3_row_reg  <= t2_snoop ? row_data : t2_row_fwd_reg ? t2_row_data_reg :
+                   queue_hit ? queue_data : ram_row;
+    t3_err_reg <= (t2_snoop || t2_row_fwd_reg || queue_hit) ? {ERR_W{1'b0}} : ram_errors;
     t3_plru_reg <= t2_plru_snoop ? plru_data : t2_plru_fwd_reg ? t2_plru_reg : plru_rdata;
   end
 
