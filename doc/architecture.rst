@@ -28,7 +28,9 @@ The common library (rtl/lib) holds the RAM wrappers gk_ram_1rw and
 gk_ram_1r1w, the FIFO, the round-robin, weighted round-robin and priority
 encoders, and the SECDED encoder and decoder. A RAM wrapper keeps an array
 of up to 4,096 bits in flops and builds a larger one from ASAP7 macros in
-synthesis.
+synthesis. A macro-built RAM keeps the last word read in a hold register,
+except where its HOLD parameter is 0 because the word is taken only in the
+cycle after the read (the tag RAM).
 
 2. Request path
 ===============
@@ -39,19 +41,19 @@ synthesis.
 A read hit passes the registers below. The cycle in which the slave AR
 handshake takes place is cycle 0, and the near AR is presented in cycle 8.
 
-===== ============================= =====================================================
+===== ============================= ========================================================
 Edge  Register                      Work in the cycle before it
-===== ============================= =====================================================
+===== ============================= ========================================================
 E0    AR intake FIFO                AR handshake
 E1    Port candidate register       Split into a piece, partition arbitration
 E2    Tracker lookup register (T1)  Allocation, bank arbitration
 E3    Tag RAM output (T2)           Tag RAM read, pseudo-LRU read
 E4    T3                            SECDED decode, tracker and record searches issued
-E5    T4                            Tag compare, victim choice, forwarding
-E6    T5                            Decision, capacity approval, credit spend
+E5    T4                            Tag compare, victim choice, capacity request, forwarding
+E6    T5                            Capacity approval, decision, credit spend
 E7    T6                            Dispatch, decision to the tracker, row update queued
 E8    Near AR register              Near port arbitration (an empty queue is bypassed)
-===== ============================= =====================================================
+===== ============================= ========================================================
 
 The tracker's lookup register is the T1 register of the bank, so the bank
 drives the tag RAM address straight from it.
@@ -130,6 +132,24 @@ every update decided before the lookup: the RAM read is combined with the
 newest queued row of the set, and every row update of the set made after
 that read is forwarded, so a lookup never writes a row from an older copy.
 
+Row writes wait in an eight-entry queue that holds at most one entry per
+set and is written to the tag RAM in cycles with no lookup. The rows sit in
+a gk_ram_1r1w, and the set numbers and valid bits in flops. The queue is
+searched at T1 and its one read port reads the matching row for T2. In
+other cycles the read port stages any queued row in its output register,
+and a staged row is written to the tag RAM in the next free cycle unless a
+newer row of its set has been pushed since. A row pushed in the T1 cycle of
+a lookup of the same set is kept in a T2 register, because the RAM read
+returns the older word.
+
+Victim choice at T4 sees the pseudo-LRU bits and the capacity margins as a
+sequential order would leave them after the lookup in T5. The T5 lookup's
+pseudo-LRU access is forwarded before its capacity approval is known, as if
+approved, while T5 itself keeps the bits without it, so a refused lookup
+leaves no trace in the array. Its capacity request and the charge of the
+lookup in T6 are added to the registered margins in the same way. Charges
+of other banks reach the margins one or two cycles later.
+
 2.6 Dispatch credits
 --------------------
 
@@ -137,6 +157,50 @@ The near scheduler and the fill and eviction engine keep a queue per bank,
 eight and four entries deep. A bank spends a credit at T5 and gets it back
 when the receiver pops the entry, so a T6 dispatch is never refused. A
 lookup that finds no credit replays.
+
+2.7 Capacity approval
+---------------------
+
+Approval takes two stages so that no bank decision feeds the approval
+chain. At T4 a bank asks for approval for every lookup that misses, has a
+victim, is not held behind a chain and is not in a poisoned set, and it
+registers the requester, the victim's partition and whether the victim is
+valid. At T5 the capacity unit approves the requests of the four banks in
+rotating order from registers only, and the bank installs if it is
+approved, still needs to install, and sees the same victim. The bank
+reports the installation from its T6 register, and the unit charges it to
+the occupancy counters in that cycle.
+
+The unit keeps, for every partition, the margins above the minimum and
+below the maximum, registered from the occupancy and clipped to 20 (five
+times the banks). At T5 it adds the change of the last cycle and the
+charges and drops presented in this cycle, so the margins count every
+installation decided before the cycle. The chain then needs the margins
+only from 0 to 4. A request that is granted counts against the later
+requests of its cycle as if it will be used, but only where it narrows
+their margins: its requester's gain against their maximum and its victim's
+loss against their minimum. A grant that goes unused can refuse another
+request for one cycle and never admits one wrongly. Maintenance and error
+drops are charged in the cycle they are presented and are not counted by
+approvals given in that cycle.
+
+The margins for victim choice are registered every cycle, clipped to plus
+or minus 3, from the same sums. The table below lists the signals between
+a bank and the unit.
+
+======================== ========= ==============================================
+Signal                   Stage     Meaning
+======================== ========= ==============================================
+cap_room_min, _max       register  Margins above minimum and below maximum
+cap_req_valid, _part     T5 reg    Approval asked at T4, requester
+cap_req_victim_valid     T5 reg    Victim way valid, and its partition
+cap_grant                T5        Approval, from registers through the chain
+cap_charge_valid, _part  T6 reg    Installation made, requester and victim
+cap_drop_valid, _part    T6 reg    Sector released by maintenance or an error
+======================== ========= ==============================================
+
+The grant is the only combinational path between the two units. It starts
+at registers in the banks and the unit and ends at the bank's T6 registers.
 
 3. Near memory
 ==============

@@ -118,10 +118,15 @@ Each test named below is in the suite; its result is the one measured by make te
        compares (about 2.4 ns) and the claim (0.3 ns) in one stage need
        3.8 ns against a 3.0 ns cycle.
      - Timing
-     - Victim choice moves to T4 beside the tag compare, and approval at
-       T5 compares margins clipped to four.
-     - make synth: the worst tag bank path, T6 through the capacity
-       approval, has -987 ps slack at 3,000 ps (not met, a known issue)
+     - Victim choice moves to T4 beside the tag compare. The approval
+       request is registered at T4, and approval at T5 runs from registers
+       only, on margins clipped to four that count every charge before the
+       cycle. Grants are charged from the bank's T6 register one cycle
+       later, and a same-cycle grant counts against later banks only where
+       it narrows their margins (architecture 2.7).
+     - make synth: before the two-stage approval the worst tag bank path,
+       T6 through the capacity approval, had -987 ps slack at 3,000 ps.
+       The two-stage approval has not been synthesized yet.
    * - B2
      - Each read hit held the chain head until its near AR issued, so four
        ports reading one sector got 256 bytes per 7 cycles (36.6 bytes per

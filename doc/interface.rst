@@ -551,9 +551,14 @@ the NT buffer. The way within the chosen class is picked by the tree
 pseudo-LRU below.
 
 Victim choices made by several banks in one cycle are approved together
-in rotating bank order, each against the occupancies left by the approvals
-before it. A choice that is no longer allowed is refused, and its lookup
-replays with its chain place kept.
+in rotating bank order. Each is checked against the occupancies left by
+every earlier approval that was used, and against the approvals given
+before it in the same cycle as if each of them will be used, counting them
+only where they narrow its margin (a gain of the requester against its
+maximum, a loss of the victim's partition against its minimum). A choice
+that is no longer allowed is refused, and its lookup replays with its
+chain place kept. Approvals in one cycle can therefore refuse a choice that
+a sequential order would allow, but never allow one that it would refuse.
 
 Tree pseudo-LRU
 ---------------

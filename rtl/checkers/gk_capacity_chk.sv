@@ -7,17 +7,18 @@ module gk_capacity_chk #(
     parameter NUM_PART = `GK_NUM_PART,
     parameter BANKS    = `GK_BANKS,
     parameter OCC_W    = `GK_OCC_W,
-    parameter DELTA_W  = 5
+    parameter DELTA_W  = 5,
+    parameter ROOM_W   = 3
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic [  NUM_PART*OCC_W-1:0] cfg_min,
     input logic [  NUM_PART*OCC_W-1:0] cfg_max,
-    input logic [        NUM_PART-1:0] over_max,
-    input logic [        NUM_PART-1:0] above_min,
-    input logic [        NUM_PART-1:0] below_min,
+    input logic [ NUM_PART*ROOM_W-1:0] room_min,
+    input logic [ NUM_PART*ROOM_W-1:0] room_max,
     input logic [           BANKS-1:0] req_valid,
     input logic [           BANKS-1:0] grant,
+    input logic [           BANKS-1:0] charge_valid,
     input logic [           BANKS-1:0] drop_valid,
     input logic [  NUM_PART*OCC_W-1:0] occupancy,
     input logic [NUM_PART*DELTA_W-1:0] delta_next
@@ -25,33 +26,51 @@ module gk_capacity_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_grant_requested :
+  default disable iff (!rst_n);
+
+  // Margins settle three cycles after reset
+  logic [1:0] settle;
+  always_ff @(posedge clk) begin
+    if (!rst_n) settle <= '0;
+    else if (settle != 2'd3) settle <= settle + 2'd1;
+  end
+
+  a_grant_requested :
   assert property ((grant & ~req_valid) == '0);
 
-  // Without grants or drops nothing moves
+  // Without charges or drops nothing moves
   a_occupancy_still :
-  assert property ((grant == '0) && (drop_valid == '0) |-> delta_next == '0);
+  assert property ((charge_valid == '0) && (drop_valid == '0) |-> delta_next == '0);
 
-  // Classes follow the occupancy of the cycle before
+  // Victim-choice margins follow the occupancy after the last cycle's
+  // charges, against quotas held for two cycles
+  function automatic int clip_room(longint value);
+    longint cap = (longint'(1) << (ROOM_W - 1)) - 1;
+    return int'((value > cap) ? cap : (value < -cap) ? -cap : value);
+  endfunction
+
   for (genvar p = 0; p < NUM_PART; p++) begin : g_part
-    a_over_max :
-    assert property (##1 over_max[p] == ($past(
-        occupancy[p*OCC_W+:OCC_W]
-    ) > $past(
-        cfg_max[p*OCC_W+:OCC_W]
-    )));
-    a_above_min :
-    assert property (##1 above_min[p] == ($past(
-        occupancy[p*OCC_W+:OCC_W]
-    ) > $past(
-        cfg_min[p*OCC_W+:OCC_W]
-    )));
-    a_below_min :
-    assert property (##1 below_min[p] == ($past(
-        occupancy[p*OCC_W+:OCC_W]
-    ) < $past(
-        cfg_min[p*OCC_W+:OCC_W]
-    )));
+    longint after_reg;
+    always_ff @(posedge clk)
+      after_reg <= longint'(occupancy[p*OCC_W+:OCC_W]) +
+          longint'(signed'(delta_next[p*DELTA_W+:DELTA_W]));
+
+    a_room_min :
+    assert property ((settle == 2'd3) && $stable(
+        cfg_min
+    ) && $past(
+        $stable(cfg_min)
+    ) |-> int'(signed'(room_min[p*ROOM_W+:ROOM_W])) == clip_room(
+        after_reg - longint'(cfg_min[p*OCC_W+:OCC_W])
+    ));
+    a_room_max :
+    assert property ((settle == 2'd3) && $stable(
+        cfg_max
+    ) && $past(
+        $stable(cfg_max)
+    ) |-> int'(signed'(room_max[p*ROOM_W+:ROOM_W])) == clip_room(
+        longint'(cfg_max[p*OCC_W+:OCC_W]) - after_reg
+    ));
   end
 
 endmodule
@@ -60,18 +79,19 @@ bind gk_capacity gk_capacity_chk #(
     .NUM_PART(NUM_PART),
     .BANKS   (BANKS),
     .OCC_W   (OCC_W),
-    .DELTA_W (DELTA_W)
+    .DELTA_W (DELTA_W),
+    .ROOM_W  (ROOM_W)
 ) u_capacity_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .cfg_min   (cfg_min),
-    .cfg_max   (cfg_max),
-    .over_max  (over_max),
-    .above_min (above_min),
-    .below_min (below_min),
-    .req_valid (req_valid),
-    .grant     (grant),
-    .drop_valid(drop_valid),
-    .occupancy (occupancy),
-    .delta_next(delta_next)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_min     (cfg_min),
+    .cfg_max     (cfg_max),
+    .room_min    (room_min),
+    .room_max    (room_max),
+    .req_valid   (req_valid),
+    .grant       (grant),
+    .charge_valid(charge_valid),
+    .drop_valid  (drop_valid),
+    .occupancy   (occupancy),
+    .delta_next  (delta_next)
 );

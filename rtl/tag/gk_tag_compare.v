@@ -10,21 +10,20 @@ module gk_tag_compare #(
     parameter NUM_PART = `GK_NUM_PART,
     parameter ENTRY_W  = `GK_TRK_W,
     parameter INFO_W   = 80,
-    parameter DROW_W   = 961
+    parameter DROW_W   = 961,
+    parameter ROOM_W   = 3
 ) (
     input wire clk,
     input wire rst_n,
 
     // ------------------------------------------------------------------------
-    // Configuration and capacity classes
+    // Configuration and capacity margins
     // ------------------------------------------------------------------------
-    input wire [NUM_PART*WAYS-1:0] cfg_waymask,
-    input wire [     NUM_PART-1:0] cap_over_max,
-    input wire [     NUM_PART-1:0] cap_at_max,
-    input wire [     NUM_PART-1:0] cap_above_min,
-    input wire [     NUM_PART-1:0] cap_below_min,
-    input wire [ `GK_SECTOR_W-1:0] mreq_lo,
-    input wire [ `GK_SECTOR_W-1:0] mreq_hi,
+    input wire [  NUM_PART*WAYS-1:0] cfg_waymask,
+    input wire [NUM_PART*ROOM_W-1:0] cap_room_min,
+    input wire [NUM_PART*ROOM_W-1:0] cap_room_max,
+    input wire [   `GK_SECTOR_W-1:0] mreq_lo,
+    input wire [   `GK_SECTOR_W-1:0] mreq_hi,
 
     // ------------------------------------------------------------------------
     // T3 stage and search answers
@@ -39,8 +38,14 @@ module gk_tag_compare #(
     input wire               srch_chain,
 
     // ------------------------------------------------------------------------
-    // Lookups ahead: T6 and the first shadow
+    // Lookups ahead: T5, T6 and the first shadow
     // ------------------------------------------------------------------------
+    input wire                        t5_plru_touch,
+    input wire [            WAYS-2:0] t5_plru_next,
+    input wire                        t6_charge_valid,
+    input wire [      `GK_PART_W-1:0] t6_charge_part,
+    input wire                        t6_charge_victim_valid,
+    input wire [      `GK_PART_W-1:0] t6_charge_victim_part,
     input wire                        t6_valid,
     input wire [    `GK_SECTOR_W-1:0] t6_sector,
     input wire [            WAYS-1:0] t6_claim,
@@ -57,22 +62,25 @@ module gk_tag_compare #(
     // ------------------------------------------------------------------------
     // T5 stage
     // ------------------------------------------------------------------------
-    output wire               t4_valid,
-    output reg                t5_valid_reg,
-    output reg  [ INFO_W-1:0] t5_info_reg,
-    output reg  [ DROW_W-1:0] t5_row_reg,
-    output reg  [10*WAYS+1:0] t5_err_reg,
-    output reg  [   WAYS-2:0] t5_plru_reg,
-    output reg                t5_hit_reg,
-    output reg  [  WAY_W-1:0] t5_hit_way_reg,
-    output reg                t5_victim_found_reg,
-    output reg  [  WAY_W-1:0] t5_victim_way_reg,
-    output reg  [   WAYS-1:0] t5_busy_sub_reg,
-    output reg                t5_chain_reg,
-    output reg  [        2:0] t5_same_row_reg,
-    output reg  [        2:0] t5_same_sector_reg,
-    output reg                t5_mscope_reg,
-    output reg                t5_mbusy_reg
+    output wire                  t4_valid,
+    output reg                   t5_valid_reg,
+    output reg  [    INFO_W-1:0] t5_info_reg,
+    output reg  [    DROW_W-1:0] t5_row_reg,
+    output reg  [   10*WAYS+1:0] t5_err_reg,
+    output reg  [      WAYS-2:0] t5_plru_reg,
+    output reg                   t5_hit_reg,
+    output reg  [     WAY_W-1:0] t5_hit_way_reg,
+    output reg                   t5_victim_found_reg,
+    output reg  [     WAY_W-1:0] t5_victim_way_reg,
+    output reg  [      WAYS-1:0] t5_busy_sub_reg,
+    output reg                   t5_chain_reg,
+    output reg  [           2:0] t5_same_row_reg,
+    output reg  [           2:0] t5_same_sector_reg,
+    output reg                   t5_mscope_reg,
+    output reg                   t5_mbusy_reg,
+    output reg                   t5_cap_req_reg,
+    output reg                   t5_cap_victim_valid_reg,
+    output reg  [`GK_PART_W-1:0] t5_cap_victim_part_reg
 );
 
   `include "gk_tag_info.vh"
@@ -134,6 +142,12 @@ module gk_tag_compare #(
   wire [ERR_W-1:0] t4_set_err = t4_snoop ? {ERR_W{1'b0}} : t4_err_reg;
   wire [PLRU_W-1:0] t4_set_plru = (t6_plru_fwd && (t6_row == t4_row)) ? t6_plru_data : t4_plru_reg;
 
+  // Victim choice also sees the pseudo-LRU touch of the lookup in T5. It is
+  // taken before that lookup's capacity approval is known, and T5 keeps the
+  // bits without it, so a refused lookup leaves no trace in the array.
+  wire t4_plru_ahead = t5_valid_reg && (t5_row == t4_row) && t5_plru_touch;
+  wire [PLRU_W-1:0] t4_pick_plru = t4_plru_ahead ? t5_plru_next : t4_set_plru;
+
   reg [WAYS-1:0] t4_present;
   reg [WAYS-1:0] t4_match;
   reg [WAYS*`GK_PART_W-1:0] t4_owner;
@@ -180,6 +194,59 @@ module gk_tag_compare #(
   wire [WAY_W-1:0] t4_victim_way;
 
   // ==========================================================================
+  // T4: capacity classes
+  // ==========================================================================
+  // The registered margins miss this bank's charge in T6 and its request in
+  // T5. Both are added here, the request as if it will be granted.
+  wire [`GK_PART_W-1:0] t5_part = t5_info_reg[I_PART+:`GK_PART_W];
+  wire t5_cap_own = t5_cap_victim_valid_reg && (t5_cap_victim_part_reg == t5_part);
+  wire t6_cap_own = t6_charge_victim_valid && (t6_charge_victim_part == t6_charge_part);
+  wire t5_cap_ahead = t5_valid_reg && t5_cap_req_reg && !t5_cap_own;
+  wire t6_cap_ahead = t6_charge_valid && !t6_cap_own;
+
+  reg [NUM_PART-1:0] t4_over_max;
+  reg [NUM_PART-1:0] t4_at_max;
+  reg [NUM_PART-1:0] t4_above_min;
+  reg [NUM_PART-1:0] t4_below_min;
+  reg [ROOM_W+1:0] t4_gain;
+  reg [ROOM_W+1:0] t4_room_min;
+  reg [ROOM_W+1:0] t4_room_max;
+
+  function [ROOM_W+1:0] widen_room;
+    input [ROOM_W-1:0] room;
+    begin
+      widen_room = {{2{room[ROOM_W-1]}}, room};
+    end
+  endfunction
+
+  integer p;
+  always @(*) begin
+    for (p = 0; p < NUM_PART; p = p + 1) begin
+      t4_gain = {(ROOM_W + 2) {1'b0}};
+      if (t6_cap_ahead && (t6_charge_part == p[`GK_PART_W-1:0])) begin
+        t4_gain = t4_gain + 1'b1;
+      end
+      if (t6_cap_ahead && t6_charge_victim_valid &&
+          (t6_charge_victim_part == p[`GK_PART_W-1:0])) begin
+        t4_gain = t4_gain - 1'b1;
+      end
+      if (t5_cap_ahead && (t5_part == p[`GK_PART_W-1:0])) begin
+        t4_gain = t4_gain + 1'b1;
+      end
+      if (t5_cap_ahead && t5_cap_victim_valid_reg &&
+          (t5_cap_victim_part_reg == p[`GK_PART_W-1:0])) begin
+        t4_gain = t4_gain - 1'b1;
+      end
+      t4_room_min     = widen_room(cap_room_min[p*ROOM_W+:ROOM_W]) + t4_gain;
+      t4_room_max     = widen_room(cap_room_max[p*ROOM_W+:ROOM_W]) - t4_gain;
+      t4_over_max[p]  = t4_room_max[ROOM_W+1];
+      t4_at_max[p]    = t4_room_max[ROOM_W+1] || (t4_room_max == {(ROOM_W + 2) {1'b0}});
+      t4_above_min[p] = !t4_room_min[ROOM_W+1] && (t4_room_min != {(ROOM_W + 2) {1'b0}});
+      t4_below_min[p] = t4_room_min[ROOM_W+1];
+    end
+  end
+
+  // ==========================================================================
   // T4: maintenance scope
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
@@ -189,7 +256,7 @@ module gk_tag_compare #(
   wire [`GK_PART_W-1:0] t4_mowner = t4_mbits[TAG_W+:`GK_PART_W];
   wire [WAYS-1:0] t4_owner_mask = cfg_waymask[t4_mowner*WAYS+:WAYS];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_PART-1:0] t4_owner_over = cap_over_max >> t4_mowner;
+  wire [NUM_PART-1:0] t4_owner_over = t4_over_max >> t4_mowner;
   /* verilator lint_on UNUSEDSIGNAL */
   reg t4_mscope;
 
@@ -212,14 +279,25 @@ module gk_tag_compare #(
       .busy     (t4_busy),
       .waymask  (cfg_waymask[t4_part*WAYS+:WAYS]),
       .part     (t4_part),
-      .over_max (cap_over_max),
-      .at_max   (cap_at_max),
-      .above_min(cap_above_min),
-      .below_min(cap_below_min),
-      .plru     (t4_set_plru),
+      .over_max (t4_over_max),
+      .at_max   (t4_at_max),
+      .above_min(t4_above_min),
+      .below_min(t4_below_min),
+      .plru     (t4_pick_plru),
       .found    (t4_victim_found),
       .way      (t4_victim_way)
   );
+
+  // ==========================================================================
+  // T4: capacity request for T5
+  // ==========================================================================
+  // Every lookup that may install at T5 asks, so that the approval at T5
+  // depends on registers only
+  wire t4_port_op = (t4_info_reg[I_OP+:`GK_OP_W] == `GK_OP_READ) ||
+                    (t4_info_reg[I_OP+:`GK_OP_W] == `GK_OP_WRITE);
+  wire t4_cap_req = t4_valid_reg && !t4_info_reg[I_INTERNAL] && t4_port_op && !t4_hit &&
+                    t4_victim_found && !t4_set_row[DROW_W-1] &&
+                    (t4_info_reg[I_HEAD] || !srch_chain);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,6 +326,9 @@ module gk_tag_compare #(
     };
     t5_mscope_reg <= t4_mscope;
     t5_mbusy_reg <= t4_busy[t4_mway];
+    t5_cap_req_reg <= t4_cap_req;
+    t5_cap_victim_valid_reg <= t4_present[t4_victim_way];
+    t5_cap_victim_part_reg <= t4_owner[t4_victim_way*`GK_PART_W+:`GK_PART_W];
   end
 
 endmodule

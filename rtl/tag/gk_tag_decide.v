@@ -89,6 +89,7 @@ module gk_tag_decide #(
     output wire                                          err_load,
     output wire [                              WAYS-2:0] plru_next,
     output wire                                          plru_write,
+    output wire                                          plru_touch_early,
     output wire                                          hint_write,
     output wire [                        `GK_PART_W-1:0] hint_part,
     output wire                                          hint_nt,
@@ -327,6 +328,10 @@ module gk_tag_decide #(
   );
 
   assign plru_write = touch;
+
+  // The same touch with an install assumed granted, for victim choice in T4
+  assign plru_touch_early = !maint &&
+      ((hit && (stream || (want_hit_dispatch && fe_credit_ok))) || cap_req_valid);
 
   // ==========================================================================
   // Hint and monitor

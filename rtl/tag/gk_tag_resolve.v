@@ -17,21 +17,24 @@ module gk_tag_resolve #(
     // ------------------------------------------------------------------------
     // T5 stage
     // ------------------------------------------------------------------------
-    input wire               t5_valid_reg,
-    input wire [ INFO_W-1:0] t5_info_reg,
-    input wire [ DROW_W-1:0] t5_row_reg,
-    input wire [10*WAYS+1:0] t5_err_reg,
-    input wire [   WAYS-2:0] t5_plru_reg,
-    input wire               t5_hit_reg,
-    input wire [  WAY_W-1:0] t5_hit_way_reg,
-    input wire               t5_victim_found_reg,
-    input wire [  WAY_W-1:0] t5_victim_way_reg,
-    input wire [   WAYS-1:0] t5_busy_sub_reg,
-    input wire               t5_chain_reg,
-    input wire [        2:0] t5_same_row_reg,
-    input wire [        2:0] t5_same_sector_reg,
-    input wire               t5_mscope_reg,
-    input wire               t5_mbusy_reg,
+    input wire                  t5_valid_reg,
+    input wire [    INFO_W-1:0] t5_info_reg,
+    input wire [    DROW_W-1:0] t5_row_reg,
+    input wire [   10*WAYS+1:0] t5_err_reg,
+    input wire [      WAYS-2:0] t5_plru_reg,
+    input wire                  t5_hit_reg,
+    input wire [     WAY_W-1:0] t5_hit_way_reg,
+    input wire                  t5_victim_found_reg,
+    input wire [     WAY_W-1:0] t5_victim_way_reg,
+    input wire [      WAYS-1:0] t5_busy_sub_reg,
+    input wire                  t5_chain_reg,
+    input wire [           2:0] t5_same_row_reg,
+    input wire [           2:0] t5_same_sector_reg,
+    input wire                  t5_mscope_reg,
+    input wire                  t5_mbusy_reg,
+    input wire                  t5_cap_req_reg,
+    input wire                  t5_cap_victim_valid_reg,
+    input wire [`GK_PART_W-1:0] t5_cap_victim_part_reg,
 
     // ------------------------------------------------------------------------
     // Capacity approval, credits and error reporting room
@@ -41,6 +44,10 @@ module gk_tag_resolve #(
     output wire                  cap_req_victim_valid,
     output wire [`GK_PART_W-1:0] cap_req_victim_part,
     input  wire                  cap_grant,
+    output wire                  cap_charge_valid,
+    output wire [`GK_PART_W-1:0] cap_charge_part,
+    output wire                  cap_charge_victim_valid,
+    output wire [`GK_PART_W-1:0] cap_charge_victim_part,
     input  wire                  nr_credit,
     input  wire                  fe_credit,
     input  wire                  err_busy,
@@ -49,6 +56,8 @@ module gk_tag_resolve #(
     // ------------------------------------------------------------------------
     // T6 state for the front, compare stage and error drain
     // ------------------------------------------------------------------------
+    output wire                        t5_plru_touch,
+    output wire [            WAYS-2:0] t5_plru_next,
     output reg                         t6_valid_reg,
     output wire [    `GK_SECTOR_W-1:0] t6_sector,
     output reg  [            WAYS-1:0] t6_claim_reg,
@@ -266,6 +275,17 @@ module gk_tag_resolve #(
   wire decide_lost_change;
   wire decide_err_load;
   wire [PLRU_W-1:0] decide_plru;
+  wire decide_plru_touch;
+  wire decide_cap_want;
+  wire decide_victim_valid;
+  wire [`GK_PART_W-1:0] decide_victim_part;
+
+  // The approval was asked for at T4 with the victim seen there. It is used
+  // only if T5 still sees that victim, so a grant never covers another
+  // partition's sector.
+  wire cap_match = t5_cap_req_reg && (t5_cap_victim_valid_reg == decide_victim_valid) &&
+      (!decide_victim_valid || (t5_cap_victim_part_reg == decide_victim_part));
+  wire cap_use = cap_grant && cap_match;
   wire decide_plru_write;
   wire decide_hint_write;
   wire [`GK_PART_W-1:0] decide_hint_part;
@@ -308,10 +328,10 @@ module gk_tag_resolve #(
       .maint_in_scope      (t5_mscope_reg),
       .maint_busy          (t5_mbusy_reg),
       .drop_busy           (err_busy || (t6_valid_reg && t6_err_load_reg)),
-      .cap_req_valid       (cap_req_valid),
-      .cap_req_victim_valid(cap_req_victim_valid),
-      .cap_req_victim_part (cap_req_victim_part),
-      .cap_grant           (cap_grant),
+      .cap_req_valid       (decide_cap_want),
+      .cap_req_victim_valid(decide_victim_valid),
+      .cap_req_victim_part (decide_victim_part),
+      .cap_grant           (cap_use),
       .dec_kind            (decide_kind),
       .dec_reason          (decide_reason),
       .stream              (decide_stream),
@@ -335,6 +355,7 @@ module gk_tag_resolve #(
       .err_load            (decide_err_load),
       .plru_next           (decide_plru),
       .plru_write          (decide_plru_write),
+      .plru_touch_early    (decide_plru_touch),
       .hint_write          (decide_hint_write),
       .hint_part           (decide_hint_part),
       .hint_nt             (decide_hint_nt),
@@ -345,7 +366,37 @@ module gk_tag_resolve #(
       .mon_evict_vsubs     (decide_mon_evict_vsubs)
   );
 
-  assign cap_req_part = t5_part;
+  // ==========================================================================
+  // Capacity request, charge and early pseudo-LRU touch
+  // ==========================================================================
+  reg t6_charge_reg;
+  reg t6_charge_victim_valid_reg;
+  reg [`GK_PART_W-1:0] t6_charge_victim_part_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t6_charge_reg <= 1'b0;
+    end else begin
+      t6_charge_reg <= decide_cap_want && cap_use;
+    end
+  end
+
+  always @(posedge clk) begin
+    t6_charge_victim_valid_reg <= decide_victim_valid;
+    t6_charge_victim_part_reg  <= decide_victim_part;
+  end
+
+  assign cap_req_valid           = t5_valid_reg && t5_cap_req_reg;
+  assign cap_req_part            = t5_part;
+  assign cap_req_victim_valid    = t5_cap_victim_valid_reg;
+  assign cap_req_victim_part     = t5_cap_victim_part_reg;
+  assign cap_charge_valid        = t6_charge_reg;
+  assign cap_charge_part         = t6_info_reg[I_PART+:`GK_PART_W];
+  assign cap_charge_victim_valid = t6_charge_victim_valid_reg;
+  assign cap_charge_victim_part  = t6_charge_victim_part_reg;
+
+  assign t5_plru_touch           = t5_valid_reg && decide_plru_touch;
+  assign t5_plru_next            = decide_plru;
 
   // ==========================================================================
   // Credits

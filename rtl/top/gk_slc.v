@@ -169,6 +169,7 @@ module gk_slc (
     // The two top entry numbers belong to the maintenance engine
     localparam TRACKED  = `GK_TRK - 2;
     localparam OCC_W    = `GK_OCC_W;
+    localparam CAP_ROOM_W = 3;
     localparam TAG_W    = `GK_PORT_TAG_W;
     localparam DATA_W   = `GK_MP_DATA_W;
     localparam STRB_W   = `GK_MP_STRB_W;
@@ -371,10 +372,12 @@ module gk_slc (
     wire [BANKS*2-1:0]                  nr_port;
     wire [BANKS*TAG_W-1:0]              nr_tag;
     wire [BANKS-1:0]                    nr_credit;
-    wire [NUM_PART-1:0]                 cap_over_max;
-    wire [NUM_PART-1:0]                 cap_at_max;
-    wire [NUM_PART-1:0]                 cap_above_min;
-    wire [NUM_PART-1:0]                 cap_below_min;
+    wire [NUM_PART*CAP_ROOM_W-1:0]      cap_room_min;
+    wire [NUM_PART*CAP_ROOM_W-1:0]      cap_room_max;
+    wire [BANKS-1:0]                    cap_charge_valid;
+    wire [BANKS*`GK_PART_W-1:0]         cap_charge_part;
+    wire [BANKS-1:0]                    cap_charge_victim_valid;
+    wire [BANKS*`GK_PART_W-1:0]         cap_charge_victim_part;
     wire [BANKS-1:0]                    cap_req_valid;
     wire [BANKS*`GK_PART_W-1:0]         cap_req_part;
     wire [BANKS-1:0]                    cap_req_victim_valid;
@@ -628,7 +631,8 @@ module gk_slc (
                 .WAY_W    (WAY_W),
                 .NUM_PART (NUM_PART),
                 .ENTRY_W  (ENTRY_W),
-                .OCC_W    (OCC_W)
+                .OCC_W    (OCC_W),
+                .ROOM_W   (CAP_ROOM_W)
             ) u_bank (
                 .clk                  (clk),
                 .rst_n                (rst_n),
@@ -655,15 +659,17 @@ module gk_slc (
                 .fsrch_sub            (fsrch_sub[bank*`GK_SUB_W +: `GK_SUB_W]),
                 .fsrch_busy_ways      (fsrch_busy_ways[bank*WAYS +: WAYS]),
                 .fsrch_busy_sub       (fsrch_busy_sub[bank*WAYS +: WAYS]),
-                .cap_over_max         (cap_over_max),
-                .cap_at_max           (cap_at_max),
-                .cap_above_min        (cap_above_min),
-                .cap_below_min        (cap_below_min),
+                .cap_room_min         (cap_room_min),
+                .cap_room_max         (cap_room_max),
                 .cap_req_valid        (cap_req_valid[bank]),
                 .cap_req_part         (cap_req_part[bank*`GK_PART_W +: `GK_PART_W]),
                 .cap_req_victim_valid (cap_req_victim_valid[bank]),
                 .cap_req_victim_part  (cap_req_victim_part[bank*`GK_PART_W +: `GK_PART_W]),
                 .cap_grant            (cap_grant[bank]),
+                .cap_charge_valid     (cap_charge_valid[bank]),
+                .cap_charge_part      (cap_charge_part[bank*`GK_PART_W +: `GK_PART_W]),
+                .cap_charge_victim_valid (cap_charge_victim_valid[bank]),
+                .cap_charge_victim_part  (cap_charge_victim_part[bank*`GK_PART_W +: `GK_PART_W]),
                 .cap_drop_valid       (cap_drop_valid[bank]),
                 .cap_drop_part        (cap_drop_part[bank*`GK_PART_W +: `GK_PART_W]),
                 .dec_valid            (dec_valid[bank]),
@@ -732,21 +738,24 @@ module gk_slc (
     gk_capacity #(
         .NUM_PART (NUM_PART),
         .BANKS    (BANKS),
-        .OCC_W    (OCC_W)
+        .OCC_W    (OCC_W),
+        .ROOM_W   (CAP_ROOM_W)
     ) u_capacity (
         .clk              (clk),
         .rst_n            (rst_n),
         .cfg_min          (cfg_min),
         .cfg_max          (cfg_max),
-        .over_max         (cap_over_max),
-        .at_max           (cap_at_max),
-        .above_min        (cap_above_min),
-        .below_min        (cap_below_min),
+        .room_min         (cap_room_min),
+        .room_max         (cap_room_max),
         .req_valid        (cap_req_valid),
         .req_part         (cap_req_part),
         .req_victim_valid (cap_req_victim_valid),
         .req_victim_part  (cap_req_victim_part),
         .grant            (cap_grant),
+        .charge_valid     (cap_charge_valid),
+        .charge_part      (cap_charge_part),
+        .charge_victim_valid (cap_charge_victim_valid),
+        .charge_victim_part  (cap_charge_victim_part),
         .drop_valid       (cap_drop_valid),
         .drop_part        (cap_drop_part),
         .occupancy        (occupancy)

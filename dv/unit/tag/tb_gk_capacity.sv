@@ -21,17 +21,22 @@ module tb_gk_capacity;
   // ==========================================================================
   // DUT
   // ==========================================================================
+  localparam int ROOM_W = 3;
+  localparam int ROOM_CAP = (1 << (ROOM_W - 1)) - 1;
+
   logic [NUM_PART*OCC_W-1:0]   cfg_min;
   logic [NUM_PART*OCC_W-1:0]   cfg_max;
-  logic [NUM_PART-1:0]         over_max;
-  logic [NUM_PART-1:0]         at_max;
-  logic [NUM_PART-1:0]         above_min;
-  logic [NUM_PART-1:0]         below_min;
+  logic [NUM_PART*ROOM_W-1:0]  room_min;
+  logic [NUM_PART*ROOM_W-1:0]  room_max;
   logic [BANKS-1:0]            req_valid = '0;
   logic [BANKS*`GK_PART_W-1:0] req_part = '0;
   logic [BANKS-1:0]            req_victim_valid = '0;
   logic [BANKS*`GK_PART_W-1:0] req_victim_part = '0;
   logic [BANKS-1:0]            grant;
+  logic [BANKS-1:0]            charge_valid = '0;
+  logic [BANKS*`GK_PART_W-1:0] charge_part = '0;
+  logic [BANKS-1:0]            charge_victim_valid = '0;
+  logic [BANKS*`GK_PART_W-1:0] charge_victim_part = '0;
   logic [BANKS-1:0]            drop_valid = '0;
   logic [BANKS*`GK_PART_W-1:0] drop_part = '0;
   logic [NUM_PART*OCC_W-1:0]   occupancy;
@@ -39,33 +44,50 @@ module tb_gk_capacity;
   gk_capacity #(
       .NUM_PART(NUM_PART),
       .BANKS   (BANKS),
-      .OCC_W   (OCC_W)
+      .OCC_W   (OCC_W),
+      .ROOM_W  (ROOM_W)
   ) u_capacity (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_min         (cfg_min),
-      .cfg_max         (cfg_max),
-      .over_max        (over_max),
-      .at_max          (at_max),
-      .above_min       (above_min),
-      .below_min       (below_min),
-      .req_valid       (req_valid),
-      .req_part        (req_part),
-      .req_victim_valid(req_victim_valid),
-      .req_victim_part (req_victim_part),
-      .grant           (grant),
-      .drop_valid      (drop_valid),
-      .drop_part       (drop_part),
-      .occupancy       (occupancy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_min            (cfg_min),
+      .cfg_max            (cfg_max),
+      .room_min           (room_min),
+      .room_max           (room_max),
+      .req_valid          (req_valid),
+      .req_part           (req_part),
+      .req_victim_valid   (req_victim_valid),
+      .req_victim_part    (req_victim_part),
+      .grant              (grant),
+      .charge_valid       (charge_valid),
+      .charge_part        (charge_part),
+      .charge_victim_valid(charge_victim_valid),
+      .charge_victim_part (charge_victim_part),
+      .drop_valid         (drop_valid),
+      .drop_part          (drop_part),
+      .occupancy          (occupancy)
   );
 
   // ==========================================================================
-  // Model: full-width counters, banks in rotating order from bank 0 after reset
+  // Model: full-width counters, banks in rotating order from bank 0 after
+  // reset. A grant counts against later requests of its cycle only in the
+  // direction that narrows their margins, because it may go unused.
   // ==========================================================================
   int m_occ[NUM_PART];
   int m_min[NUM_PART];
   int m_max[NUM_PART];
+  int m_min_prev[NUM_PART];
+  int m_max_prev[NUM_PART];
+  int m_min_prev2[NUM_PART];
+  int m_max_prev2[NUM_PART];
+  int m_after_prev[NUM_PART];
+  int quiet_cycles = 0;
   int start = 0;
+  int first_cycle = 0;
+  int min_checks = 0;
+  int max_checks = 0;
+
+  // Grants as sampled at the clock edge; the banks charge these a cycle later
+  logic [BANKS-1:0] granted = '0;
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
@@ -79,36 +101,86 @@ module tb_gk_capacity;
     if (errors < 20) $display("ERROR cycle %0d: %s", cyc, what);
   endtask
 
+  function automatic int clip_room(int value);
+    return value > ROOM_CAP ? ROOM_CAP : value < -ROOM_CAP ? -ROOM_CAP : value;
+  endfunction
+
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (rst_n) begin
-      automatic int occ[NUM_PART];
+      automatic int after[NUM_PART];
+      automatic int charged[NUM_PART];
+      automatic int gained[NUM_PART];
+      automatic int lost[NUM_PART];
       automatic logic [BANKS-1:0] expect_grant = '0;
-      occ = m_occ;
 
-      // Classes are those of the occupancy one cycle ago, and zero out of reset
+      // Occupancy before this cycle's charges, margins of the cycle before
       for (int p = 0; p < NUM_PART; p++) begin
-        if (cyc > first_cycle && (over_max[p] != (m_occ_prev[p] > m_max_prev[p]) ||
-                                  at_max[p] != (m_occ_prev[p] >= m_max_prev[p]) ||
-                                  above_min[p] != (m_occ_prev[p] > m_min_prev[p]) ||
-                                  below_min[p] != (m_occ_prev[p] < m_min_prev[p])))
-          fail($sformatf("classes of partition %0d", p));
         if (occupancy[p*OCC_W+:OCC_W] != OCC_W'(m_occ[p]))
           fail($sformatf("occupancy of partition %0d: %0d, expected %0d", p,
                          occupancy[p*OCC_W+:OCC_W], m_occ[p]));
+        if (cyc > first_cycle + 2 && quiet_cycles >= 2 &&
+            (int'(signed'(room_min[p*ROOM_W+:ROOM_W])) != clip_room(m_after_prev[p] - m_min[p]) ||
+             int'(signed'(room_max[p*ROOM_W+:ROOM_W])) != clip_room(m_max[p] - m_after_prev[p])))
+          fail($sformatf("margins of partition %0d: %0d and %0d, occupancy %0d min %0d max %0d",
+                         p, int'(signed'(room_min[p*ROOM_W+:ROOM_W])),
+                         int'(signed'(room_max[p*ROOM_W+:ROOM_W])), m_after_prev[p], m_min[p],
+                         m_max[p]));
       end
 
+      // This cycle's charges and drops
+      after = m_occ;
+      charged = m_occ;
+      for (int b = 0; b < BANKS; b++) begin
+        if (charge_valid[b]) begin
+          after[int'(charge_part[b*4+:4])]++;
+          charged[int'(charge_part[b*4+:4])]++;
+          if (charge_victim_valid[b]) begin
+            after[int'(charge_victim_part[b*4+:4])]--;
+            charged[int'(charge_victim_part[b*4+:4])]--;
+          end
+        end
+        if (drop_valid[b]) after[int'(drop_part[b*4+:4])]--;
+      end
+
+      // No charge takes a partition below its minimum or another above its
+      // maximum, counted over charges alone with quotas held for three cycles
+      if (quiet_cycles >= 3)
+        for (int b = 0; b < BANKS; b++)
+          if (charge_valid[b] && !(charge_victim_valid[b] &&
+                                   charge_victim_part[b*4+:4] == charge_part[b*4+:4])) begin
+            automatic int r = int'(charge_part[b*4+:4]);
+            automatic int v = int'(charge_victim_part[b*4+:4]);
+            max_checks++;
+            if (charged[r] > m_max[r] && charged[r] > m_occ[r])
+              fail($sformatf("partition %0d charged to %0d above its maximum %0d", r, charged[r],
+                             m_max[r]));
+            if (charge_victim_valid[b]) begin
+              min_checks++;
+              if (charged[v] < m_min[v] && charged[v] < m_occ[v])
+                fail($sformatf("partition %0d charged to %0d below its minimum %0d", v,
+                               charged[v], m_min[v]));
+            end
+          end
+
+      foreach (gained[p]) begin
+        gained[p] = 0;
+        lost[p]   = 0;
+      end
       for (int k = 0; k < BANKS; k++) begin
         automatic int b = (start + k) % BANKS;
         automatic int req = int'(req_part[b*4+:4]);
         automatic int vic = int'(req_victim_part[b*4+:4]);
         automatic logic own = req_victim_valid[b] && vic == req;
-        automatic logic ok = req_valid[b] && (own || occ[req] + 1 <= m_max_prev[req]) &&
-            (!req_victim_valid[b] || own || occ[vic] - 1 >= m_min_prev[vic]);
+        automatic logic ok = req_valid[b] &&
+            (own || gained[req] + 1 <= m_max_prev[req] - after[req]) &&
+            (!req_victim_valid[b] || own || lost[vic] + 1 <= after[vic] - m_min_prev[vic]);
         if (ok) begin
           expect_grant[b] = 1'b1;
-          occ[req]++;
-          if (req_victim_valid[b]) occ[vic]--;
+          if (!own) begin
+            gained[req]++;
+            if (req_victim_valid[b]) lost[vic]++;
+          end
         end
       end
       if (grant != expect_grant) begin
@@ -117,30 +189,28 @@ module tb_gk_capacity;
           $display("  bank %0d: valid %0d part %0d victim %0d/%0d", b, req_valid[b],
                    req_part[b*4+:4], req_victim_valid[b], req_victim_part[b*4+:4]);
         for (int p = 0; p < NUM_PART; p++)
-          $display("  part %0d: occ %0d min %0d max %0d", p, m_occ[p], m_min[p], m_max[p]);
+          $display("  part %0d: occ %0d min %0d max %0d", p, after[p], m_min_prev[p],
+                   m_max_prev[p]);
       end
-      for (int b = 0; b < BANKS; b++) begin
+      for (int b = 0; b < BANKS; b++)
         if (req_valid[b]) begin
           if (expect_grant[b]) grants++;
           else refusals++;
         end
-        if (drop_valid[b] && occ[int'(drop_part[b*4+:4])] > 0) occ[int'(drop_part[b*4+:4])]--;
-      end
-      m_occ_prev = m_occ;
+      granted = grant;
+
+      m_after_prev = after;
+      m_occ = after;
+      m_min_prev2 = m_min_prev;
+      m_max_prev2 = m_max_prev;
       m_min_prev = m_min;
       m_max_prev = m_max;
-      m_occ = occ;
       start = (start + 1) % BANKS;
     end
   end
 
-  int first_cycle = 0;
-  int m_occ_prev[NUM_PART];
-  int m_min_prev[NUM_PART];
-  int m_max_prev[NUM_PART];
-
   // ==========================================================================
-  // Stimulus: random requests near the quota edges
+  // Stimulus: random requests near the quota edges, three in four grants used
   // ==========================================================================
   task automatic random_quotas();
     for (int p = 0; p < NUM_PART; p++) begin
@@ -156,35 +226,42 @@ module tb_gk_capacity;
     void'($urandom(seed));
     for (int p = 0; p < NUM_PART; p++) begin
       m_occ[p] = 0;
-      m_occ_prev[p] = 0;
-      m_min_prev[p] = 0;
-      m_max_prev[p] = 0;
+      m_after_prev[p] = 0;
     end
     random_quotas();
+    m_min_prev = m_min;
+    m_max_prev = m_max;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     first_cycle = cyc + 1;
-    for (int p = 0; p < NUM_PART; p++) begin
-      m_min_prev[p] = m_min[p];
-      m_max_prev[p] = m_max[p];
-    end
     for (int n = 0; n < 40000; n++) begin
       @(negedge clk);
-      if (n % 2000 == 1999) random_quotas();
+      if (n % 2000 == 1999) begin
+        random_quotas();
+        quiet_cycles = 0;
+      end else begin
+        quiet_cycles++;
+      end
       for (int b = 0; b < BANKS; b++) begin
-        req_valid[b]          <= $urandom_range(3) != 0 && n > 2;
-        req_part[b*4+:4]      <= 4'($urandom_range(NUM_PART - 1));
-        req_victim_valid[b]   <= 1'($urandom_range(1));
+        charge_valid[b]         <= granted[b] && $urandom_range(3) != 0;
+        charge_part[b*4+:4]     <= req_part[b*4+:4];
+        charge_victim_valid[b]  <= req_victim_valid[b];
+        charge_victim_part[b*4+:4] <= req_victim_part[b*4+:4];
+        req_valid[b]            <= $urandom_range(3) != 0 && n > 2;
+        req_part[b*4+:4]        <= 4'($urandom_range(NUM_PART - 1));
+        req_victim_valid[b]     <= 1'($urandom_range(1));
         req_victim_part[b*4+:4] <= 4'($urandom_range(NUM_PART - 1));
         // Drops only from partitions that cannot run empty this cycle
         drop = $urandom_range(NUM_PART - 1);
-        drop_valid[b]         <= $urandom_range(7) == 0 && n > 2 && m_occ[drop] > 3 * BANKS;
-        drop_part[b*4+:4]     <= 4'(drop);
+        drop_valid[b]           <= $urandom_range(7) == 0 && n > 2 && m_occ[drop] > 3 * BANKS;
+        drop_part[b*4+:4]       <= 4'(drop);
       end
     end
     @(posedge clk);
-    $display("grants %0d refusals %0d", grants, refusals);
-    if (grants < 1000 || refusals < 1000) fail("too few grants or refusals to be a test");
+    $display("grants %0d refusals %0d minimum checks %0d maximum checks %0d", grants, refusals,
+             min_checks, max_checks);
+    if (grants < 1000 || refusals < 1000 || min_checks < 1000)
+      fail("too few grants, refusals or checks to be a test");
     if (errors == 0) $display("PASS tb_gk_capacity");
     else $display("FAIL tb_gk_capacity: %0d errors", errors);
     $finish;

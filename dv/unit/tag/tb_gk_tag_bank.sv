@@ -74,10 +74,14 @@ module tb_gk_tag_bank;
   logic [`GK_SUB_W-1:0]          fsrch_sub;
   logic [WAYS-1:0]               fsrch_busy_ways = '0;
   logic [WAYS-1:0]               fsrch_busy_sub = '0;
-  logic [NUM_PART-1:0]           cap_over_max;
-  logic [NUM_PART-1:0]           cap_at_max;
-  logic [NUM_PART-1:0]           cap_above_min;
-  logic [NUM_PART-1:0]           cap_below_min;
+  localparam int ROOM_W = 3;
+  localparam int ROOM_CAP = (1 << (ROOM_W - 1)) - 1;
+  logic [NUM_PART*ROOM_W-1:0]    cap_room_min;
+  logic [NUM_PART*ROOM_W-1:0]    cap_room_max;
+  logic                          cap_charge_valid;
+  logic [`GK_PART_W-1:0]         cap_charge_part;
+  logic                          cap_charge_victim_valid;
+  logic [`GK_PART_W-1:0]         cap_charge_victim_part;
   logic                          cap_req_valid;
   logic [`GK_PART_W-1:0]         cap_req_part;
   logic                          cap_req_victim_valid;
@@ -168,15 +172,17 @@ module tb_gk_tag_bank;
       .fsrch_sub           (fsrch_sub),
       .fsrch_busy_ways     (fsrch_busy_ways),
       .fsrch_busy_sub      (fsrch_busy_sub),
-      .cap_over_max        (cap_over_max),
-      .cap_at_max          (cap_at_max),
-      .cap_above_min       (cap_above_min),
-      .cap_below_min       (cap_below_min),
+      .cap_room_min        (cap_room_min),
+      .cap_room_max        (cap_room_max),
       .cap_req_valid       (cap_req_valid),
       .cap_req_part        (cap_req_part),
       .cap_req_victim_valid(cap_req_victim_valid),
       .cap_req_victim_part (cap_req_victim_part),
       .cap_grant           (cap_grant),
+      .cap_charge_valid    (cap_charge_valid),
+      .cap_charge_part     (cap_charge_part),
+      .cap_charge_victim_valid(cap_charge_victim_valid),
+      .cap_charge_victim_part(cap_charge_victim_part),
       .cap_drop_valid      (cap_drop_valid),
       .cap_drop_part       (cap_drop_part),
       .dec_valid           (dec_valid),
@@ -300,6 +306,11 @@ module tb_gk_tag_bank;
     int              victim_part;
     logic [WAYS-1:0] claim_early;
     logic [WAYS-1:0] claim_final;
+    logic            early_touch;
+    int              early_way;
+    logic            asked;
+    logic            asked_victim;
+    int              asked_victim_part;
   } history_t;
 
   lookup_t  waiting[$];
@@ -399,14 +410,32 @@ module tb_gk_tag_bank;
   // ==========================================================================
   int tb_occ[NUM_PART];
 
+  // Margins after every charge before this cycle, clipped as the unit does
+  function automatic int clip_room(int value);
+    return value > ROOM_CAP ? ROOM_CAP : value < -ROOM_CAP ? -ROOM_CAP : value;
+  endfunction
+
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      cap_over_max[p]  = tb_occ[p] > cfg_max[p];
-      cap_at_max[p]    = tb_occ[p] >= cfg_max[p];
-      cap_above_min[p] = tb_occ[p] > cfg_min[p];
-      cap_below_min[p] = tb_occ[p] < cfg_min[p];
+      cap_room_min[p*ROOM_W+:ROOM_W] = ROOM_W'(clip_room(tb_occ[p] - cfg_min[p]));
+      cap_room_max[p*ROOM_W+:ROOM_W] = ROOM_W'(clip_room(cfg_max[p] - tb_occ[p]));
     end
   end
+
+  // The approval also counts the charge presented in the same cycle
+  function automatic int occ_now(int p);
+    int n = tb_occ[p];
+    if (cap_charge_valid && int'(cap_charge_part) == p) n++;
+    if (cap_charge_valid && cap_charge_victim_valid && int'(cap_charge_victim_part) == p) n--;
+    return n;
+  endfunction
+
+  function automatic logic approve_now(int req, logic victim_valid, int victim);
+    logic own = victim_valid && (victim == req);
+    logic max_ok = own || (occ_now(req) + 1 <= cfg_max[req]);
+    logic min_ok = !victim_valid || own || (occ_now(victim) - 1 >= cfg_min[victim]);
+    return max_ok && min_ok;
+  endfunction
 
   function automatic logic approve(int occ[NUM_PART], int req, logic victim_valid, int victim);
     logic own = victim_valid && (victim == req);
@@ -416,7 +445,7 @@ module tb_gk_tag_bank;
   endfunction
 
   assign cap_grant = cap_req_valid &&
-      approve(tb_occ, int'(cap_req_part), cap_req_victim_valid, int'(cap_req_victim_part));
+      approve_now(int'(cap_req_part), cap_req_victim_valid, int'(cap_req_victim_part));
 
   // ==========================================================================
   // Independent pseudo-LRU
@@ -550,14 +579,17 @@ module tb_gk_tag_bank;
     view_plru = m_plru[row];
     view_occ  = m_occ;
 
-    // The lookup one cycle ahead is still undecided at T4
+    // The lookup one cycle ahead is still undecided at T4. Its row change is
+    // not seen, its pseudo-LRU touch is seen even when capacity refuses it,
+    // and its capacity request counts as granted.
     foreach (history[i]) begin
       if (history[i].issue == l.issue - 1) begin
         if (history[i].row == row && history[i].changed) view[history[i].way] = history[i].old_way;
-        if (history[i].row == row && history[i].plru_changed) view_plru = history[i].old_plru;
-        if (history[i].granted) begin
-          view_occ[history[i].part]--;
-          if (history[i].victim_present) view_occ[history[i].victim_part]++;
+        if (history[i].row == row && history[i].early_touch)
+          view_plru = plru_touch(history[i].old_plru, history[i].early_way);
+        if (history[i].asked && !history[i].granted) begin
+          view_occ[history[i].part]++;
+          if (history[i].asked_victim) view_occ[history[i].asked_victim_part]--;
         end
       end
     end
@@ -578,6 +610,11 @@ module tb_gk_tag_bank;
     h.row   = row;
     h.tag   = l.tag;
     h.part  = l.part;
+    h.asked = (hit4 < 0) && (victim >= 0) && !m_flag[row] && (l.head || !l.chain);
+    if (h.asked) begin
+      h.asked_victim      = present(view[victim]);
+      h.asked_victim_part = int'(view[victim].part);
+    end
     if (hit4 >= 0) h.claim_early[hit4] = 1'b1;
     if (hit >= 0) h.claim_final[hit] = 1'b1;
     if (victim >= 0) begin
@@ -626,8 +663,10 @@ module tb_gk_tag_bank;
       e.reason = `GK_RPL_CAPACITY;
     end else if (!fe_ok) begin
       e.reason = `GK_RPL_RESOURCE;
-    end else if (!approve(m_occ, l.part, present(seq[victim]), int'(seq[victim].part))) begin
+    end else if (!h.asked || !approve(m_occ, l.part, present(seq[victim]), int'(seq[victim].part))) begin
       e.reason = `GK_RPL_CAPACITY;
+      h.early_touch = 1'b1;
+      h.early_way = victim;
     end else begin
       e.kind  = `GK_DEC_DISPATCH;
       e.way   = victim;
@@ -677,6 +716,8 @@ module tb_gk_tag_bank;
         m_ways[row][way] = now;
       end
       h.plru_changed = 1'b1;
+      h.early_touch = 1'b1;
+      h.early_way = way;
       m_plru[row] = plru_touch(m_plru[row], way);
     end
     history.push_back(h);
@@ -833,9 +874,9 @@ module tb_gk_tag_bank;
       begin
         automatic int next_occ[NUM_PART];
         next_occ = tb_occ;
-        if (cap_req_valid && cap_grant) begin
-          next_occ[int'(cap_req_part)]++;
-          if (cap_req_victim_valid) next_occ[int'(cap_req_victim_part)]--;
+        if (cap_charge_valid) begin
+          next_occ[int'(cap_charge_part)]++;
+          if (cap_charge_victim_valid) next_occ[int'(cap_charge_victim_part)]--;
         end
         if (cap_drop_valid) begin
           next_occ[int'(cap_drop_part)]--;
