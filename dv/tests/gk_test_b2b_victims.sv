@@ -1,0 +1,87 @@
+// ============================================================================
+// gk_test_b2b_victims.sv : back-to-back misses to one set, victims checked
+// ============================================================================
+// Two ports miss in one full set one or two cycles apart, so the second
+// lookup chooses its victim while the first is in T5 or T6. Each fill's near
+// write gives the way taken, and the model's sequential order gives the way
+// expected.
+class gk_test_b2b_victims extends gk_test;
+
+  int part = 5;
+  int pairs;
+
+  // Way holding a sector in the model, or -1
+  function int model_way(int set, bit [47:0] sector_addr);
+    for (int way = 0; way < env.ways; way++)
+      if (gk_model_pkg::gk_model_way_valid(set, way) != 0 &&
+          gk_model_pkg::gk_model_way_sector(set, way) == longint'(sector_addr))
+        return way;
+    return -1;
+  endfunction
+
+  // Way of the first near write into a subsector of the set since a mark
+  function int near_way(int wr_mark, int set, int sub);
+    for (int index = wr_mark; index < env.near.wr_log.size(); index++) begin
+      bit [47:0] addr = env.near.wr_log[index].addr;
+      int        line = int'(addr >> 12);
+      if ((line >> env.way_bits) == set && int'(addr[11:8]) == sub)
+        return line & (env.ways - 1);
+    end
+    return -1;
+  endfunction
+
+  task automatic pair(int set, int first_tag, int gap);
+    gk_axi_txn txn[2];
+    int        wr_mark = env.near.wr_log.size();
+    int        rd_mark = env.far.rd_log.size();
+    string     what = $sformatf("set %0d, misses %0d cycles apart", set, gap);
+
+    for (int k = 0; k < 2; k++)
+      txn[k] = env.make_read(k, part, env.addr(set, first_tag + k, 3 + k, 0), 0, 5, 1, k);
+    fork
+      env.master[0].execute(txn[0]);
+      begin
+        env.wait_cycles(gap);
+        env.master[1].execute(txn[1]);
+      end
+    join
+    env.wait_idle();
+    env.wait_cycles(20);
+    env.collect_far_ops();
+    env.check_far_reads(rd_mark, what);
+
+    for (int k = 0; k < 2; k++) begin
+      int expected = model_way(set, {txn[k].addr[47:12], 12'h0});
+      int seen = near_way(wr_mark, set, 3 + k);
+      if (expected < 0) gk_tb::error($sformatf("%s: model holds no way for miss %0d", what, k));
+      else if (seen != expected)
+        gk_tb::error($sformatf("%s: miss %0d filled way %0d, model expects way %0d", what, k,
+                               seen, expected));
+    end
+    pairs++;
+  endtask
+
+  virtual task run();
+    bring_up();
+    env.exact_mode();
+    env.quiet();
+    part_config(part, 0, capacity(), all_ways());
+    env.commit();
+
+    for (int round = 0; round < 12; round++) begin
+      int set = 2000 + 2 * round;
+
+      // Fill every way, then touch some again to spread the pseudo-LRU bits
+      for (int tag = 1; tag <= env.ways; tag++)
+        env.read(0, part, env.addr(set, tag, 0, 0), 0, 5);
+      for (int touch = 0; touch < round % 5; touch++)
+        env.read(0, part, env.addr(set, 1 + (touch * 5 + round) % env.ways, 0, 0), 0, 5);
+
+      pair(set, 100, 1 + round % 2);
+      pair(set, 200, 1 + (round + 1) % 2);
+    end
+    if (pairs != 24) gk_tb::error($sformatf("%0d pairs run, 24 planned", pairs));
+    env.clean_and_check_image();
+  endtask
+
+endclass
