@@ -16,7 +16,7 @@ YOSYS       ?= yosys
 # ----------------------------------------------------------------------------
 UNIT_TESTS  := lib regs port tracker tag fill model
 
-.PHONY: all ci lint test elab model formal mutants synth pnr clean test-top unit-model
+.PHONY: all ci lint test elab model formal mutants synth pnr area clean test-top unit-model
 
 all: lint test elab
 
@@ -81,6 +81,10 @@ mutants:
 # ----------------------------------------------------------------------------
 synth:
 	bash syn/synth.sh
+
+# Cells and flop bits per unit from a generic Yosys synthesis (outside CI)
+area:
+	bash syn/area.sh
 
 pnr:
 	bash syn/pnr.sh
