@@ -46,7 +46,7 @@ class gk_test_b2b_victims extends gk_test;
       end
     join
     env.wait_idle();
-    env.wait_cycles(20);
+    env.wait_cycles(200);
     env.collect_far_ops();
     env.check_far_reads(rd_mark, what);
 
@@ -77,6 +77,8 @@ class gk_test_b2b_victims extends gk_test;
       for (int touch = 0; touch < round % 5; touch++)
         env.read(0, part, env.addr(set, 1 + (touch * 5 + round) % env.ways, 0, 0), 0, 5);
 
+      // Let the fills' near writes finish, so that no way is busy
+      env.wait_cycles(200);
       pair(set, 100, 1 + round % 2);
       pair(set, 200, 1 + (round + 1) % 2);
     end
