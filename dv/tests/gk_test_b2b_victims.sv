@@ -3,8 +3,8 @@
 // ============================================================================
 // Two ports miss in one full set one or two cycles apart, so the second
 // lookup chooses its victim while the first is in T5 or T6. Each fill's near
-// write gives the way taken, and the model's sequential order gives the way
-// expected.
+// write gives the way taken, and the model, run on the two misses in order,
+// gives the way expected.
 class gk_test_b2b_victims extends gk_test;
 
   int part = 5;
@@ -30,14 +30,34 @@ class gk_test_b2b_victims extends gk_test;
     return -1;
   endfunction
 
+  // The model runs the two misses in order, one at a time, because exact
+  // mode allows one request in flight. The scoreboard is off while the
+  // design runs them together, and the data are read back afterwards.
+  function void model_read(gk_axi_txn txn);
+    int handle = gk_model_pkg::gk_model_begin(txn.port, int'(txn.part), int'(txn.id), 0,
+                                              longint'(txn.addr), int'(txn.len),
+                                              int'(txn.size), int'(txn.burst));
+    if (handle < 0 || gk_model_pkg::gk_model_exec(handle) < 0) begin
+      gk_tb::error($sformatf("model refused %s: %s", txn.sprint(),
+                             gk_model_pkg::gk_model_error()));
+      return;
+    end
+    void'(gk_model_pkg::gk_model_done(handle));
+  endfunction
+
   task automatic pair(int set, int first_tag, int gap);
     gk_axi_txn txn[2];
     int        wr_mark = env.near.wr_log.size();
     int        rd_mark = env.far.rd_log.size();
     string     what = $sformatf("set %0d, misses %0d cycles apart", set, gap);
 
-    for (int k = 0; k < 2; k++)
+    for (int k = 0; k < 2; k++) begin
       txn[k] = env.make_read(k, part, env.addr(set, first_tag + k, 3 + k, 0), 0, 5, 1, k);
+      model_read(txn[k]);
+    end
+    env.collect_far_ops();
+
+    env.sb.enabled = 1'b0;
     fork
       env.master[0].execute(txn[0]);
       begin
@@ -47,7 +67,7 @@ class gk_test_b2b_victims extends gk_test;
     join
     env.wait_idle();
     env.wait_cycles(200);
-    env.collect_far_ops();
+    env.sb.enabled = 1'b1;
     env.check_far_reads(rd_mark, what);
 
     for (int k = 0; k < 2; k++) begin
@@ -58,6 +78,9 @@ class gk_test_b2b_victims extends gk_test;
         gk_tb::error($sformatf("%s: miss %0d filled way %0d, model expects way %0d", what, k,
                                seen, expected));
     end
+
+    // Both subsectors now hit, and their data are checked
+    for (int k = 0; k < 2; k++) env.read(k, part, txn[k].addr, 0, 5);
     pairs++;
   endtask
 
