@@ -54,8 +54,8 @@ class gk_test_b2b_victims extends gk_test;
     for (int k = 0; k < 2; k++) begin
       txn[k] = env.make_read(k, part, env.addr(set, first_tag + k, 3 + k, 0), 0, 5, 1, k);
       model_read(txn[k]);
+      env.collect_far_ops();
     end
-    env.collect_far_ops();
 
     env.sb.enabled = 1'b0;
     fork
