@@ -1,10 +1,11 @@
 // ============================================================================
 // gk_test_b2b_victims.sv : back-to-back misses to one set, victims checked
 // ============================================================================
-// Two ports miss in one full set one or two cycles apart, so the second
-// lookup chooses its victim while the first is in T5 or T6. Each fill's near
-// write gives the way taken, and the model, run on the two misses in order,
-// gives the way expected.
+// Two misses to one full set leave one port back to back, so the second
+// lookup chooses its victim while the first is in T5 or T6. One port keeps
+// their order through the tracker, whatever the bank arbitration does. Each
+// fill's near write gives the way taken, and the model, run on the two
+// misses in order, gives the way expected.
 class gk_test_b2b_victims extends gk_test;
 
   int part = 5;
@@ -45,27 +46,26 @@ class gk_test_b2b_victims extends gk_test;
     void'(gk_model_pkg::gk_model_done(handle));
   endfunction
 
-  task automatic pair(int set, int first_tag, int gap);
+  task automatic pair(int set, int first_tag, int id_base);
     gk_axi_txn txn[2];
     int        wr_mark = env.near.wr_log.size();
     int        rd_mark = env.far.rd_log.size();
-    string     what = $sformatf("set %0d, misses %0d cycles apart", set, gap);
+    string     what = $sformatf("set %0d, misses to tags %0d and %0d", set, first_tag,
+                                    first_tag + 1);
 
     for (int k = 0; k < 2; k++) begin
-      txn[k] = env.make_read(k, part, env.addr(set, first_tag + k, 3 + k, 0), 0, 5, 1, k);
+      txn[k] = env.make_read(0, part, env.addr(set, first_tag + k, 3 + k, 0), 0, 5, 1,
+                             id_base + k);
       model_read(txn[k]);
       env.collect_far_ops();
     end
 
     env.sb.enabled = 1'b0;
-    fork
-      env.master[0].execute(txn[0]);
-      begin
-        env.wait_cycles(gap);
-        env.master[1].execute(txn[1]);
-      end
-    join
+    env.master[0].max_outstanding = 2;
+    env.master[0].send(txn[0]);
+    env.master[0].send(txn[1]);
     env.wait_idle();
+    env.master[0].max_outstanding = 1;
     env.wait_cycles(200);
     env.sb.enabled = 1'b1;
     env.check_far_reads(rd_mark, what);
@@ -80,7 +80,7 @@ class gk_test_b2b_victims extends gk_test;
     end
 
     // Both subsectors now hit, and their data are checked
-    for (int k = 0; k < 2; k++) env.read(k, part, txn[k].addr, 0, 5);
+    for (int k = 0; k < 2; k++) env.read(0, part, txn[k].addr, 0, 5);
     pairs++;
   endtask
 
@@ -102,8 +102,8 @@ class gk_test_b2b_victims extends gk_test;
 
       // Let the fills' near writes finish, so that no way is busy
       env.wait_cycles(200);
-      pair(set, 100, 1 + round % 2);
-      pair(set, 200, 1 + (round + 1) % 2);
+      pair(set, 100, 0);
+      pair(set, 200, 2 * (round % 2));
     end
     if (pairs != 24) gk_tb::error($sformatf("%0d pairs run, 24 planned", pairs));
     env.clean_and_check_image();
