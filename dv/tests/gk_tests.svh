@@ -42,6 +42,7 @@
 `include "gk_test_err_log_irq.sv"
 `include "gk_test_exact_random.sv"
 `include "gk_test_same_set_misses.sv"
+`include "gk_test_b2b_victims.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -91,6 +92,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("err_log_irq", gk_test_err_log_irq)
     `GK_TEST_CASE("exact_random", gk_test_exact_random)
     `GK_TEST_CASE("same_set_misses", gk_test_same_set_misses)
+    `GK_TEST_CASE("b2b_victims", gk_test_b2b_victims)
     default: return null;
   endcase
 endfunction
