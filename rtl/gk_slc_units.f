@@ -27,6 +27,10 @@ rtl/tag/gk_tag_row_queue.v
 rtl/tag/gk_tag_victim.v
 rtl/capacity/gk_capacity.v
 rtl/fill/gk_fill_data.v
+rtl/fill/gk_fill_pop.v
+rtl/fill/gk_fill_table.v
+rtl/fill/gk_fill_issue.v
+rtl/fill/gk_fill_search.v
 rtl/fill/gk_fill_engine.v
 rtl/fill/gk_fill_forward.v
 rtl/fill/gk_fill_queue.v

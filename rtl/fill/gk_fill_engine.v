@@ -163,80 +163,28 @@ module gk_fill_engine #(
   localparam JOBS = 4;
   localparam JOB_W = 2;
 
-
-
-  localparam [BEATS-1:0] ALL_BEATS = {BEATS{1'b1}};
-  localparam integer BEAT_MAX = BEATS - 1;
-  localparam [BEAT_W-1:0] BEAT_TOP = BEAT_MAX[BEAT_W-1:0];
-  localparam [BUF_W:0] FILL_LIMIT = `GK_FILL_BUF_LIMIT;
-
-  function automatic [BEATS-1:0] beat_range;
-    input [BEAT_W-1:0] first;
-    input [BEAT_W-1:0] last;
-    integer beat;
-    begin
-      beat_range = {BEATS{1'b0}};
-      for (beat = 0; beat < BEATS; beat = beat + 1) begin
-        beat_range[beat] = (beat >= first) && (beat <= last);
-      end
-    end
-  endfunction
-
-  function automatic needs_buffer;
-    input [OP_W-1:0] op;
-    begin
-      needs_buffer = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_HIT) ||
-          (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL);
-    end
-  endfunction
-
-  function automatic needs_far;
-    input [OP_W-1:0] op;
-    begin
-      needs_far = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_FILL);
-    end
-  endfunction
-
-  function automatic is_write;
-    input [OP_W-1:0] op;
-    begin
-      is_write = (op == `GK_FE_WRITE_HIT) || (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL);
-    end
-  endfunction
-
-  function automatic near_port_of;
-    input [SSADDR_W-1:0] ssaddr;
-    begin
-      near_port_of = (NUM_NP > 1) ? ssaddr[SUB_W] : 1'b0;
-    end
-  endfunction
-
-  integer                      buffer;
-  integer                      bank;
-  integer                      port;
-
   // ==========================================================================
   // Dispatch queues
   // ==========================================================================
-  wire    [         BANKS-1:0] head_valid;
-  wire    [ BANKS*ENTRY_W-1:0] head_entry;
-  wire    [    BANKS*OP_W-1:0] head_op;
-  wire    [BANKS*SSADDR_W-1:0] head_ssaddr;
-  wire    [  BANKS*PART_W-1:0] head_part;
-  wire    [       BANKS*2-1:0] head_port;
-  wire    [   BANKS*TAG_W-1:0] head_tag;
-  wire    [  BANKS*BEAT_W-1:0] head_first;
-  wire    [  BANKS*BEAT_W-1:0] head_last;
-  wire    [   BANKS*WAY_W-1:0] head_way;
-  wire    [         BANKS-1:0] head_wb_valid;
-  wire    [BANKS*SECTOR_W-1:0] head_wb_sector;
-  wire    [BANKS*`GK_SUBS-1:0] head_wb_mask;
-  wire    [BANKS*`GK_SUBS-1:0] head_wb_poison;
-  wire    [  BANKS*PART_W-1:0] head_wb_part;
-  wire    [         BANKS-1:0] queue_empty;
-  wire    [    BANKS*WAYS-1:0] queue_busy_ways;
-  wire    [    BANKS*WAYS-1:0] queue_busy_sub;
-  wire    [         BANKS-1:0] pop_bank;
+  wire [         BANKS-1:0] head_valid;
+  wire [ BANKS*ENTRY_W-1:0] head_entry;
+  wire [    BANKS*OP_W-1:0] head_op;
+  wire [BANKS*SSADDR_W-1:0] head_ssaddr;
+  wire [  BANKS*PART_W-1:0] head_part;
+  wire [       BANKS*2-1:0] head_port;
+  wire [   BANKS*TAG_W-1:0] head_tag;
+  wire [  BANKS*BEAT_W-1:0] head_first;
+  wire [  BANKS*BEAT_W-1:0] head_last;
+  wire [   BANKS*WAY_W-1:0] head_way;
+  wire [         BANKS-1:0] head_wb_valid;
+  wire [BANKS*SECTOR_W-1:0] head_wb_sector;
+  wire [BANKS*`GK_SUBS-1:0] head_wb_mask;
+  wire [BANKS*`GK_SUBS-1:0] head_wb_poison;
+  wire [  BANKS*PART_W-1:0] head_wb_part;
+  wire [         BANKS-1:0] queue_empty;
+  wire [    BANKS*WAYS-1:0] queue_busy_ways;
+  wire [    BANKS*WAYS-1:0] queue_busy_sub;
+  wire [         BANKS-1:0] pop_bank;
 
   genvar gbank;
   generate
@@ -295,53 +243,41 @@ module gk_fill_engine #(
   // ==========================================================================
   // Buffer table
   // ==========================================================================
-  reg  [        BUFS-1:0] busy_reg;
-  reg  [        BUFS-1:0] wb_reg;
-  reg  [        BUFS-1:0] link_reg;
-  reg  [        BUFS-1:0] frd_pend_reg;
-  reg  [        BUFS-1:0] copy_pend_reg;
-  reg  [        BUFS-1:0] nw_sent_reg;
-  reg  [        BUFS-1:0] fwr_sent_reg;
-  reg  [        BUFS-1:0] acked_reg;
-  reg  [        BUFS-1:0] err_reg;
-  reg  [        BUFS-1:0] wdone_pend_reg;
-  reg  [        BUFS-1:0] done_pend_reg;
-  reg  [        BUFS-1:0] rel_pend_reg;
-  reg  [        OP_W-1:0] op_mem         [0:BUFS-1];
-  reg  [     ENTRY_W-1:0] entry_mem      [0:BUFS-1];
-  reg  [             1:0] port_mem       [0:BUFS-1];
-  reg  [       TAG_W-1:0] tag_mem        [0:BUFS-1];
-  reg  [      BEAT_W-1:0] first_mem      [0:BUFS-1];
-  reg  [      BEAT_W-1:0] last_mem       [0:BUFS-1];
-  reg  [    SSADDR_W-1:0] ssaddr_mem     [0:BUFS-1];
-  reg  [       WAY_W-1:0] way_mem        [0:BUFS-1];
-  reg  [      PART_W-1:0] part_mem       [0:BUFS-1];
-  reg  [      SLOT_W-1:0] slot_mem       [0:BUFS-1];
-  reg  [       BEATS-1:0] need_mem       [0:BUFS-1];
-  reg  [       BEATS-1:0] stored_reg     [0:BUFS-1];
-  reg  [       BEATS-1:0] poison_reg     [0:BUFS-1];
-
-  // Flat views for the forwarding and report units
-  wire [   BUFS*OP_W-1:0] op_flat;
-  wire [      BUFS*2-1:0] port_flat;
-  wire [  BUFS*TAG_W-1:0] tag_flat;
-  wire [ BUFS*BEAT_W-1:0] first_flat;
-  wire [ BUFS*BEAT_W-1:0] last_flat;
-  wire [BUFS*ENTRY_W-1:0] entry_flat;
-  wire [  BUFS*SET_W-1:0] set_flat;
-
-  genvar gtable;
-  generate
-    for (gtable = 0; gtable < BUFS; gtable = gtable + 1) begin : g_flat
-      assign op_flat[gtable*OP_W+:OP_W]          = op_mem[gtable];
-      assign port_flat[gtable*2+:2]              = port_mem[gtable];
-      assign tag_flat[gtable*TAG_W+:TAG_W]       = tag_mem[gtable];
-      assign first_flat[gtable*BEAT_W+:BEAT_W]   = first_mem[gtable];
-      assign last_flat[gtable*BEAT_W+:BEAT_W]    = last_mem[gtable];
-      assign entry_flat[gtable*ENTRY_W+:ENTRY_W] = entry_mem[gtable];
-      assign set_flat[gtable*SET_W+:SET_W]       = ssaddr_mem[gtable][SUB_W+:SET_W];
-    end
-  endgenerate
+  wire [          BUFS-1:0] buf_busy;
+  wire [          BUFS-1:0] buf_wb;
+  wire [          BUFS-1:0] buf_link;
+  wire [          BUFS-1:0] buf_frd_pend;
+  wire [          BUFS-1:0] buf_copy_pend;
+  wire [          BUFS-1:0] buf_nw_sent;
+  wire [          BUFS-1:0] buf_fwr_sent;
+  wire [          BUFS-1:0] buf_acked;
+  wire [          BUFS-1:0] buf_err;
+  wire [          BUFS-1:0] buf_wdone_pend;
+  wire [          BUFS-1:0] buf_done_pend;
+  wire [          BUFS-1:0] buf_rel_pend;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          BUFS-1:0] freeing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     BUFS*OP_W-1:0] buf_op;
+  wire [  BUFS*ENTRY_W-1:0] buf_entry;
+  wire [        BUFS*2-1:0] buf_port;
+  wire [    BUFS*TAG_W-1:0] buf_tag;
+  wire [   BUFS*BEAT_W-1:0] buf_first;
+  wire [   BUFS*BEAT_W-1:0] buf_last;
+  wire [ BUFS*SSADDR_W-1:0] buf_ssaddr;
+  wire [    BUFS*SET_W-1:0] buf_set;
+  wire [    BUFS*WAY_W-1:0] buf_way;
+  wire [   BUFS*PART_W-1:0] buf_part;
+  wire [   BUFS*SLOT_W-1:0] buf_slot;
+  wire [    BUFS*BEATS-1:0] buf_need;
+  wire [    BUFS*BEATS-1:0] buf_stored;
+  wire [    BUFS*BEATS-1:0] buf_poison;
+  wire [        NUM_NP-1:0] rdo_done_valid;
+  wire [ NUM_NP*SLOT_W-1:0] rdo_done_slot;
+  wire [  NUM_NP*SUB_W-1:0] rdo_done_sub;
+  wire [        SLOT_W-1:0] fb_slot;
+  wire [         SUB_W-1:0] fb_sub;
 
   // ==========================================================================
   // Write-back records
@@ -356,9 +292,6 @@ module gk_fill_engine #(
   wire                      rdo_take;
   wire [        SLOT_W-1:0] rdo_slot;
   wire [         SUB_W-1:0] rdo_sub;
-  reg  [        NUM_NP-1:0] rdo_done_valid;
-  reg  [ NUM_NP*SLOT_W-1:0] rdo_done_slot;
-  reg  [  NUM_NP*SUB_W-1:0] rdo_done_sub;
   wire [         SLOTS-1:0] slot_dep_clear;
   wire [         SLOTS-1:0] slot_rdo_busy;
   wire [SLOTS*SECTOR_W-1:0] slot_sector;
@@ -369,124 +302,81 @@ module gk_fill_engine #(
   wire [    BANKS*WAYS-1:0] slot_busy_ways;
   wire [    BANKS*WAYS-1:0] slot_busy_sub;
   wire                      slots_idle;
-  wire [        SLOT_W-1:0] fb_slot = slot_mem[fb_buf];
-  wire [         SUB_W-1:0] fb_sub = ssaddr_mem[fb_buf][SUB_W-1:0];
-
-  // Hazard results belong to the head that stood in the previous cycle
-  reg  [         BANKS-1:0] check_reg;
-  reg  [         BANKS-1:0] raw_reg;
-  reg  [   BANKS*SLOTS-1:0] dep_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      check_reg <= {BANKS{1'b0}};
-      raw_reg   <= {BANKS{1'b0}};
-      dep_reg   <= {BANKS * SLOTS{1'b0}};
-    end else begin
-      check_reg <= head_valid & ~pop_bank;
-      raw_reg   <= slot_head_raw;
-      dep_reg   <= slot_head_dep;
-    end
-  end
 
   // ==========================================================================
   // Dispatch pop
   // ==========================================================================
-  wire [ BUFS-1:0] free_vec = ~busy_reg;
-  wire [ BUFS-1:0] free_rev;
-  wire             free_low_valid;
-  wire [BUF_W-1:0] free_low;
-  wire             free_high_valid;
-  wire [BUF_W-1:0] free_high_rev;
-  reg  [  BUF_W:0] fill_held;
-  wire             none_busy;
-  wire             poison_busy;
-  wire             pz_active;
-  wire             pz_finish;
+  wire [    `GK_BANK_W-1:0] pop_idx;
+  wire                      pop_any;
+  wire [          OP_W-1:0] pop_op;
+  wire [       ENTRY_W-1:0] pop_entry;
+  wire [      SSADDR_W-1:0] pop_ssaddr;
+  wire [        BEAT_W-1:0] pop_first;
+  wire [        BEAT_W-1:0] pop_last;
+  wire [               1:0] pop_port;
+  wire [         TAG_W-1:0] pop_tag;
+  wire [         WAY_W-1:0] pop_way;
+  wire [        PART_W-1:0] pop_part;
+  wire                      pop_wb;
+  wire                      pop_buffer;
+  wire [         SLOTS-1:0] pop_dep;
+  wire [         BUF_W-1:0] free_low;
+  wire                      none_busy;
+  wire                      poison_busy;
+  wire                      pz_active;
+  wire                      pz_finish;
 
-  genvar gbuf;
-  generate
-    for (gbuf = 0; gbuf < BUFS; gbuf = gbuf + 1) begin : g_free_rev
-      assign free_rev[gbuf] = free_vec[BUFS-1-gbuf];
-    end
-  endgenerate
-
-  gk_prio_enc #(
-      .N    (BUFS),
-      .IDX_W(BUF_W)
-  ) u_free_low (
-      .in   (free_vec),
-      .valid(free_low_valid),
-      .idx  (free_low)
+  gk_fill_pop #(
+      .BANKS  (BANKS),
+      .WAY_W  (WAY_W),
+      .ENTRY_W(ENTRY_W),
+      .BUFS   (BUFS),
+      .BUF_W  (BUF_W),
+      .SLOTS  (SLOTS)
+  ) u_pop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head_valid     (head_valid),
+      .head_entry     (head_entry),
+      .head_op        (head_op),
+      .head_ssaddr    (head_ssaddr),
+      .head_part      (head_part),
+      .head_port      (head_port),
+      .head_tag       (head_tag),
+      .head_first     (head_first),
+      .head_last      (head_last),
+      .head_way       (head_way),
+      .head_wb_valid  (head_wb_valid),
+      .slot_head_raw  (slot_head_raw),
+      .slot_head_dep  (slot_head_dep),
+      .busy           (buf_busy),
+      .wb             (buf_wb),
+      .slot_free_valid(slot_free_valid),
+      .rdo_take       (rdo_take),
+      .pz_active      (pz_active),
+      .pz_finish      (pz_finish),
+      .poison_busy    (poison_busy),
+      .none_busy      (none_busy),
+      .pop_bank       (pop_bank),
+      .pop_idx        (pop_idx),
+      .pop_any        (pop_any),
+      .pop_op         (pop_op),
+      .pop_entry      (pop_entry),
+      .pop_ssaddr     (pop_ssaddr),
+      .pop_first      (pop_first),
+      .pop_last       (pop_last),
+      .pop_port       (pop_port),
+      .pop_tag        (pop_tag),
+      .pop_way        (pop_way),
+      .pop_part       (pop_part),
+      .pop_wb         (pop_wb),
+      .pop_buffer     (pop_buffer),
+      .pop_dep        (pop_dep),
+      .slot_alloc     (slot_alloc),
+      .free_low       (free_low),
+      .rdo_buf_valid  (rdo_buf_valid),
+      .rdo_buf        (rdo_buf)
   );
-
-  gk_prio_enc #(
-      .N    (BUFS),
-      .IDX_W(BUF_W)
-  ) u_free_high (
-      .in   (free_rev),
-      .valid(free_high_valid),
-      .idx  (free_high_rev)
-  );
-
-  localparam integer BUF_MAX = BUFS - 1;
-  localparam [BUF_W-1:0] BUF_TOP = BUF_MAX[BUF_W-1:0];
-  assign rdo_buf_valid = free_high_valid;
-  assign rdo_buf       = BUF_TOP - free_high_rev;
-
-  always @(*) begin
-    fill_held = {(BUF_W + 1) {1'b0}};
-    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      fill_held = fill_held + {{BUF_W{1'b0}}, busy_reg[buffer] && !wb_reg[buffer]};
-    end
-  end
-
-  // Read-outs take the highest free buffer and fills the lowest. When one
-  // buffer is left the read-out gets it, because fills wait on read-outs.
-  wire fill_buf_ok = free_low_valid && (fill_held < FILL_LIMIT) &&
-      !(rdo_take && (rdo_buf == free_low));
-
-  reg [BANKS-1:0] pop_ready;
-  reg [OP_W-1:0] bank_op;
-  always @(*) begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      bank_op = head_op[bank*OP_W+:OP_W];
-      pop_ready[bank] = head_valid[bank] && check_reg[bank] &&
-          (!needs_buffer(bank_op) || fill_buf_ok) && (!needs_far(bank_op) || !raw_reg[bank]) &&
-          (!head_wb_valid[bank] || slot_free_valid) &&
-          ((bank_op != `GK_FE_POISON_READ) || (!pz_active && !pz_finish && !poison_busy)) &&
-          ((bank_op != `GK_FE_NONE) || !none_busy);
-    end
-  end
-
-  wire [`GK_BANK_W-1:0] pop_idx;
-  wire [     BANKS-1:0] pop_grant;
-
-  gk_rr_arb #(
-      .N    (BANKS),
-      .IDX_W(`GK_BANK_W)
-  ) u_pop_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (pop_ready),
-      .advance  (1'b1),
-      .grant    (pop_grant),
-      .grant_idx(pop_idx)
-  );
-
-  assign pop_bank = pop_grant;
-
-  wire                pop_any = |pop_ready;
-  wire [    OP_W-1:0] pop_op = head_op[pop_idx*OP_W+:OP_W];
-  wire [ ENTRY_W-1:0] pop_entry = head_entry[pop_idx*ENTRY_W+:ENTRY_W];
-  wire [SSADDR_W-1:0] pop_ssaddr = head_ssaddr[pop_idx*SSADDR_W+:SSADDR_W];
-  wire [  BEAT_W-1:0] pop_first = head_first[pop_idx*BEAT_W+:BEAT_W];
-  wire [  BEAT_W-1:0] pop_last = head_last[pop_idx*BEAT_W+:BEAT_W];
-  wire [         1:0] pop_port = head_port[pop_idx*2+:2];
-  wire [   TAG_W-1:0] pop_tag = head_tag[pop_idx*TAG_W+:TAG_W];
-  wire                pop_wb = head_wb_valid[pop_idx];
-  wire                pop_buffer = pop_any && needs_buffer(pop_op);
-  assign slot_alloc = pop_any && pop_wb;
 
   // ==========================================================================
   // Write-back record unit
@@ -514,7 +404,7 @@ module gk_fill_engine #(
       .alloc_mask    (head_wb_mask[pop_idx*`GK_SUBS+:`GK_SUBS]),
       .alloc_poison  (head_wb_poison[pop_idx*`GK_SUBS+:`GK_SUBS]),
       .alloc_part    (head_wb_part[pop_idx*PART_W+:PART_W]),
-      .alloc_dep     (dep_reg[pop_idx*SLOTS+:SLOTS]),
+      .alloc_dep     (pop_dep),
       .alloc_idx     (slot_alloc_idx),
       .rdo_buf_valid (rdo_buf_valid),
       .rdo_buf       (rdo_buf),
@@ -547,54 +437,87 @@ module gk_fill_engine #(
   );
 
   // ==========================================================================
-  // Far read issue
+  // Buffer issue
   // ==========================================================================
-  reg                 frd_valid_reg;
-  reg  [   BUF_W-1:0] frd_buf_reg;
-  reg  [SSADDR_W-1:0] frd_ssaddr_reg;
-  reg  [  BEAT_W-1:0] frd_beat_reg;
-  reg  [  PART_W-1:0] frd_part_reg;
-  wire [    BUFS-1:0] frd_grant;
-  wire [   BUF_W-1:0] frd_pick;
-  wire                frd_load;
+  wire                        frd_load;
+  wire [           BUF_W-1:0] frd_pick;
+  wire                        nw_port;
+  wire                        nw_accept;
+  wire                        nw_load;
+  wire [           BUF_W-1:0] nw_pick;
+  wire [NUM_NP*(JOB_W+1)-1:0] nwd_jobs;
+  wire [           BEATS-1:0] fwr_poison;
+  wire                        fwr_accept;
+  wire                        fwr_load;
+  wire [           BUF_W-1:0] fwr_pick;
+  wire [             JOB_W:0] fwd_jobs;
 
-  gk_rr_arb #(
-      .N    (BUFS),
-      .IDX_W(BUF_W)
-  ) u_frd_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (frd_pend_reg),
-      .advance  (frd_load),
-      .grant    (frd_grant),
-      .grant_idx(frd_pick)
+  gk_fill_issue #(
+      .NUM_NP (NUM_NP),
+      .SET_W  (SET_W),
+      .WAY_W  (WAY_W),
+      .NEAR_AW(NEAR_AW),
+      .BUFS   (BUFS),
+      .BUF_W  (BUF_W),
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .JOBS   (JOBS),
+      .JOB_W  (JOB_W)
+  ) u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .busy          (buf_busy),
+      .wb            (buf_wb),
+      .link          (buf_link),
+      .frd_pend      (buf_frd_pend),
+      .copy_pend     (buf_copy_pend),
+      .nw_sent       (buf_nw_sent),
+      .fwr_sent      (buf_fwr_sent),
+      .buf_op        (buf_op),
+      .buf_first     (buf_first),
+      .buf_last      (buf_last),
+      .buf_ssaddr    (buf_ssaddr),
+      .buf_way       (buf_way),
+      .buf_part      (buf_part),
+      .buf_slot      (buf_slot),
+      .buf_need      (buf_need),
+      .buf_stored    (buf_stored),
+      .buf_poison    (buf_poison),
+      .slot_dep_clear(slot_dep_clear),
+      .slot_rdo_busy (slot_rdo_busy),
+      .slot_sector   (slot_sector),
+      .slot_part     (slot_part),
+      .slot_poison   (slot_poison),
+      .nwd_jobs      (nwd_jobs),
+      .fwd_jobs      (fwd_jobs),
+      .frd_valid     (frd_valid),
+      .frd_ready     (frd_ready),
+      .frd_buf       (frd_buf),
+      .frd_ssaddr    (frd_ssaddr),
+      .frd_beat      (frd_beat),
+      .frd_part      (frd_part),
+      .frd_load      (frd_load),
+      .frd_pick      (frd_pick),
+      .nw_valid      (nw_valid),
+      .nw_ready      (nw_ready),
+      .nw_addr       (nw_addr),
+      .nw_buf        (nw_buf),
+      .nw_beat_first (nw_beat_first),
+      .nw_beat_last  (nw_beat_last),
+      .nw_port       (nw_port),
+      .nw_accept     (nw_accept),
+      .nw_load       (nw_load),
+      .nw_pick       (nw_pick),
+      .fwr_valid     (fwr_valid),
+      .fwr_ready     (fwr_ready),
+      .fwr_buf       (fwr_buf),
+      .fwr_ssaddr    (fwr_ssaddr),
+      .fwr_part      (fwr_part),
+      .fwr_poison    (fwr_poison),
+      .fwr_accept    (fwr_accept),
+      .fwr_load      (fwr_load),
+      .fwr_pick      (fwr_pick)
   );
-
-  assign frd_load = (|frd_grant) && (!frd_valid_reg || frd_ready);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      frd_valid_reg  <= 1'b0;
-      frd_buf_reg    <= {BUF_W{1'b0}};
-      frd_ssaddr_reg <= {SSADDR_W{1'b0}};
-      frd_beat_reg   <= {BEAT_W{1'b0}};
-      frd_part_reg   <= {PART_W{1'b0}};
-    end else if (frd_load) begin
-      frd_valid_reg  <= 1'b1;
-      frd_buf_reg    <= frd_pick;
-      frd_ssaddr_reg <= ssaddr_mem[frd_pick];
-      frd_beat_reg   <= first_mem[frd_pick];
-      frd_part_reg   <= part_mem[frd_pick];
-    end else if (frd_ready) begin
-      frd_valid_reg <= 1'b0;
-    end
-  end
-
-  assign frd_valid  = frd_valid_reg;
-  assign frd_buf    = frd_buf_reg;
-  assign frd_ssaddr = frd_ssaddr_reg;
-  assign frd_beat   = frd_beat_reg;
-  assign frd_part   = frd_part_reg;
 
   // ==========================================================================
   // Far data, copies and read forwarding
@@ -625,12 +548,12 @@ module gk_fill_engine #(
   ) u_forward (
       .clk            (clk),
       .rst_n          (rst_n),
-      .buf_op         (op_flat),
-      .buf_port       (port_flat),
-      .buf_tag        (tag_flat),
-      .buf_first      (first_flat),
-      .buf_last       (last_flat),
-      .copy_pend      (copy_pend_reg),
+      .buf_op         (buf_op),
+      .buf_port       (buf_port),
+      .buf_tag        (buf_tag),
+      .buf_first      (buf_first),
+      .buf_last       (buf_last),
+      .copy_pend      (buf_copy_pend),
       .copy_load      (copy_load),
       .copy_pick      (copy_pick),
       .frr_valid      (frr_valid),
@@ -676,148 +599,6 @@ module gk_fill_engine #(
   );
 
   // ==========================================================================
-  // Near writes
-  // ==========================================================================
-  reg                         nw_valid_reg;
-  reg  [         NEAR_AW-1:0] nw_addr_reg;
-  reg  [           BUF_W-1:0] nw_buf_reg;
-  reg  [          BEAT_W-1:0] nw_first_reg;
-  reg  [          BEAT_W-1:0] nw_last_reg;
-  reg                         nw_port_reg;
-  wire [NUM_NP*(JOB_W+1)-1:0] nwd_jobs;
-  reg  [          NUM_NP-1:0] nw_room;
-  reg  [            BUFS-1:0] nw_ready_vec;
-  wire [            BUFS-1:0] nw_grant;
-  wire [           BUF_W-1:0] nw_pick;
-  wire                        nw_load;
-  wire                        nw_accept = nw_valid_reg && nw_ready;
-
-  always @(*) begin
-    for (port = 0; port < NUM_NP; port = port + 1) begin
-      nw_room[port] = ({1'b0, nwd_jobs[port*(JOB_W+1)+:JOB_W+1]} +
-                       {{JOB_W{1'b0}}, nw_valid_reg && (nw_port_reg == port[0])}) < JOBS;
-    end
-    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      nw_ready_vec[buffer] = busy_reg[buffer] && !wb_reg[buffer] && !nw_sent_reg[buffer] &&
-          ((stored_reg[buffer] & need_mem[buffer]) == need_mem[buffer]) &&
-          !frd_pend_reg[buffer] && !copy_pend_reg[buffer] &&
-          !(link_reg[buffer] && slot_rdo_busy[slot_mem[buffer]]) &&
-          nw_room[near_port_of(ssaddr_mem[buffer])];
-    end
-  end
-
-  gk_rr_arb #(
-      .N    (BUFS),
-      .IDX_W(BUF_W)
-  ) u_nw_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (nw_ready_vec),
-      .advance  (nw_load),
-      .grant    (nw_grant),
-      .grant_idx(nw_pick)
-  );
-
-  assign nw_load = (|nw_grant) && (!nw_valid_reg || nw_ready);
-
-  wire [SSADDR_W-1:0] nw_ssaddr = ssaddr_mem[nw_pick];
-  wire nw_partial = (op_mem[nw_pick] == `GK_FE_WRITE_HIT) || (op_mem[nw_pick] == `GK_FE_WRITE_FULL);
-  wire [BEAT_W-1:0] nw_first = nw_partial ? first_mem[nw_pick] : {BEAT_W{1'b0}};
-  wire [BEAT_W-1:0] nw_last = nw_partial ? last_mem[nw_pick] : BEAT_TOP;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      nw_valid_reg <= 1'b0;
-      nw_addr_reg  <= {NEAR_AW{1'b0}};
-      nw_buf_reg   <= {BUF_W{1'b0}};
-      nw_first_reg <= {BEAT_W{1'b0}};
-      nw_last_reg  <= {BEAT_W{1'b0}};
-      nw_port_reg  <= 1'b0;
-    end else if (nw_load) begin
-      nw_valid_reg <= 1'b1;
-      nw_addr_reg <= {
-        nw_ssaddr[SUB_W+:SET_W], way_mem[nw_pick], nw_ssaddr[SUB_W-1:0], nw_first, 6'd0
-      };
-      nw_buf_reg <= nw_pick;
-      nw_first_reg <= nw_first;
-      nw_last_reg <= nw_last;
-      nw_port_reg <= near_port_of(nw_ssaddr);
-    end else if (nw_ready) begin
-      nw_valid_reg <= 1'b0;
-    end
-  end
-
-  assign nw_valid      = nw_valid_reg;
-  assign nw_addr       = nw_addr_reg;
-  assign nw_buf        = nw_buf_reg;
-  assign nw_beat_first = nw_first_reg;
-  assign nw_beat_last  = nw_last_reg;
-
-  // ==========================================================================
-  // Far writes
-  // ==========================================================================
-  reg                 fwr_valid_reg;
-  reg  [   BUF_W-1:0] fwr_buf_reg;
-  reg  [SSADDR_W-1:0] fwr_ssaddr_reg;
-  reg  [  PART_W-1:0] fwr_part_reg;
-  reg  [   BEATS-1:0] fwr_poison_reg;
-  wire [     JOB_W:0] fwd_jobs;
-  wire                fwd_room = ({1'b0, fwd_jobs} + {{JOB_W{1'b0}}, fwr_valid_reg}) < JOBS;
-  reg  [    BUFS-1:0] fwr_ready_vec;
-  wire [    BUFS-1:0] fwr_grant;
-  wire [   BUF_W-1:0] fwr_pick;
-  wire                fwr_load;
-  wire                fwr_accept = fwr_valid_reg && fwr_ready;
-
-  always @(*) begin
-    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      fwr_ready_vec[buffer] = busy_reg[buffer] && wb_reg[buffer] && !fwr_sent_reg[buffer] &&
-          (stored_reg[buffer] == ALL_BEATS) && slot_dep_clear[slot_mem[buffer]] && fwd_room;
-    end
-  end
-
-  gk_rr_arb #(
-      .N    (BUFS),
-      .IDX_W(BUF_W)
-  ) u_fwr_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (fwr_ready_vec),
-      .advance  (fwr_load),
-      .grant    (fwr_grant),
-      .grant_idx(fwr_pick)
-  );
-
-  assign fwr_load = (|fwr_grant) && (!fwr_valid_reg || fwr_ready);
-
-  wire [SLOT_W-1:0] fwr_slot = slot_mem[fwr_pick];
-  wire [ SUB_W-1:0] fwr_sub = ssaddr_mem[fwr_pick][SUB_W-1:0];
-  wire              fwr_sub_poison = slot_poison[fwr_slot*`GK_SUBS+fwr_sub];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fwr_valid_reg  <= 1'b0;
-      fwr_buf_reg    <= {BUF_W{1'b0}};
-      fwr_ssaddr_reg <= {SSADDR_W{1'b0}};
-      fwr_part_reg   <= {PART_W{1'b0}};
-      fwr_poison_reg <= {BEATS{1'b0}};
-    end else if (fwr_load) begin
-      fwr_valid_reg  <= 1'b1;
-      fwr_buf_reg    <= fwr_pick;
-      fwr_ssaddr_reg <= {slot_sector[fwr_slot*SECTOR_W+:SECTOR_W], fwr_sub};
-      fwr_part_reg   <= slot_part[fwr_slot*PART_W+:PART_W];
-      fwr_poison_reg <= poison_reg[fwr_pick] | {BEATS{fwr_sub_poison}};
-    end else if (fwr_ready) begin
-      fwr_valid_reg <= 1'b0;
-    end
-  end
-
-  assign fwr_valid  = fwr_valid_reg;
-  assign fwr_buf    = fwr_buf_reg;
-  assign fwr_ssaddr = fwr_ssaddr_reg;
-  assign fwr_part   = fwr_part_reg;
-
-  // ==========================================================================
   // Data store and its readers
   // ==========================================================================
   wire data_idle;
@@ -845,14 +626,14 @@ module gk_fill_engine #(
       .nrr_beat       (nrr_beat),
       .nrr_data       (nrr_data),
       .nw_push        (nw_accept),
-      .nw_push_port   (nw_port_reg),
-      .nw_push_buf    (nw_buf_reg),
-      .nw_push_first  (nw_first_reg),
-      .nw_push_last   (nw_last_reg),
+      .nw_push_port   (nw_port),
+      .nw_push_buf    (nw_buf),
+      .nw_push_first  (nw_beat_first),
+      .nw_push_last   (nw_beat_last),
       .nwd_jobs       (nwd_jobs),
       .fwr_push       (fwr_accept),
-      .fwr_push_buf   (fwr_buf_reg),
-      .fwr_push_poison(fwr_poison_reg),
+      .fwr_push_buf   (fwr_buf),
+      .fwr_push_poison(fwr_poison),
       .fwd_jobs       (fwd_jobs),
       .nwd_valid      (nwd_valid),
       .nwd_ready      (nwd_ready),
@@ -866,22 +647,6 @@ module gk_fill_engine #(
       .fwd_last       (fwd_last),
       .idle           (data_idle)
   );
-
-  // ==========================================================================
-  // Read-out completion
-  // ==========================================================================
-  reg [BEATS-1:0] nrr_beat_bit;
-  reg [BUF_W-1:0] nrr_buf_port;
-  always @(*) begin
-    for (port = 0; port < NUM_NP; port = port + 1) begin
-      nrr_buf_port = nrr_buf[port*BUF_W+:BUF_W];
-      nrr_beat_bit = {{(BEATS - 1) {1'b0}}, 1'b1} << nrr_beat[port*BEAT_W+:BEAT_W];
-      rdo_done_valid[port] = nrr_valid[port] && nrr_ready[port] &&
-          ((stored_reg[nrr_buf_port] | nrr_beat_bit) == ALL_BEATS);
-      rdo_done_slot[port*SLOT_W+:SLOT_W] = slot_mem[nrr_buf_port];
-      rdo_done_sub[port*SUB_W+:SUB_W] = ssaddr_mem[nrr_buf_port][SUB_W-1:0];
-    end
-  end
 
   // ==========================================================================
   // Completion reports
@@ -902,14 +667,14 @@ module gk_fill_engine #(
   ) u_report (
       .clk           (clk),
       .rst_n         (rst_n),
-      .done_pend     (done_pend_reg),
-      .wdone_pend    (wdone_pend_reg),
-      .rel_pend      (rel_pend_reg),
-      .buf_err       (err_reg),
-      .buf_entry     (entry_flat),
-      .buf_port      (port_flat),
-      .buf_tag       (tag_flat),
-      .buf_set       (set_flat),
+      .done_pend     (buf_done_pend),
+      .wdone_pend    (buf_wdone_pend),
+      .rel_pend      (buf_rel_pend),
+      .buf_err       (buf_err),
+      .buf_entry     (buf_entry),
+      .buf_port      (buf_port),
+      .buf_tag       (buf_tag),
+      .buf_set       (buf_set),
       .done_sent     (done_sent),
       .wdone_sent    (wdone_sent),
       .rel_sent      (rel_sent),
@@ -933,219 +698,131 @@ module gk_fill_engine #(
   );
 
   // ==========================================================================
-  // Buffer table update
+  // Buffer table
   // ==========================================================================
-  reg [ BUFS-1:0] nb_hit;
-  reg [ BUFS-1:0] nb_err;
-  reg [ BUFS-1:0] freeing;
-  reg [BEATS-1:0] stored_next[0:BUFS-1];
-  reg [BEATS-1:0] poison_next[0:BUFS-1];
-  always @(*) begin
-    nb_hit = {BUFS{1'b0}};
-    nb_err = {BUFS{1'b0}};
-    for (port = 0; port < NUM_NP; port = port + 1) begin
-      if (nb_valid[port]) begin
-        nb_hit[nb_buf[port*BUF_W+:BUF_W]] = 1'b1;
-        if (nb_resp[port*2+:2] != `GK_RESP_OKAY) begin
-          nb_err[nb_buf[port*BUF_W+:BUF_W]] = 1'b1;
-        end
-      end
-    end
-
-    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      freeing[buffer] = busy_reg[buffer] && acked_reg[buffer] && !wdone_pend_reg[buffer] &&
-          !done_pend_reg[buffer] && !rel_pend_reg[buffer];
-      stored_next[buffer] = stored_reg[buffer];
-      poison_next[buffer] = poison_reg[buffer];
-      if (far_req_valid && far_grant && (far_req_buf == buffer[BUF_W-1:0])) begin
-        stored_next[buffer][far_req_beat] = 1'b1;
-      end
-      if (copy_req_valid && copy_grant && (copy_req_buf == buffer[BUF_W-1:0])) begin
-        stored_next[buffer][copy_req_beat] = 1'b1;
-      end
-      for (port = 0; port < NUM_NP; port = port + 1) begin
-        if (nrr_valid[port] && nrr_ready[port] && (nrr_buf[port*BUF_W+:BUF_W] == buffer[BUF_W-1:0])) begin
-          stored_next[buffer][nrr_beat[port*BEAT_W+:BEAT_W]] = 1'b1;
-          if (nrr_resp[port*2+:2] != `GK_RESP_OKAY) begin
-            poison_next[buffer][nrr_beat[port*BEAT_W+:BEAT_W]] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_reg       <= {BUFS{1'b0}};
-      wb_reg         <= {BUFS{1'b0}};
-      link_reg       <= {BUFS{1'b0}};
-      frd_pend_reg   <= {BUFS{1'b0}};
-      copy_pend_reg  <= {BUFS{1'b0}};
-      nw_sent_reg    <= {BUFS{1'b0}};
-      fwr_sent_reg   <= {BUFS{1'b0}};
-      acked_reg      <= {BUFS{1'b0}};
-      err_reg        <= {BUFS{1'b0}};
-      wdone_pend_reg <= {BUFS{1'b0}};
-      done_pend_reg  <= {BUFS{1'b0}};
-      rel_pend_reg   <= {BUFS{1'b0}};
-      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-        stored_reg[buffer] <= {BEATS{1'b0}};
-        poison_reg[buffer] <= {BEATS{1'b0}};
-      end
-    end else begin
-      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-        stored_reg[buffer] <= stored_next[buffer];
-        poison_reg[buffer] <= poison_next[buffer];
-
-        // Progress
-        if (link_reg[buffer] && !slot_rdo_busy[slot_mem[buffer]]) begin
-          link_reg[buffer] <= 1'b0;
-        end
-        if (frd_load && (frd_pick == buffer[BUF_W-1:0])) begin
-          frd_pend_reg[buffer] <= 1'b0;
-        end
-        if (copy_load && (copy_pick == buffer[BUF_W-1:0])) begin
-          copy_pend_reg[buffer] <= 1'b0;
-        end
-        if (nw_load && (nw_pick == buffer[BUF_W-1:0])) begin
-          nw_sent_reg[buffer] <= 1'b1;
-        end
-        if (fwr_load && (fwr_pick == buffer[BUF_W-1:0])) begin
-          fwr_sent_reg[buffer] <= 1'b1;
-        end
-        if (far_take && (frr_buf == buffer[BUF_W-1:0]) && (frr_resp != `GK_RESP_OKAY)) begin
-          err_reg[buffer] <= 1'b1;
-        end
-
-        // Completion
-        if (nb_hit[buffer] && busy_reg[buffer] && !wb_reg[buffer]) begin
-          acked_reg[buffer]    <= 1'b1;
-          rel_pend_reg[buffer] <= 1'b1;
-          if (is_write(op_mem[buffer])) begin
-            wdone_pend_reg[buffer] <= 1'b1;
-          end else begin
-            done_pend_reg[buffer] <= 1'b1;
-          end
-          if (nb_err[buffer]) begin
-            err_reg[buffer] <= 1'b1;
-          end
-        end
-        if (fb_valid && (fb_buf == buffer[BUF_W-1:0]) && busy_reg[buffer] && wb_reg[buffer]) begin
-          acked_reg[buffer] <= 1'b1;
-        end
-        if (wdone_sent[buffer]) begin
-          wdone_pend_reg[buffer] <= 1'b0;
-          done_pend_reg[buffer]  <= 1'b1;
-        end
-        if (done_sent[buffer]) begin
-          done_pend_reg[buffer] <= 1'b0;
-        end
-        if (rel_sent[buffer]) begin
-          rel_pend_reg[buffer] <= 1'b0;
-        end
-        if (freeing[buffer]) begin
-          busy_reg[buffer] <= 1'b0;
-        end
-
-        // Allocation by a dispatch
-        if (pop_buffer && (free_low == buffer[BUF_W-1:0])) begin
-          busy_reg[buffer]      <= 1'b1;
-          wb_reg[buffer]        <= 1'b0;
-          link_reg[buffer]      <= pop_wb;
-          frd_pend_reg[buffer]  <= needs_far(pop_op);
-          copy_pend_reg[buffer] <= !needs_far(pop_op);
-          nw_sent_reg[buffer]   <= 1'b0;
-          fwr_sent_reg[buffer]  <= 1'b0;
-          acked_reg[buffer]     <= 1'b0;
-          err_reg[buffer]       <= 1'b0;
-          stored_reg[buffer]    <= {BEATS{1'b0}};
-          poison_reg[buffer]    <= {BEATS{1'b0}};
-        end
-
-        // Allocation by a read-out
-        if (rdo_take && (rdo_buf == buffer[BUF_W-1:0])) begin
-          busy_reg[buffer]      <= 1'b1;
-          wb_reg[buffer]        <= 1'b1;
-          link_reg[buffer]      <= 1'b0;
-          frd_pend_reg[buffer]  <= 1'b0;
-          copy_pend_reg[buffer] <= 1'b0;
-          nw_sent_reg[buffer]   <= 1'b0;
-          fwr_sent_reg[buffer]  <= 1'b0;
-          acked_reg[buffer]     <= 1'b0;
-          err_reg[buffer]       <= 1'b0;
-          stored_reg[buffer]    <= {BEATS{1'b0}};
-          poison_reg[buffer]    <= {BEATS{1'b0}};
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pop_buffer) begin
-      op_mem[free_low]     <= pop_op;
-      entry_mem[free_low]  <= pop_entry;
-      port_mem[free_low]   <= pop_port;
-      tag_mem[free_low]    <= pop_tag;
-      first_mem[free_low]  <= pop_first;
-      last_mem[free_low]   <= pop_last;
-      ssaddr_mem[free_low] <= pop_ssaddr;
-      way_mem[free_low]    <= head_way[pop_idx*WAY_W+:WAY_W];
-      part_mem[free_low]   <= head_part[pop_idx*PART_W+:PART_W];
-      slot_mem[free_low]   <= slot_alloc_idx;
-      need_mem[free_low]   <= needs_far(pop_op) ? ALL_BEATS : beat_range(pop_first, pop_last);
-    end
-    if (rdo_take) begin
-      op_mem[rdo_buf]     <= `GK_FE_NONE;
-      ssaddr_mem[rdo_buf] <= {{(SSADDR_W - SUB_W) {1'b0}}, rdo_sub};
-      slot_mem[rdo_buf]   <= rdo_slot;
-      need_mem[rdo_buf]   <= ALL_BEATS;
-      port_mem[rdo_buf]   <= 2'd0;
-    end
-  end
+  gk_fill_table #(
+      .NUM_NP (NUM_NP),
+      .SET_W  (SET_W),
+      .WAY_W  (WAY_W),
+      .ENTRY_W(ENTRY_W),
+      .BUFS   (BUFS),
+      .BUF_W  (BUF_W),
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W)
+  ) u_table (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pop_buffer    (pop_buffer),
+      .free_low      (free_low),
+      .pop_op        (pop_op),
+      .pop_entry     (pop_entry),
+      .pop_port      (pop_port),
+      .pop_tag       (pop_tag),
+      .pop_first     (pop_first),
+      .pop_last      (pop_last),
+      .pop_ssaddr    (pop_ssaddr),
+      .pop_way       (pop_way),
+      .pop_part      (pop_part),
+      .pop_wb        (pop_wb),
+      .slot_alloc_idx(slot_alloc_idx),
+      .rdo_take      (rdo_take),
+      .rdo_buf       (rdo_buf),
+      .rdo_slot      (rdo_slot),
+      .rdo_sub       (rdo_sub),
+      .far_req_valid (far_req_valid),
+      .far_grant     (far_grant),
+      .far_req_buf   (far_req_buf),
+      .far_req_beat  (far_req_beat),
+      .copy_req_valid(copy_req_valid),
+      .copy_grant    (copy_grant),
+      .copy_req_buf  (copy_req_buf),
+      .copy_req_beat (copy_req_beat),
+      .nrr_valid     (nrr_valid),
+      .nrr_ready     (nrr_ready),
+      .nrr_buf       (nrr_buf),
+      .nrr_beat      (nrr_beat),
+      .nrr_resp      (nrr_resp),
+      .far_take      (far_take),
+      .frr_buf       (frr_buf),
+      .frr_resp      (frr_resp),
+      .frd_load      (frd_load),
+      .frd_pick      (frd_pick),
+      .copy_load     (copy_load),
+      .copy_pick     (copy_pick),
+      .nw_load       (nw_load),
+      .nw_pick       (nw_pick),
+      .fwr_load      (fwr_load),
+      .fwr_pick      (fwr_pick),
+      .slot_rdo_busy (slot_rdo_busy),
+      .nb_valid      (nb_valid),
+      .nb_buf        (nb_buf),
+      .nb_resp       (nb_resp),
+      .fb_valid      (fb_valid),
+      .fb_buf        (fb_buf),
+      .wdone_sent    (wdone_sent),
+      .done_sent     (done_sent),
+      .rel_sent      (rel_sent),
+      .busy          (buf_busy),
+      .wb            (buf_wb),
+      .link          (buf_link),
+      .frd_pend      (buf_frd_pend),
+      .copy_pend     (buf_copy_pend),
+      .nw_sent       (buf_nw_sent),
+      .fwr_sent      (buf_fwr_sent),
+      .acked         (buf_acked),
+      .err           (buf_err),
+      .wdone_pend    (buf_wdone_pend),
+      .done_pend     (buf_done_pend),
+      .rel_pend      (buf_rel_pend),
+      .freeing       (freeing),
+      .buf_op        (buf_op),
+      .buf_entry     (buf_entry),
+      .buf_port      (buf_port),
+      .buf_tag       (buf_tag),
+      .buf_first     (buf_first),
+      .buf_last      (buf_last),
+      .buf_ssaddr    (buf_ssaddr),
+      .buf_set       (buf_set),
+      .buf_way       (buf_way),
+      .buf_part      (buf_part),
+      .buf_slot      (buf_slot),
+      .buf_need      (buf_need),
+      .buf_stored    (buf_stored),
+      .buf_poison    (buf_poison),
+      .rdo_done_valid(rdo_done_valid),
+      .rdo_done_slot (rdo_done_slot),
+      .rdo_done_sub  (rdo_done_sub),
+      .fb_slot       (fb_slot),
+      .fb_sub        (fb_sub)
+  );
 
   // ==========================================================================
   // Record search
   // ==========================================================================
-  reg [BANKS*WAYS-1:0] buf_busy_ways;
-  reg [BANKS*WAYS-1:0] buf_busy_sub;
-  reg [      WAYS-1:0] buf_way_bit;
-  reg [BANKS*WAYS-1:0] busy_ways_reg;
-  reg [BANKS*WAYS-1:0] busy_sub_reg;
-  always @(*) begin
-    buf_busy_ways = {BANKS * WAYS{1'b0}};
-    buf_busy_sub  = {BANKS * WAYS{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-        buf_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_mem[buffer];
-        if (busy_reg[buffer] && !wb_reg[buffer] && !acked_reg[buffer] &&
-            (ssaddr_mem[buffer][SUB_W+:SET_W] == fsrch_set[bank*SET_W+:SET_W])) begin
-          buf_busy_ways[bank*WAYS+:WAYS] = buf_busy_ways[bank*WAYS+:WAYS] | buf_way_bit;
-          if (ssaddr_mem[buffer][SUB_W-1:0] == fsrch_sub[bank*SUB_W+:SUB_W]) begin
-            buf_busy_sub[bank*WAYS+:WAYS] = buf_busy_sub[bank*WAYS+:WAYS] | buf_way_bit;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_ways_reg <= {BANKS * WAYS{1'b0}};
-      busy_sub_reg  <= {BANKS * WAYS{1'b0}};
-    end else begin
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        if (fsrch_valid[bank]) begin
-          busy_ways_reg[bank*WAYS+:WAYS] <= buf_busy_ways[bank*WAYS+:WAYS] |
-              slot_busy_ways[bank*WAYS+:WAYS] | queue_busy_ways[bank*WAYS+:WAYS];
-          busy_sub_reg[bank*WAYS+:WAYS] <= buf_busy_sub[bank*WAYS+:WAYS] |
-              slot_busy_sub[bank*WAYS+:WAYS] | queue_busy_sub[bank*WAYS+:WAYS];
-        end
-      end
-    end
-  end
-
-  assign fsrch_busy_ways = busy_ways_reg;
-  assign fsrch_busy_sub  = busy_sub_reg;
+  gk_fill_search #(
+      .BANKS(BANKS),
+      .SET_W(SET_W),
+      .WAYS (WAYS),
+      .WAY_W(WAY_W),
+      .BUFS (BUFS)
+  ) u_search (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .busy           (buf_busy),
+      .wb             (buf_wb),
+      .acked          (buf_acked),
+      .buf_way        (buf_way),
+      .buf_ssaddr     (buf_ssaddr),
+      .fsrch_valid    (fsrch_valid),
+      .fsrch_set      (fsrch_set),
+      .fsrch_sub      (fsrch_sub),
+      .slot_busy_ways (slot_busy_ways),
+      .slot_busy_sub  (slot_busy_sub),
+      .queue_busy_ways(queue_busy_ways),
+      .queue_busy_sub (queue_busy_sub),
+      .fsrch_busy_ways(fsrch_busy_ways),
+      .fsrch_busy_sub (fsrch_busy_sub)
+  );
 
   // ==========================================================================
   // Status
@@ -1156,7 +833,7 @@ module gk_fill_engine #(
   wire [1:0] far_write_resp = fb_resp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = (&queue_empty) && !(|busy_reg) && slots_idle && !frd_valid_reg &&
-      !nw_valid_reg && !fwr_valid_reg && forward_idle && report_idle && data_idle;
+  assign idle = (&queue_empty) && !(|buf_busy) && slots_idle && !frd_valid &&
+      !nw_valid && !fwr_valid && forward_idle && report_idle && data_idle;
 
 endmodule

@@ -409,15 +409,15 @@ module tb_gk_fill;
   int link_waits = 0;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (int'(u_dut.fill_held) > max_fills) max_fills = int'(u_dut.fill_held);
+      if (int'(u_dut.u_pop.fill_held) > max_fills) max_fills = int'(u_dut.u_pop.fill_held);
       if ($countones(u_dut.u_slots.live_reg) > max_slots) max_slots = $countones(u_dut.u_slots.live_reg);
       for (int b = 0; b < BANKS; b++)
-        if (u_dut.head_valid[b] && u_dut.check_reg[b] && u_dut.raw_reg[b]) raw_holds++;
+        if (u_dut.head_valid[b] && u_dut.u_pop.check_reg[b] && u_dut.u_pop.raw_reg[b]) raw_holds++;
       for (int index = 0; index < `GK_FILL_BUFS; index++) begin
-        if (u_dut.busy_reg[index] && u_dut.wb_reg[index] && !u_dut.fwr_sent_reg[index] &&
-            u_dut.stored_reg[index] == 4'hF && !u_dut.slot_dep_clear[u_dut.slot_mem[index]]) waw_holds++;
-        if (u_dut.busy_reg[index] && !u_dut.wb_reg[index] && u_dut.link_reg[index] &&
-            u_dut.slot_rdo_busy[u_dut.slot_mem[index]]) link_waits++;
+        if (u_dut.u_table.busy_reg[index] && u_dut.u_table.wb_reg[index] && !u_dut.u_table.fwr_sent_reg[index] &&
+            u_dut.u_table.stored_reg[index] == 4'hF && !u_dut.slot_dep_clear[u_dut.u_table.slot_mem[index]]) waw_holds++;
+        if (u_dut.u_table.busy_reg[index] && !u_dut.u_table.wb_reg[index] && u_dut.u_table.link_reg[index] &&
+            u_dut.slot_rdo_busy[u_dut.u_table.slot_mem[index]]) link_waits++;
       end
     end
   end

@@ -1,0 +1,334 @@
+// ============================================================================
+// gk_fill_issue.v : far reads, near writes and far writes of the buffers
+// ============================================================================
+`include "gk_defs.vh"
+
+module gk_fill_issue #(
+    parameter NUM_NP  = `GK_NUM_NP,
+    parameter SET_W   = `GK_SET_W,
+    parameter WAY_W   = `GK_WAY_W,
+    parameter NEAR_AW = `GK_NEAR_AW,
+    parameter BUFS    = `GK_FILL_BUFS,
+    parameter BUF_W   = `GK_FILL_BUF_W,
+    parameter SLOTS   = `GK_WB_RECORDS,
+    parameter SLOT_W  = `GK_WB_RECORD_W,
+    parameter JOBS    = 4,
+    parameter JOB_W   = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Buffer table
+    // ------------------------------------------------------------------------
+    input wire [             BUFS-1:0] busy,
+    input wire [             BUFS-1:0] wb,
+    input wire [             BUFS-1:0] link,
+    input wire [             BUFS-1:0] frd_pend,
+    input wire [             BUFS-1:0] copy_pend,
+    input wire [             BUFS-1:0] nw_sent,
+    input wire [             BUFS-1:0] fwr_sent,
+    input wire [ BUFS*`GK_FE_OP_W-1:0] buf_op,
+    input wire [  BUFS*`GK_BEAT_W-1:0] buf_first,
+    input wire [  BUFS*`GK_BEAT_W-1:0] buf_last,
+    input wire [BUFS*`GK_SSADDR_W-1:0] buf_ssaddr,
+    input wire [       BUFS*WAY_W-1:0] buf_way,
+    input wire [  BUFS*`GK_PART_W-1:0] buf_part,
+    input wire [      BUFS*SLOT_W-1:0] buf_slot,
+    input wire [   BUFS*`GK_BEATS-1:0] buf_need,
+    input wire [   BUFS*`GK_BEATS-1:0] buf_stored,
+    input wire [   BUFS*`GK_BEATS-1:0] buf_poison,
+
+    // ------------------------------------------------------------------------
+    // Write-back records and data store room
+    // ------------------------------------------------------------------------
+    input wire [             SLOTS-1:0] slot_dep_clear,
+    input wire [             SLOTS-1:0] slot_rdo_busy,
+    input wire [SLOTS*`GK_SECTOR_W-1:0] slot_sector,
+    input wire [  SLOTS*`GK_PART_W-1:0] slot_part,
+    input wire [    SLOTS*`GK_SUBS-1:0] slot_poison,
+    input wire [  NUM_NP*(JOB_W+1)-1:0] nwd_jobs,
+    input wire [               JOB_W:0] fwd_jobs,
+
+    // ------------------------------------------------------------------------
+    // Far reads
+    // ------------------------------------------------------------------------
+    output wire                    frd_valid,
+    input  wire                    frd_ready,
+    output wire [       BUF_W-1:0] frd_buf,
+    output wire [`GK_SSADDR_W-1:0] frd_ssaddr,
+    output wire [  `GK_BEAT_W-1:0] frd_beat,
+    output wire [  `GK_PART_W-1:0] frd_part,
+    output wire                    frd_load,
+    output wire [       BUF_W-1:0] frd_pick,
+
+    // ------------------------------------------------------------------------
+    // Near writes
+    // ------------------------------------------------------------------------
+    output wire                  nw_valid,
+    input  wire                  nw_ready,
+    output wire [   NEAR_AW-1:0] nw_addr,
+    output wire [     BUF_W-1:0] nw_buf,
+    output wire [`GK_BEAT_W-1:0] nw_beat_first,
+    output wire [`GK_BEAT_W-1:0] nw_beat_last,
+    output wire                  nw_port,
+    output wire                  nw_accept,
+    output wire                  nw_load,
+    output wire [     BUF_W-1:0] nw_pick,
+
+    // ------------------------------------------------------------------------
+    // Far writes
+    // ------------------------------------------------------------------------
+    output wire                    fwr_valid,
+    input  wire                    fwr_ready,
+    output wire [       BUF_W-1:0] fwr_buf,
+    output wire [`GK_SSADDR_W-1:0] fwr_ssaddr,
+    output wire [  `GK_PART_W-1:0] fwr_part,
+    output wire [   `GK_BEATS-1:0] fwr_poison,
+    output wire                    fwr_accept,
+    output wire                    fwr_load,
+    output wire [       BUF_W-1:0] fwr_pick
+);
+
+  // ==========================================================================
+  // Sizes and codes
+  // ==========================================================================
+  localparam BEATS = `GK_BEATS;
+  localparam BEAT_W = `GK_BEAT_W;
+  localparam SUB_W = `GK_SUB_W;
+  localparam SSADDR_W = `GK_SSADDR_W;
+  localparam SECTOR_W = `GK_SECTOR_W;
+  localparam PART_W = `GK_PART_W;
+  localparam OP_W = `GK_FE_OP_W;
+
+  localparam [BEATS-1:0] ALL_BEATS = {BEATS{1'b1}};
+  localparam integer BEAT_MAX = BEATS - 1;
+  localparam [BEAT_W-1:0] BEAT_TOP = BEAT_MAX[BEAT_W-1:0];
+
+  function automatic near_port_of;
+    input [SSADDR_W-1:0] ssaddr;
+    begin
+      near_port_of = (NUM_NP > 1) ? ssaddr[SUB_W] : 1'b0;
+    end
+  endfunction
+
+  integer                buffer;
+  integer                port;
+
+  // ==========================================================================
+  // Buffer fields
+  // ==========================================================================
+  wire    [    OP_W-1:0] op_of    [0:BUFS-1];
+  wire    [  BEAT_W-1:0] first_of [0:BUFS-1];
+  wire    [  BEAT_W-1:0] last_of  [0:BUFS-1];
+  wire    [SSADDR_W-1:0] ssaddr_of[0:BUFS-1];
+  wire    [   WAY_W-1:0] way_of   [0:BUFS-1];
+  wire    [  PART_W-1:0] part_of  [0:BUFS-1];
+  wire    [  SLOT_W-1:0] slot_of  [0:BUFS-1];
+  wire    [   BEATS-1:0] need_of  [0:BUFS-1];
+  wire    [   BEATS-1:0] stored_of[0:BUFS-1];
+  wire    [   BEATS-1:0] poison_of[0:BUFS-1];
+
+  genvar gbuf;
+  generate
+    for (gbuf = 0; gbuf < BUFS; gbuf = gbuf + 1) begin : g_field
+      assign op_of[gbuf]     = buf_op[gbuf*OP_W+:OP_W];
+      assign first_of[gbuf]  = buf_first[gbuf*BEAT_W+:BEAT_W];
+      assign last_of[gbuf]   = buf_last[gbuf*BEAT_W+:BEAT_W];
+      assign ssaddr_of[gbuf] = buf_ssaddr[gbuf*SSADDR_W+:SSADDR_W];
+      assign way_of[gbuf]    = buf_way[gbuf*WAY_W+:WAY_W];
+      assign part_of[gbuf]   = buf_part[gbuf*PART_W+:PART_W];
+      assign slot_of[gbuf]   = buf_slot[gbuf*SLOT_W+:SLOT_W];
+      assign need_of[gbuf]   = buf_need[gbuf*BEATS+:BEATS];
+      assign stored_of[gbuf] = buf_stored[gbuf*BEATS+:BEATS];
+      assign poison_of[gbuf] = buf_poison[gbuf*BEATS+:BEATS];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Far read issue
+  // ==========================================================================
+  reg                 frd_valid_reg;
+  reg  [   BUF_W-1:0] frd_buf_reg;
+  reg  [SSADDR_W-1:0] frd_ssaddr_reg;
+  reg  [  BEAT_W-1:0] frd_beat_reg;
+  reg  [  PART_W-1:0] frd_part_reg;
+  wire [    BUFS-1:0] frd_grant;
+
+  gk_rr_arb #(
+      .N    (BUFS),
+      .IDX_W(BUF_W)
+  ) u_frd_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (frd_pend),
+      .advance  (frd_load),
+      .grant    (frd_grant),
+      .grant_idx(frd_pick)
+  );
+
+  assign frd_load = (|frd_grant) && (!frd_valid_reg || frd_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frd_valid_reg  <= 1'b0;
+      frd_buf_reg    <= {BUF_W{1'b0}};
+      frd_ssaddr_reg <= {SSADDR_W{1'b0}};
+      frd_beat_reg   <= {BEAT_W{1'b0}};
+      frd_part_reg   <= {PART_W{1'b0}};
+    end else if (frd_load) begin
+      frd_valid_reg  <= 1'b1;
+      frd_buf_reg    <= frd_pick;
+      frd_ssaddr_reg <= ssaddr_of[frd_pick];
+      frd_beat_reg   <= first_of[frd_pick];
+      frd_part_reg   <= part_of[frd_pick];
+    end else if (frd_ready) begin
+      frd_valid_reg <= 1'b0;
+    end
+  end
+
+  assign frd_valid  = frd_valid_reg;
+  assign frd_buf    = frd_buf_reg;
+  assign frd_ssaddr = frd_ssaddr_reg;
+  assign frd_beat   = frd_beat_reg;
+  assign frd_part   = frd_part_reg;
+
+  // ==========================================================================
+  // Near writes
+  // ==========================================================================
+  reg                nw_valid_reg;
+  reg  [NEAR_AW-1:0] nw_addr_reg;
+  reg  [  BUF_W-1:0] nw_buf_reg;
+  reg  [ BEAT_W-1:0] nw_first_reg;
+  reg  [ BEAT_W-1:0] nw_last_reg;
+  reg                nw_port_reg;
+  reg  [ NUM_NP-1:0] nw_room;
+  reg  [   BUFS-1:0] nw_ready_vec;
+  wire [   BUFS-1:0] nw_grant;
+
+  always @(*) begin
+    for (port = 0; port < NUM_NP; port = port + 1) begin
+      nw_room[port] = ({1'b0, nwd_jobs[port*(JOB_W+1)+:JOB_W+1]} +
+                       {{JOB_W{1'b0}}, nw_valid_reg && (nw_port_reg == port[0])}) < JOBS;
+    end
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      nw_ready_vec[buffer] = busy[buffer] && !wb[buffer] && !nw_sent[buffer] &&
+          ((stored_of[buffer] & need_of[buffer]) == need_of[buffer]) &&
+          !frd_pend[buffer] && !copy_pend[buffer] &&
+          !(link[buffer] && slot_rdo_busy[slot_of[buffer]]) &&
+          nw_room[near_port_of(ssaddr_of[buffer])];
+    end
+  end
+
+  gk_rr_arb #(
+      .N    (BUFS),
+      .IDX_W(BUF_W)
+  ) u_nw_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (nw_ready_vec),
+      .advance  (nw_load),
+      .grant    (nw_grant),
+      .grant_idx(nw_pick)
+  );
+
+  assign nw_load = (|nw_grant) && (!nw_valid_reg || nw_ready);
+
+  wire [SSADDR_W-1:0] nw_ssaddr = ssaddr_of[nw_pick];
+  wire nw_partial = (op_of[nw_pick] == `GK_FE_WRITE_HIT) || (op_of[nw_pick] == `GK_FE_WRITE_FULL);
+  wire [BEAT_W-1:0] nw_first = nw_partial ? first_of[nw_pick] : {BEAT_W{1'b0}};
+  wire [BEAT_W-1:0] nw_last = nw_partial ? last_of[nw_pick] : BEAT_TOP;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nw_valid_reg <= 1'b0;
+      nw_addr_reg  <= {NEAR_AW{1'b0}};
+      nw_buf_reg   <= {BUF_W{1'b0}};
+      nw_first_reg <= {BEAT_W{1'b0}};
+      nw_last_reg  <= {BEAT_W{1'b0}};
+      nw_port_reg  <= 1'b0;
+    end else if (nw_load) begin
+      nw_valid_reg <= 1'b1;
+      nw_addr_reg <= {
+        nw_ssaddr[SUB_W+:SET_W], way_of[nw_pick], nw_ssaddr[SUB_W-1:0], nw_first, 6'd0
+      };
+      nw_buf_reg <= nw_pick;
+      nw_first_reg <= nw_first;
+      nw_last_reg <= nw_last;
+      nw_port_reg <= near_port_of(nw_ssaddr);
+    end else if (nw_ready) begin
+      nw_valid_reg <= 1'b0;
+    end
+  end
+
+  assign nw_valid      = nw_valid_reg;
+  assign nw_addr       = nw_addr_reg;
+  assign nw_buf        = nw_buf_reg;
+  assign nw_beat_first = nw_first_reg;
+  assign nw_beat_last  = nw_last_reg;
+  assign nw_port       = nw_port_reg;
+  assign nw_accept     = nw_valid_reg && nw_ready;
+
+  // ==========================================================================
+  // Far writes
+  // ==========================================================================
+  reg                 fwr_valid_reg;
+  reg  [   BUF_W-1:0] fwr_buf_reg;
+  reg  [SSADDR_W-1:0] fwr_ssaddr_reg;
+  reg  [  PART_W-1:0] fwr_part_reg;
+  reg  [   BEATS-1:0] fwr_poison_reg;
+  wire                fwd_room = ({1'b0, fwd_jobs} + {{JOB_W{1'b0}}, fwr_valid_reg}) < JOBS;
+  reg  [    BUFS-1:0] fwr_ready_vec;
+  wire [    BUFS-1:0] fwr_grant;
+
+  always @(*) begin
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      fwr_ready_vec[buffer] = busy[buffer] && wb[buffer] && !fwr_sent[buffer] &&
+          (stored_of[buffer] == ALL_BEATS) && slot_dep_clear[slot_of[buffer]] && fwd_room;
+    end
+  end
+
+  gk_rr_arb #(
+      .N    (BUFS),
+      .IDX_W(BUF_W)
+  ) u_fwr_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (fwr_ready_vec),
+      .advance  (fwr_load),
+      .grant    (fwr_grant),
+      .grant_idx(fwr_pick)
+  );
+
+  assign fwr_load = (|fwr_grant) && (!fwr_valid_reg || fwr_ready);
+
+  wire [SLOT_W-1:0] fwr_slot = slot_of[fwr_pick];
+  wire [ SUB_W-1:0] fwr_sub = ssaddr_of[fwr_pick][SUB_W-1:0];
+  wire              fwr_sub_poison = slot_poison[fwr_slot*`GK_SUBS+fwr_sub];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwr_valid_reg  <= 1'b0;
+      fwr_buf_reg    <= {BUF_W{1'b0}};
+      fwr_ssaddr_reg <= {SSADDR_W{1'b0}};
+      fwr_part_reg   <= {PART_W{1'b0}};
+      fwr_poison_reg <= {BEATS{1'b0}};
+    end else if (fwr_load) begin
+      fwr_valid_reg  <= 1'b1;
+      fwr_buf_reg    <= fwr_pick;
+      fwr_ssaddr_reg <= {slot_sector[fwr_slot*SECTOR_W+:SECTOR_W], fwr_sub};
+      fwr_part_reg   <= slot_part[fwr_slot*PART_W+:PART_W];
+      fwr_poison_reg <= poison_of[fwr_pick] | {BEATS{fwr_sub_poison}};
+    end else if (fwr_ready) begin
+      fwr_valid_reg <= 1'b0;
+    end
+  end
+
+  assign fwr_valid  = fwr_valid_reg;
+  assign fwr_buf    = fwr_buf_reg;
+  assign fwr_ssaddr = fwr_ssaddr_reg;
+  assign fwr_part   = fwr_part_reg;
+  assign fwr_poison = fwr_poison_reg;
+  assign fwr_accept = fwr_valid_reg && fwr_ready;
+
+endmodule

@@ -1,0 +1,420 @@
+// ============================================================================
+// gk_fill_table.v : fill buffer state, fields and their updates
+// ============================================================================
+`include "gk_defs.vh"
+
+module gk_fill_table #(
+    parameter NUM_NP  = `GK_NUM_NP,
+    parameter SET_W   = `GK_SET_W,
+    parameter WAY_W   = `GK_WAY_W,
+    parameter ENTRY_W = `GK_TRK_W,
+    parameter BUFS    = `GK_FILL_BUFS,
+    parameter BUF_W   = `GK_FILL_BUF_W,
+    parameter SLOTS   = `GK_WB_RECORDS,
+    parameter SLOT_W  = `GK_WB_RECORD_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Allocation by a dispatch or a read-out
+    // ------------------------------------------------------------------------
+    input wire                      pop_buffer,
+    input wire [         BUF_W-1:0] free_low,
+    input wire [   `GK_FE_OP_W-1:0] pop_op,
+    input wire [       ENTRY_W-1:0] pop_entry,
+    input wire [               1:0] pop_port,
+    input wire [`GK_PORT_TAG_W-1:0] pop_tag,
+    input wire [    `GK_BEAT_W-1:0] pop_first,
+    input wire [    `GK_BEAT_W-1:0] pop_last,
+    input wire [  `GK_SSADDR_W-1:0] pop_ssaddr,
+    input wire [         WAY_W-1:0] pop_way,
+    input wire [    `GK_PART_W-1:0] pop_part,
+    input wire                      pop_wb,
+    input wire [        SLOT_W-1:0] slot_alloc_idx,
+    input wire                      rdo_take,
+    input wire [         BUF_W-1:0] rdo_buf,
+    input wire [        SLOT_W-1:0] rdo_slot,
+    input wire [     `GK_SUB_W-1:0] rdo_sub,
+
+    // ------------------------------------------------------------------------
+    // Data arriving and issue progress
+    // ------------------------------------------------------------------------
+    input wire                         far_req_valid,
+    input wire                         far_grant,
+    input wire [            BUF_W-1:0] far_req_buf,
+    input wire [       `GK_BEAT_W-1:0] far_req_beat,
+    input wire                         copy_req_valid,
+    input wire                         copy_grant,
+    input wire [            BUF_W-1:0] copy_req_buf,
+    input wire [       `GK_BEAT_W-1:0] copy_req_beat,
+    input wire [           NUM_NP-1:0] nrr_valid,
+    input wire [           NUM_NP-1:0] nrr_ready,
+    input wire [     NUM_NP*BUF_W-1:0] nrr_buf,
+    input wire [NUM_NP*`GK_BEAT_W-1:0] nrr_beat,
+    input wire [         NUM_NP*2-1:0] nrr_resp,
+    input wire                         far_take,
+    input wire [            BUF_W-1:0] frr_buf,
+    input wire [                  1:0] frr_resp,
+    input wire                         frd_load,
+    input wire [            BUF_W-1:0] frd_pick,
+    input wire                         copy_load,
+    input wire [            BUF_W-1:0] copy_pick,
+    input wire                         nw_load,
+    input wire [            BUF_W-1:0] nw_pick,
+    input wire                         fwr_load,
+    input wire [            BUF_W-1:0] fwr_pick,
+    input wire [            SLOTS-1:0] slot_rdo_busy,
+
+    // ------------------------------------------------------------------------
+    // Responses and reports
+    // ------------------------------------------------------------------------
+    input wire [      NUM_NP-1:0] nb_valid,
+    input wire [NUM_NP*BUF_W-1:0] nb_buf,
+    input wire [    NUM_NP*2-1:0] nb_resp,
+    input wire                    fb_valid,
+    input wire [       BUF_W-1:0] fb_buf,
+    input wire [        BUFS-1:0] wdone_sent,
+    input wire [        BUFS-1:0] done_sent,
+    input wire [        BUFS-1:0] rel_sent,
+
+    // ------------------------------------------------------------------------
+    // Buffer state
+    // ------------------------------------------------------------------------
+    output wire [BUFS-1:0] busy,
+    output wire [BUFS-1:0] wb,
+    output wire [BUFS-1:0] link,
+    output wire [BUFS-1:0] frd_pend,
+    output wire [BUFS-1:0] copy_pend,
+    output wire [BUFS-1:0] nw_sent,
+    output wire [BUFS-1:0] fwr_sent,
+    output wire [BUFS-1:0] acked,
+    output wire [BUFS-1:0] err,
+    output wire [BUFS-1:0] wdone_pend,
+    output wire [BUFS-1:0] done_pend,
+    output wire [BUFS-1:0] rel_pend,
+    output reg  [BUFS-1:0] freeing,
+
+    // ------------------------------------------------------------------------
+    // Buffer fields, flat
+    // ------------------------------------------------------------------------
+    output wire [   BUFS*`GK_FE_OP_W-1:0] buf_op,
+    output wire [       BUFS*ENTRY_W-1:0] buf_entry,
+    output wire [             BUFS*2-1:0] buf_port,
+    output wire [BUFS*`GK_PORT_TAG_W-1:0] buf_tag,
+    output wire [    BUFS*`GK_BEAT_W-1:0] buf_first,
+    output wire [    BUFS*`GK_BEAT_W-1:0] buf_last,
+    output wire [  BUFS*`GK_SSADDR_W-1:0] buf_ssaddr,
+    output wire [         BUFS*SET_W-1:0] buf_set,
+    output wire [         BUFS*WAY_W-1:0] buf_way,
+    output wire [    BUFS*`GK_PART_W-1:0] buf_part,
+    output wire [        BUFS*SLOT_W-1:0] buf_slot,
+    output wire [     BUFS*`GK_BEATS-1:0] buf_need,
+    output wire [     BUFS*`GK_BEATS-1:0] buf_stored,
+    output wire [     BUFS*`GK_BEATS-1:0] buf_poison,
+
+    // ------------------------------------------------------------------------
+    // Record of a finished read-out or far write
+    // ------------------------------------------------------------------------
+    output reg  [          NUM_NP-1:0] rdo_done_valid,
+    output reg  [   NUM_NP*SLOT_W-1:0] rdo_done_slot,
+    output reg  [NUM_NP*`GK_SUB_W-1:0] rdo_done_sub,
+    output wire [          SLOT_W-1:0] fb_slot,
+    output wire [       `GK_SUB_W-1:0] fb_sub
+);
+
+  // ==========================================================================
+  // Sizes and codes
+  // ==========================================================================
+  localparam BEATS = `GK_BEATS;
+  localparam BEAT_W = `GK_BEAT_W;
+  localparam SUB_W = `GK_SUB_W;
+  localparam SSADDR_W = `GK_SSADDR_W;
+  localparam PART_W = `GK_PART_W;
+  localparam TAG_W = `GK_PORT_TAG_W;
+  localparam OP_W = `GK_FE_OP_W;
+
+  localparam [BEATS-1:0] ALL_BEATS = {BEATS{1'b1}};
+
+  function automatic [BEATS-1:0] beat_range;
+    input [BEAT_W-1:0] first;
+    input [BEAT_W-1:0] last;
+    integer beat;
+    begin
+      beat_range = {BEATS{1'b0}};
+      for (beat = 0; beat < BEATS; beat = beat + 1) begin
+        beat_range[beat] = (beat >= first) && (beat <= last);
+      end
+    end
+  endfunction
+
+  function automatic needs_far;
+    input [OP_W-1:0] op;
+    begin
+      needs_far = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_FILL);
+    end
+  endfunction
+
+  function automatic is_write;
+    input [OP_W-1:0] op;
+    begin
+      is_write = (op == `GK_FE_WRITE_HIT) || (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL);
+    end
+  endfunction
+
+  integer                buffer;
+  integer                port;
+
+  // ==========================================================================
+  // Buffer table
+  // ==========================================================================
+  reg     [    BUFS-1:0] busy_reg;
+  reg     [    BUFS-1:0] wb_reg;
+  reg     [    BUFS-1:0] link_reg;
+  reg     [    BUFS-1:0] frd_pend_reg;
+  reg     [    BUFS-1:0] copy_pend_reg;
+  reg     [    BUFS-1:0] nw_sent_reg;
+  reg     [    BUFS-1:0] fwr_sent_reg;
+  reg     [    BUFS-1:0] acked_reg;
+  reg     [    BUFS-1:0] err_reg;
+  reg     [    BUFS-1:0] wdone_pend_reg;
+  reg     [    BUFS-1:0] done_pend_reg;
+  reg     [    BUFS-1:0] rel_pend_reg;
+  reg     [    OP_W-1:0] op_mem         [0:BUFS-1];
+  reg     [ ENTRY_W-1:0] entry_mem      [0:BUFS-1];
+  reg     [         1:0] port_mem       [0:BUFS-1];
+  reg     [   TAG_W-1:0] tag_mem        [0:BUFS-1];
+  reg     [  BEAT_W-1:0] first_mem      [0:BUFS-1];
+  reg     [  BEAT_W-1:0] last_mem       [0:BUFS-1];
+  reg     [SSADDR_W-1:0] ssaddr_mem     [0:BUFS-1];
+  reg     [   WAY_W-1:0] way_mem        [0:BUFS-1];
+  reg     [  PART_W-1:0] part_mem       [0:BUFS-1];
+  reg     [  SLOT_W-1:0] slot_mem       [0:BUFS-1];
+  reg     [   BEATS-1:0] need_mem       [0:BUFS-1];
+  reg     [   BEATS-1:0] stored_reg     [0:BUFS-1];
+  reg     [   BEATS-1:0] poison_reg     [0:BUFS-1];
+
+
+  assign busy       = busy_reg;
+  assign wb         = wb_reg;
+  assign link       = link_reg;
+  assign frd_pend   = frd_pend_reg;
+  assign copy_pend  = copy_pend_reg;
+  assign nw_sent    = nw_sent_reg;
+  assign fwr_sent   = fwr_sent_reg;
+  assign acked      = acked_reg;
+  assign err        = err_reg;
+  assign wdone_pend = wdone_pend_reg;
+  assign done_pend  = done_pend_reg;
+  assign rel_pend   = rel_pend_reg;
+
+  genvar gtable;
+  generate
+    for (gtable = 0; gtable < BUFS; gtable = gtable + 1) begin : g_flat
+      assign buf_op[gtable*OP_W+:OP_W]             = op_mem[gtable];
+      assign buf_entry[gtable*ENTRY_W+:ENTRY_W]    = entry_mem[gtable];
+      assign buf_port[gtable*2+:2]                 = port_mem[gtable];
+      assign buf_tag[gtable*TAG_W+:TAG_W]          = tag_mem[gtable];
+      assign buf_first[gtable*BEAT_W+:BEAT_W]      = first_mem[gtable];
+      assign buf_last[gtable*BEAT_W+:BEAT_W]       = last_mem[gtable];
+      assign buf_ssaddr[gtable*SSADDR_W+:SSADDR_W] = ssaddr_mem[gtable];
+      assign buf_set[gtable*SET_W+:SET_W]          = ssaddr_mem[gtable][SUB_W+:SET_W];
+      assign buf_way[gtable*WAY_W+:WAY_W]          = way_mem[gtable];
+      assign buf_part[gtable*PART_W+:PART_W]       = part_mem[gtable];
+      assign buf_slot[gtable*SLOT_W+:SLOT_W]       = slot_mem[gtable];
+      assign buf_need[gtable*BEATS+:BEATS]         = need_mem[gtable];
+      assign buf_stored[gtable*BEATS+:BEATS]       = stored_reg[gtable];
+      assign buf_poison[gtable*BEATS+:BEATS]       = poison_reg[gtable];
+    end
+  endgenerate
+
+  assign fb_slot = slot_mem[fb_buf];
+  assign fb_sub  = ssaddr_mem[fb_buf][SUB_W-1:0];
+
+  // ==========================================================================
+  // Read-out completion
+  // ==========================================================================
+  reg [BEATS-1:0] nrr_beat_bit;
+  reg [BUF_W-1:0] nrr_buf_port;
+  always @(*) begin
+    for (port = 0; port < NUM_NP; port = port + 1) begin
+      nrr_buf_port = nrr_buf[port*BUF_W+:BUF_W];
+      nrr_beat_bit = {{(BEATS - 1) {1'b0}}, 1'b1} << nrr_beat[port*BEAT_W+:BEAT_W];
+      rdo_done_valid[port] = nrr_valid[port] && nrr_ready[port] &&
+          ((stored_reg[nrr_buf_port] | nrr_beat_bit) == ALL_BEATS);
+      rdo_done_slot[port*SLOT_W+:SLOT_W] = slot_mem[nrr_buf_port];
+      rdo_done_sub[port*SUB_W+:SUB_W] = ssaddr_mem[nrr_buf_port][SUB_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Buffer table update
+  // ==========================================================================
+  reg [ BUFS-1:0] nb_hit;
+  reg [ BUFS-1:0] nb_err;
+  reg [BEATS-1:0] stored_next[0:BUFS-1];
+  reg [BEATS-1:0] poison_next[0:BUFS-1];
+  always @(*) begin
+    nb_hit = {BUFS{1'b0}};
+    nb_err = {BUFS{1'b0}};
+    for (port = 0; port < NUM_NP; port = port + 1) begin
+      if (nb_valid[port]) begin
+        nb_hit[nb_buf[port*BUF_W+:BUF_W]] = 1'b1;
+        if (nb_resp[port*2+:2] != `GK_RESP_OKAY) begin
+          nb_err[nb_buf[port*BUF_W+:BUF_W]] = 1'b1;
+        end
+      end
+    end
+
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      freeing[buffer] = busy_reg[buffer] && acked_reg[buffer] && !wdone_pend_reg[buffer] &&
+          !done_pend_reg[buffer] && !rel_pend_reg[buffer];
+      stored_next[buffer] = stored_reg[buffer];
+      poison_next[buffer] = poison_reg[buffer];
+      if (far_req_valid && far_grant && (far_req_buf == buffer[BUF_W-1:0])) begin
+        stored_next[buffer][far_req_beat] = 1'b1;
+      end
+      if (copy_req_valid && copy_grant && (copy_req_buf == buffer[BUF_W-1:0])) begin
+        stored_next[buffer][copy_req_beat] = 1'b1;
+      end
+      for (port = 0; port < NUM_NP; port = port + 1) begin
+        if (nrr_valid[port] && nrr_ready[port] && (nrr_buf[port*BUF_W+:BUF_W] == buffer[BUF_W-1:0])) begin
+          stored_next[buffer][nrr_beat[port*BEAT_W+:BEAT_W]] = 1'b1;
+          if (nrr_resp[port*2+:2] != `GK_RESP_OKAY) begin
+            poison_next[buffer][nrr_beat[port*BEAT_W+:BEAT_W]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg       <= {BUFS{1'b0}};
+      wb_reg         <= {BUFS{1'b0}};
+      link_reg       <= {BUFS{1'b0}};
+      frd_pend_reg   <= {BUFS{1'b0}};
+      copy_pend_reg  <= {BUFS{1'b0}};
+      nw_sent_reg    <= {BUFS{1'b0}};
+      fwr_sent_reg   <= {BUFS{1'b0}};
+      acked_reg      <= {BUFS{1'b0}};
+      err_reg        <= {BUFS{1'b0}};
+      wdone_pend_reg <= {BUFS{1'b0}};
+      done_pend_reg  <= {BUFS{1'b0}};
+      rel_pend_reg   <= {BUFS{1'b0}};
+      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+        stored_reg[buffer] <= {BEATS{1'b0}};
+        poison_reg[buffer] <= {BEATS{1'b0}};
+      end
+    end else begin
+      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+        stored_reg[buffer] <= stored_next[buffer];
+        poison_reg[buffer] <= poison_next[buffer];
+
+        // Progress
+        if (link_reg[buffer] && !slot_rdo_busy[slot_mem[buffer]]) begin
+          link_reg[buffer] <= 1'b0;
+        end
+        if (frd_load && (frd_pick == buffer[BUF_W-1:0])) begin
+          frd_pend_reg[buffer] <= 1'b0;
+        end
+        if (copy_load && (copy_pick == buffer[BUF_W-1:0])) begin
+          copy_pend_reg[buffer] <= 1'b0;
+        end
+        if (nw_load && (nw_pick == buffer[BUF_W-1:0])) begin
+          nw_sent_reg[buffer] <= 1'b1;
+        end
+        if (fwr_load && (fwr_pick == buffer[BUF_W-1:0])) begin
+          fwr_sent_reg[buffer] <= 1'b1;
+        end
+        if (far_take && (frr_buf == buffer[BUF_W-1:0]) && (frr_resp != `GK_RESP_OKAY)) begin
+          err_reg[buffer] <= 1'b1;
+        end
+
+        // Completion
+        if (nb_hit[buffer] && busy_reg[buffer] && !wb_reg[buffer]) begin
+          acked_reg[buffer]    <= 1'b1;
+          rel_pend_reg[buffer] <= 1'b1;
+          if (is_write(op_mem[buffer])) begin
+            wdone_pend_reg[buffer] <= 1'b1;
+          end else begin
+            done_pend_reg[buffer] <= 1'b1;
+          end
+          if (nb_err[buffer]) begin
+            err_reg[buffer] <= 1'b1;
+          end
+        end
+        if (fb_valid && (fb_buf == buffer[BUF_W-1:0]) && busy_reg[buffer] && wb_reg[buffer]) begin
+          acked_reg[buffer] <= 1'b1;
+        end
+        if (wdone_sent[buffer]) begin
+          wdone_pend_reg[buffer] <= 1'b0;
+          done_pend_reg[buffer]  <= 1'b1;
+        end
+        if (done_sent[buffer]) begin
+          done_pend_reg[buffer] <= 1'b0;
+        end
+        if (rel_sent[buffer]) begin
+          rel_pend_reg[buffer] <= 1'b0;
+        end
+        if (freeing[buffer]) begin
+          busy_reg[buffer] <= 1'b0;
+        end
+
+        // Allocation by a dispatch
+        if (pop_buffer && (free_low == buffer[BUF_W-1:0])) begin
+          busy_reg[buffer]      <= 1'b1;
+          wb_reg[buffer]        <= 1'b0;
+          link_reg[buffer]      <= pop_wb;
+          frd_pend_reg[buffer]  <= needs_far(pop_op);
+          copy_pend_reg[buffer] <= !needs_far(pop_op);
+          nw_sent_reg[buffer]   <= 1'b0;
+          fwr_sent_reg[buffer]  <= 1'b0;
+          acked_reg[buffer]     <= 1'b0;
+          err_reg[buffer]       <= 1'b0;
+          stored_reg[buffer]    <= {BEATS{1'b0}};
+          poison_reg[buffer]    <= {BEATS{1'b0}};
+        end
+
+        // Allocation by a read-out
+        if (rdo_take && (rdo_buf == buffer[BUF_W-1:0])) begin
+          busy_reg[buffer]      <= 1'b1;
+          wb_reg[buffer]        <= 1'b1;
+          link_reg[buffer]      <= 1'b0;
+          frd_pend_reg[buffer]  <= 1'b0;
+          copy_pend_reg[buffer] <= 1'b0;
+          nw_sent_reg[buffer]   <= 1'b0;
+          fwr_sent_reg[buffer]  <= 1'b0;
+          acked_reg[buffer]     <= 1'b0;
+          err_reg[buffer]       <= 1'b0;
+          stored_reg[buffer]    <= {BEATS{1'b0}};
+          poison_reg[buffer]    <= {BEATS{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_buffer) begin
+      op_mem[free_low]     <= pop_op;
+      entry_mem[free_low]  <= pop_entry;
+      port_mem[free_low]   <= pop_port;
+      tag_mem[free_low]    <= pop_tag;
+      first_mem[free_low]  <= pop_first;
+      last_mem[free_low]   <= pop_last;
+      ssaddr_mem[free_low] <= pop_ssaddr;
+      way_mem[free_low]    <= pop_way;
+      part_mem[free_low]   <= pop_part;
+      slot_mem[free_low]   <= slot_alloc_idx;
+      need_mem[free_low]   <= needs_far(pop_op) ? ALL_BEATS : beat_range(pop_first, pop_last);
+    end
+    if (rdo_take) begin
+      op_mem[rdo_buf]     <= `GK_FE_NONE;
+      ssaddr_mem[rdo_buf] <= {{(SSADDR_W - SUB_W) {1'b0}}, rdo_sub};
+      slot_mem[rdo_buf]   <= rdo_slot;
+      need_mem[rdo_buf]   <= ALL_BEATS;
+      port_mem[rdo_buf]   <= 2'd0;
+    end
+  end
+
+endmodule
