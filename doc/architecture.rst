@@ -181,7 +181,35 @@ batch starts at six queued writes, when no read waits, or when the oldest
 write has waited 511 cycles, and ends when no write waits or when two or
 fewer wait and a read is queued.
 
-6. Sizes
+6. Errors and poison
+====================
+
+A fill whose far data carries an error or RUSER poison marks its buffer
+for a fix-up. The fill engine sends one fix-up at a time, naming the
+subsector and the way, to the bank of the set. The bank enters it as an
+internal lookup through the maintenance input of its front, and at T5
+turns the subsector of that way into poisoned (valid 0, dirty 1) when the
+way still holds the sector. The buffer keeps its tracker entry, and its
+subsector stays busy for the record search, until the bank reports the
+fix-up decided at T6. Every later lookup of the sector therefore chains
+behind it and sees the poisoned state. A fix-up meets an unreported ECC
+event in the row the same way a poison clear does, and is entered again.
+
+A write that misses in a set with the poison flag set is dispatched as a
+write-around. It takes a fill buffer, copies its beats from the write
+buffer with their strobes, and is sent to the far scheduler as a write of
+the beats it touches. The far write data path sets WUSER on every beat
+whose strobes are not all set, which only a write-around can have because
+write-back beats are stored with every strobe set. The write completes to
+the slave port with the far B, and waits at dispatch like a fill while a
+write-back record of the same subsector is live.
+
+A poison clear reports completion to the register file when its lookup
+leaves T6, with its row update queued. The valid-subsector count is
+charged to the partition held in the way, both when a subsector becomes
+valid and when one is lost by eviction, invalidation or fix-up.
+
+7. Sizes
 ========
 
 The sizes of the main queues and tables are listed below.

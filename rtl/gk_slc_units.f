@@ -20,6 +20,7 @@ rtl/tag/gk_tag_err_drain.v
 rtl/tag/gk_tag_front.v
 rtl/tag/gk_tag_compare.v
 rtl/tag/gk_tag_resolve.v
+rtl/tag/gk_tag_fixup.v
 rtl/tag/gk_tag_hint.v
 rtl/tag/gk_tag_plru_pick.v
 rtl/tag/gk_tag_plru_update.v
@@ -33,6 +34,7 @@ rtl/fill/gk_fill_pop.v
 rtl/fill/gk_fill_table.v
 rtl/fill/gk_fill_issue.v
 rtl/fill/gk_fill_search.v
+rtl/fill/gk_fill_fixup.v
 rtl/fill/gk_fill_engine.v
 rtl/fill/gk_fill_forward.v
 rtl/fill/gk_fill_queue.v

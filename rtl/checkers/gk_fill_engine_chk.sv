@@ -128,9 +128,10 @@ module gk_fill_engine_chk #(
   assert property (@(posedge clk) rst_n && frr_valid && frr_ready
                    |-> busy_reg[frr_buf] && !wb_reg[frr_buf] && !frd_pend_reg[frr_buf]);
 
+  // A far B ends a write-back or a write-around
   a_far_ack_owner :
   assert property (@(posedge clk) rst_n && fb_valid
-                   |-> busy_reg[fb_buf] && wb_reg[fb_buf] && fwr_sent_reg[fb_buf] && !acked_reg[fb_buf]);
+                   |-> busy_reg[fb_buf] && fwr_sent_reg[fb_buf] && !acked_reg[fb_buf]);
 
   genvar near_port;
   generate

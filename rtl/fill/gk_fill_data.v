@@ -42,6 +42,8 @@ module gk_fill_data #(
     input  wire                        fwr_push,
     input  wire [  `GK_FILL_BUF_W-1:0] fwr_push_buf,
     input  wire [       `GK_BEATS-1:0] fwr_push_poison,
+    input  wire [      `GK_BEAT_W-1:0] fwr_push_first,
+    input  wire [      `GK_BEAT_W-1:0] fwr_push_last,
     output wire [             JOB_W:0] fwd_jobs,
 
     // ------------------------------------------------------------------------
@@ -55,6 +57,7 @@ module gk_fill_data #(
     output wire                            fwd_valid,
     input  wire                            fwd_ready,
     output wire [       `GK_MP_DATA_W-1:0] fwd_data,
+    output wire [       `GK_MP_STRB_W-1:0] fwd_strb,
     output wire                            fwd_poison,
     output wire                            fwd_last,
 
@@ -67,8 +70,6 @@ module gk_fill_data #(
   localparam DATA_W = `GK_MP_DATA_W;
   localparam STRB_W = `GK_MP_STRB_W;
   localparam WORD_W = DATA_W + STRB_W;
-  localparam integer BEAT_MAX = BEATS - 1;
-  localparam [BEAT_W-1:0] BEAT_TOP = BEAT_MAX[BEAT_W-1:0];
 
   // Requesters: far data, read-outs, copies, near writes, far writes
   localparam REQ_FAR = 0;
@@ -100,11 +101,11 @@ module gk_fill_data #(
   wire [       NUM_NP-1:0] nwd_idle;
   wire [         REQS-1:0] store_grant;
 
-  // Near writes carry no poison and far writes are always whole beats
+  // Near writes carry no poison
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       NUM_NP-1:0] nwd_poison;
-  wire [       STRB_W-1:0] fwd_strb;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                     fwd_buf_poison;
   wire                     fwd_idle;
 
   always @(*) begin
@@ -203,8 +204,8 @@ module gk_fill_data #(
       .rst_n      (rst_n),
       .push_valid (fwr_push),
       .push_buf   (fwr_push_buf),
-      .push_first ({BEAT_W{1'b0}}),
-      .push_last  (BEAT_TOP),
+      .push_first (fwr_push_first),
+      .push_last  (fwr_push_last),
       .push_poison(fwr_push_poison),
       .job_count  (fwd_jobs),
       .req_valid  (fwd_req_valid),
@@ -217,10 +218,13 @@ module gk_fill_data #(
       .out_data   (fwd_data),
       .out_strb   (fwd_strb),
       .out_last   (fwd_last),
-      .out_poison (fwd_poison),
+      .out_poison (fwd_buf_poison),
       .idle       (fwd_idle)
   );
 
+  // Write-back words are stored with every strobe set, so only a
+  // write-around beat can show partial strobes, and it goes out poisoned.
+  assign fwd_poison = fwd_buf_poison || !(&fwd_strb);
 
   assign idle = (&nwd_idle) && fwd_idle;
 

@@ -125,14 +125,26 @@ module gk_fill_engine #(
     output wire [`GK_FILL_BUF_W-1:0] fwr_buf,
     output wire [  `GK_SSADDR_W-1:0] fwr_ssaddr,
     output wire [    `GK_PART_W-1:0] fwr_part,
+    output wire [    `GK_BEAT_W-1:0] fwr_beat_first,
+    output wire [    `GK_BEAT_W-1:0] fwr_beat_last,
     output wire                      fwd_valid,
     input  wire                      fwd_ready,
     output wire [ `GK_MP_DATA_W-1:0] fwd_data,
+    output wire [ `GK_MP_STRB_W-1:0] fwd_strb,
     output wire                      fwd_poison,
     output wire                      fwd_last,
     input  wire                      fb_valid,
     input  wire [`GK_FILL_BUF_W-1:0] fb_buf,
     input  wire [               1:0] fb_resp,
+
+    // ------------------------------------------------------------------------
+    // Tag fix-up of subsectors filled with lost data
+    // ------------------------------------------------------------------------
+    output wire                    fix_valid,
+    input  wire                    fix_ready,
+    output wire [`GK_SSADDR_W-1:0] fix_ssaddr,
+    output wire [       WAY_W-1:0] fix_way,
+    input  wire                    fix_done,
 
     // ------------------------------------------------------------------------
     // Status
@@ -255,6 +267,9 @@ module gk_fill_engine #(
   wire [          BUFS-1:0] buf_wdone_pend;
   wire [          BUFS-1:0] buf_done_pend;
   wire [          BUFS-1:0] buf_rel_pend;
+  wire [          BUFS-1:0] buf_fix_pend;
+  wire                      fix_clear;
+  wire [         BUF_W-1:0] fix_clear_buf;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          BUFS-1:0] freeing;
@@ -418,7 +433,7 @@ module gk_fill_engine #(
       .rdo_done_valid(rdo_done_valid),
       .rdo_done_slot (rdo_done_slot),
       .rdo_done_sub  (rdo_done_sub),
-      .far_done_valid(fb_valid),
+      .far_done_valid(fb_valid && buf_wb[fb_buf]),
       .far_done_slot (fb_slot),
       .far_done_sub  (fb_sub),
       .slot_dep_clear(slot_dep_clear),
@@ -513,6 +528,8 @@ module gk_fill_engine #(
       .fwr_buf       (fwr_buf),
       .fwr_ssaddr    (fwr_ssaddr),
       .fwr_part      (fwr_part),
+      .fwr_first     (fwr_beat_first),
+      .fwr_last      (fwr_beat_last),
       .fwr_poison    (fwr_poison),
       .fwr_accept    (fwr_accept),
       .fwr_load      (fwr_load),
@@ -634,6 +651,8 @@ module gk_fill_engine #(
       .fwr_push       (fwr_accept),
       .fwr_push_buf   (fwr_buf),
       .fwr_push_poison(fwr_poison),
+      .fwr_push_first (fwr_beat_first),
+      .fwr_push_last  (fwr_beat_last),
       .fwd_jobs       (fwd_jobs),
       .nwd_valid      (nwd_valid),
       .nwd_ready      (nwd_ready),
@@ -643,6 +662,7 @@ module gk_fill_engine #(
       .fwd_valid      (fwd_valid),
       .fwd_ready      (fwd_ready),
       .fwd_data       (fwd_data),
+      .fwd_strb       (fwd_strb),
       .fwd_poison     (fwd_poison),
       .fwd_last       (fwd_last),
       .idle           (data_idle)
@@ -667,8 +687,8 @@ module gk_fill_engine #(
   ) u_report (
       .clk           (clk),
       .rst_n         (rst_n),
-      .done_pend     (buf_done_pend),
-      .wdone_pend    (buf_wdone_pend),
+      .done_pend     (buf_done_pend & ~buf_fix_pend),
+      .wdone_pend    (buf_wdone_pend & ~buf_fix_pend),
       .rel_pend      (buf_rel_pend),
       .buf_err       (buf_err),
       .buf_entry     (buf_entry),
@@ -745,6 +765,7 @@ module gk_fill_engine #(
       .far_take      (far_take),
       .frr_buf       (frr_buf),
       .frr_resp      (frr_resp),
+      .frr_poison    (frr_poison),
       .frd_load      (frd_load),
       .frd_pick      (frd_pick),
       .copy_load     (copy_load),
@@ -759,6 +780,9 @@ module gk_fill_engine #(
       .nb_resp       (nb_resp),
       .fb_valid      (fb_valid),
       .fb_buf        (fb_buf),
+      .fb_resp       (fb_resp),
+      .fix_clear     (fix_clear),
+      .fix_clear_buf (fix_clear_buf),
       .wdone_sent    (wdone_sent),
       .done_sent     (done_sent),
       .rel_sent      (rel_sent),
@@ -774,6 +798,7 @@ module gk_fill_engine #(
       .wdone_pend    (buf_wdone_pend),
       .done_pend     (buf_done_pend),
       .rel_pend      (buf_rel_pend),
+      .fix_pend      (buf_fix_pend),
       .freeing       (freeing),
       .buf_op        (buf_op),
       .buf_entry     (buf_entry),
@@ -811,6 +836,8 @@ module gk_fill_engine #(
       .busy           (buf_busy),
       .wb             (buf_wb),
       .acked          (buf_acked),
+      .fix_pend       (buf_fix_pend),
+      .buf_op         (buf_op),
       .buf_way        (buf_way),
       .buf_ssaddr     (buf_ssaddr),
       .fsrch_valid    (fsrch_valid),
@@ -825,15 +852,34 @@ module gk_fill_engine #(
   );
 
   // ==========================================================================
+  // Tag fix-up
+  // ==========================================================================
+  wire fixup_idle;
+
+  gk_fill_fixup #(
+      .WAY_W(WAY_W),
+      .BUFS (BUFS),
+      .BUF_W(BUF_W)
+  ) u_fixup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fix_pend     (buf_fix_pend),
+      .buf_ssaddr   (buf_ssaddr),
+      .buf_way      (buf_way),
+      .fix_clear    (fix_clear),
+      .fix_clear_buf(fix_clear_buf),
+      .fix_valid    (fix_valid),
+      .fix_ready    (fix_ready),
+      .fix_ssaddr   (fix_ssaddr),
+      .fix_way      (fix_way),
+      .fix_done     (fix_done),
+      .idle         (fixup_idle)
+  );
+
+  // ==========================================================================
   // Status
   // ==========================================================================
-  // A far write error has no path back to the requester; the far scheduler
-  // logs it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] far_write_resp = fb_resp;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign idle = (&queue_empty) && !(|buf_busy) && slots_idle && !frd_valid &&
-      !nw_valid && !fwr_valid && forward_idle && report_idle && data_idle;
+      !nw_valid && !fwr_valid && forward_idle && report_idle && data_idle && fixup_idle;
 
 endmodule

@@ -395,7 +395,7 @@ module gk_fill_forward #(
       rd_tag_out[port*TAG_W+:TAG_W]    = f1_tag_reg;
       rd_beat_out[port*BEAT_W+:BEAT_W] = f1_beat_reg;
       rd_data_out[port*DATA_W+:DATA_W] = f1_data_reg;
-      rd_poison_out[port]              = f1_poison_reg;
+      rd_poison_out[port]              = f1_poison_reg || (f1_resp_reg != `GK_RESP_OKAY);
       rd_resp_out[port*2+:2]           = f1_resp_reg;
       if (f1_present && (f1_port_reg == port[1:0])) begin
         rd_valid_out[port] = 1'b1;

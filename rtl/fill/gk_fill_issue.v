@@ -84,6 +84,8 @@ module gk_fill_issue #(
     output wire [       BUF_W-1:0] fwr_buf,
     output wire [`GK_SSADDR_W-1:0] fwr_ssaddr,
     output wire [  `GK_PART_W-1:0] fwr_part,
+    output wire [  `GK_BEAT_W-1:0] fwr_first,
+    output wire [  `GK_BEAT_W-1:0] fwr_last,
     output wire [   `GK_BEATS-1:0] fwr_poison,
     output wire                    fwr_accept,
     output wire                    fwr_load,
@@ -213,6 +215,7 @@ module gk_fill_issue #(
     end
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
       nw_ready_vec[buffer] = busy[buffer] && !wb[buffer] && !nw_sent[buffer] &&
+          (op_of[buffer] != `GK_FE_WRITE_AROUND) &&
           ((stored_of[buffer] & need_of[buffer]) == need_of[buffer]) &&
           !frd_pend[buffer] && !copy_pend[buffer] &&
           !(link[buffer] && slot_rdo_busy[slot_of[buffer]]) &&
@@ -277,14 +280,18 @@ module gk_fill_issue #(
   reg  [SSADDR_W-1:0] fwr_ssaddr_reg;
   reg  [  PART_W-1:0] fwr_part_reg;
   reg  [   BEATS-1:0] fwr_poison_reg;
+  reg  [  BEAT_W-1:0] fwr_first_reg;
+  reg  [  BEAT_W-1:0] fwr_last_reg;
   wire                fwd_room = ({1'b0, fwd_jobs} + {{JOB_W{1'b0}}, fwr_valid_reg}) < JOBS;
   reg  [    BUFS-1:0] fwr_ready_vec;
   wire [    BUFS-1:0] fwr_grant;
 
   always @(*) begin
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      fwr_ready_vec[buffer] = busy[buffer] && wb[buffer] && !fwr_sent[buffer] &&
-          (stored_of[buffer] == ALL_BEATS) && slot_dep_clear[slot_of[buffer]] && fwd_room;
+      fwr_ready_vec[buffer] = busy[buffer] && !fwr_sent[buffer] && fwd_room &&
+          ((wb[buffer] && (stored_of[buffer] == ALL_BEATS) && slot_dep_clear[slot_of[buffer]]) ||
+           (!wb[buffer] && (op_of[buffer] == `GK_FE_WRITE_AROUND) && !copy_pend[buffer] &&
+            ((stored_of[buffer] & need_of[buffer]) == need_of[buffer])));
     end
   end
 
@@ -306,6 +313,9 @@ module gk_fill_issue #(
   wire [ SUB_W-1:0] fwr_sub = ssaddr_of[fwr_pick][SUB_W-1:0];
   wire              fwr_sub_poison = slot_poison[fwr_slot*`GK_SUBS+fwr_sub];
 
+  // A write-around sends its own beats to its own address
+  wire              fwr_around = !wb[fwr_pick];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fwr_valid_reg  <= 1'b0;
@@ -313,12 +323,24 @@ module gk_fill_issue #(
       fwr_ssaddr_reg <= {SSADDR_W{1'b0}};
       fwr_part_reg   <= {PART_W{1'b0}};
       fwr_poison_reg <= {BEATS{1'b0}};
+      fwr_first_reg  <= {BEAT_W{1'b0}};
+      fwr_last_reg   <= {BEAT_W{1'b0}};
+    end else if (fwr_load && fwr_around) begin
+      fwr_valid_reg  <= 1'b1;
+      fwr_buf_reg    <= fwr_pick;
+      fwr_ssaddr_reg <= ssaddr_of[fwr_pick];
+      fwr_part_reg   <= part_of[fwr_pick];
+      fwr_poison_reg <= {BEATS{1'b0}};
+      fwr_first_reg  <= first_of[fwr_pick];
+      fwr_last_reg   <= last_of[fwr_pick];
     end else if (fwr_load) begin
       fwr_valid_reg  <= 1'b1;
       fwr_buf_reg    <= fwr_pick;
       fwr_ssaddr_reg <= {slot_sector[fwr_slot*SECTOR_W+:SECTOR_W], fwr_sub};
       fwr_part_reg   <= slot_part[fwr_slot*PART_W+:PART_W];
       fwr_poison_reg <= poison_of[fwr_pick] | {BEATS{fwr_sub_poison}};
+      fwr_first_reg  <= {BEAT_W{1'b0}};
+      fwr_last_reg   <= BEAT_TOP;
     end else if (fwr_ready) begin
       fwr_valid_reg <= 1'b0;
     end
@@ -329,6 +351,8 @@ module gk_fill_issue #(
   assign fwr_ssaddr = fwr_ssaddr_reg;
   assign fwr_part   = fwr_part_reg;
   assign fwr_poison = fwr_poison_reg;
+  assign fwr_first  = fwr_first_reg;
+  assign fwr_last   = fwr_last_reg;
   assign fwr_accept = fwr_valid_reg && fwr_ready;
 
 endmodule

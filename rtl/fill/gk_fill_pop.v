@@ -81,14 +81,16 @@ module gk_fill_pop #(
     input [OP_W-1:0] op;
     begin
       needs_buffer = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_HIT) ||
-          (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL);
+          (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL) || (op == `GK_FE_WRITE_AROUND);
     end
   endfunction
 
-  function automatic needs_far;
+  // Far reads and write-arounds wait for a live write-back of their subsector
+  function automatic waits_raw;
     input [OP_W-1:0] op;
     begin
-      needs_far = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_FILL);
+      waits_raw = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_FILL) ||
+          (op == `GK_FE_WRITE_AROUND);
     end
   endfunction
 
@@ -170,7 +172,7 @@ module gk_fill_pop #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_op = head_op[bank*OP_W+:OP_W];
       pop_ready[bank] = head_valid[bank] && check_reg[bank] &&
-          (!needs_buffer(bank_op) || fill_buf_ok) && (!needs_far(bank_op) || !raw_reg[bank]) &&
+          (!needs_buffer(bank_op) || fill_buf_ok) && (!waits_raw(bank_op) || !raw_reg[bank]) &&
           (!head_wb_valid[bank] || slot_free_valid) &&
           ((bank_op != `GK_FE_POISON_READ) || (!pz_active && !pz_finish && !poison_busy)) &&
           ((bank_op != `GK_FE_NONE) || !none_busy);

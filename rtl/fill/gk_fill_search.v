@@ -19,6 +19,8 @@ module gk_fill_search #(
     input wire [             BUFS-1:0] busy,
     input wire [             BUFS-1:0] wb,
     input wire [             BUFS-1:0] acked,
+    input wire [             BUFS-1:0] fix_pend,
+    input wire [ BUFS*`GK_FE_OP_W-1:0] buf_op,
     input wire [       BUFS*WAY_W-1:0] buf_way,
     input wire [BUFS*`GK_SSADDR_W-1:0] buf_ssaddr,
 
@@ -67,7 +69,8 @@ module gk_fill_search #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
         buf_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_of[buffer];
-        if (busy[buffer] && !wb[buffer] && !acked[buffer] &&
+        if (busy[buffer] && !wb[buffer] && (!acked[buffer] || fix_pend[buffer]) &&
+            (buf_op[buffer*`GK_FE_OP_W+:`GK_FE_OP_W] != `GK_FE_WRITE_AROUND) &&
             (ssaddr_of[buffer][SUB_W+:SET_W] == fsrch_set[bank*SET_W+:SET_W])) begin
           buf_busy_ways[bank*WAYS+:WAYS] = buf_busy_ways[bank*WAYS+:WAYS] | buf_way_bit;
           if (ssaddr_of[buffer][SUB_W-1:0] == fsrch_sub[bank*SUB_W+:SUB_W]) begin

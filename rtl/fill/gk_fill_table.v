@@ -56,6 +56,7 @@ module gk_fill_table #(
     input wire                         far_take,
     input wire [            BUF_W-1:0] frr_buf,
     input wire [                  1:0] frr_resp,
+    input wire                         frr_poison,
     input wire                         frd_load,
     input wire [            BUF_W-1:0] frd_pick,
     input wire                         copy_load,
@@ -74,6 +75,9 @@ module gk_fill_table #(
     input wire [    NUM_NP*2-1:0] nb_resp,
     input wire                    fb_valid,
     input wire [       BUF_W-1:0] fb_buf,
+    input wire [             1:0] fb_resp,
+    input wire                    fix_clear,
+    input wire [       BUF_W-1:0] fix_clear_buf,
     input wire [        BUFS-1:0] wdone_sent,
     input wire [        BUFS-1:0] done_sent,
     input wire [        BUFS-1:0] rel_sent,
@@ -93,6 +97,7 @@ module gk_fill_table #(
     output wire [BUFS-1:0] wdone_pend,
     output wire [BUFS-1:0] done_pend,
     output wire [BUFS-1:0] rel_pend,
+    output wire [BUFS-1:0] fix_pend,
     output reg  [BUFS-1:0] freeing,
 
     // ------------------------------------------------------------------------
@@ -158,7 +163,8 @@ module gk_fill_table #(
   function automatic is_write;
     input [OP_W-1:0] op;
     begin
-      is_write = (op == `GK_FE_WRITE_HIT) || (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL);
+      is_write = (op == `GK_FE_WRITE_HIT) || (op == `GK_FE_WRITE_FILL) ||
+          (op == `GK_FE_WRITE_FULL) || (op == `GK_FE_WRITE_AROUND);
     end
   endfunction
 
@@ -180,6 +186,7 @@ module gk_fill_table #(
   reg     [    BUFS-1:0] wdone_pend_reg;
   reg     [    BUFS-1:0] done_pend_reg;
   reg     [    BUFS-1:0] rel_pend_reg;
+  reg     [    BUFS-1:0] fix_pend_reg;
   reg     [    OP_W-1:0] op_mem         [0:BUFS-1];
   reg     [ ENTRY_W-1:0] entry_mem      [0:BUFS-1];
   reg     [         1:0] port_mem       [0:BUFS-1];
@@ -207,6 +214,7 @@ module gk_fill_table #(
   assign wdone_pend = wdone_pend_reg;
   assign done_pend  = done_pend_reg;
   assign rel_pend   = rel_pend_reg;
+  assign fix_pend   = fix_pend_reg;
 
   genvar gtable;
   generate
@@ -267,7 +275,8 @@ module gk_fill_table #(
     end
 
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      freeing[buffer] = busy_reg[buffer] && acked_reg[buffer] && !wdone_pend_reg[buffer] &&
+      freeing[buffer] = busy_reg[buffer] && acked_reg[buffer] && !fix_pend_reg[buffer] &&
+          !wdone_pend_reg[buffer] &&
           !done_pend_reg[buffer] && !rel_pend_reg[buffer];
       stored_next[buffer] = stored_reg[buffer];
       poison_next[buffer] = poison_reg[buffer];
@@ -302,6 +311,7 @@ module gk_fill_table #(
       wdone_pend_reg <= {BUFS{1'b0}};
       done_pend_reg  <= {BUFS{1'b0}};
       rel_pend_reg   <= {BUFS{1'b0}};
+      fix_pend_reg   <= {BUFS{1'b0}};
       for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
         stored_reg[buffer] <= {BEATS{1'b0}};
         poison_reg[buffer] <= {BEATS{1'b0}};
@@ -330,6 +340,13 @@ module gk_fill_table #(
         if (far_take && (frr_buf == buffer[BUF_W-1:0]) && (frr_resp != `GK_RESP_OKAY)) begin
           err_reg[buffer] <= 1'b1;
         end
+        if (far_take && (frr_buf == buffer[BUF_W-1:0]) &&
+            ((frr_resp != `GK_RESP_OKAY) || frr_poison)) begin
+          fix_pend_reg[buffer] <= 1'b1;
+        end
+        if (fix_clear && (fix_clear_buf == buffer[BUF_W-1:0])) begin
+          fix_pend_reg[buffer] <= 1'b0;
+        end
 
         // Completion
         if (nb_hit[buffer] && busy_reg[buffer] && !wb_reg[buffer]) begin
@@ -346,6 +363,16 @@ module gk_fill_table #(
         end
         if (fb_valid && (fb_buf == buffer[BUF_W-1:0]) && busy_reg[buffer] && wb_reg[buffer]) begin
           acked_reg[buffer] <= 1'b1;
+        end
+
+        // A write-around ends with its far B
+        if (fb_valid && (fb_buf == buffer[BUF_W-1:0]) && busy_reg[buffer] && !wb_reg[buffer]) begin
+          acked_reg[buffer]      <= 1'b1;
+          rel_pend_reg[buffer]   <= 1'b1;
+          wdone_pend_reg[buffer] <= 1'b1;
+          if (fb_resp != `GK_RESP_OKAY) begin
+            err_reg[buffer] <= 1'b1;
+          end
         end
         if (wdone_sent[buffer]) begin
           wdone_pend_reg[buffer] <= 1'b0;

@@ -29,7 +29,7 @@ localparam ST_W = 2 * `GK_SUBS + 1;
 localparam WAY_BITS = ID_W + ST_W;
 localparam ID_CHK = check_bits(ID_W);
 localparam ST_CHK = check_bits(ST_W);
-localparam ERR_W = 10 * WAYS + 2;
+localparam ERR_W = 15 * WAYS + 2;
 localparam PLRU_W = WAYS - 1;
 
 localparam F_VALID = ID_W;

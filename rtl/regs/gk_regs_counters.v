@@ -26,9 +26,13 @@ module gk_regs_counters #(
     input wire [              BANKS-1:0] mon_hit,
     input wire [              BANKS-1:0] mon_miss,
     input wire [              BANKS-1:0] mon_vsub_inc,
-    input wire [              BANKS-1:0] mon_evict,
-    input wire [   BANKS*`GK_PART_W-1:0] mon_evict_part,
-    input wire [BANKS*(`GK_SUB_W+1)-1:0] mon_evict_vsubs,
+    input wire [   BANKS*`GK_PART_W-1:0] mon_vsub_inc_part,
+    input wire [              BANKS-1:0] mon_vsub_dec,
+    input wire [   BANKS*`GK_PART_W-1:0] mon_vsub_dec_part,
+    input wire [BANKS*(`GK_SUB_W+1)-1:0] mon_vsub_dec_count,
+    input wire [              BANKS-1:0] mon_ecc_dec,
+    input wire [   BANKS*`GK_PART_W-1:0] mon_ecc_dec_part,
+    input wire [BANKS*(`GK_SUB_W+1)-1:0] mon_ecc_dec_count,
     input wire                           mon_far_rd_valid,
     input wire [         `GK_PART_W-1:0] mon_far_rd_part,
     input wire                           mon_far_wr_valid,
@@ -49,7 +53,7 @@ module gk_regs_counters #(
   localparam EVENT_W = 48;
   localparam VSUB_W = OCC_W + `GK_SUB_W;
   localparam COUNT_W = $clog2(BANKS + 1);
-  localparam DROP_W = $clog2(BANKS * `GK_SUBS + 1);
+  localparam DROP_W = $clog2(2 * BANKS * `GK_SUBS + 1);
 
   // ==========================================================================
   // Snapshot copy
@@ -87,13 +91,19 @@ module gk_regs_counters #(
         vsub_loss  = {DROP_W{1'b0}};
         for (bank = 0; bank < BANKS; bank = bank + 1) begin
           if (mon_part[bank*`GK_PART_W+:`GK_PART_W] == part) begin
-            hit_count = hit_count + {{(COUNT_W - 1) {1'b0}}, mon_valid[bank] && mon_hit[bank]};
+            hit_count  = hit_count + {{(COUNT_W - 1) {1'b0}}, mon_valid[bank] && mon_hit[bank]};
             miss_count = miss_count + {{(COUNT_W - 1) {1'b0}}, mon_valid[bank] && mon_miss[bank]};
+          end
+          if (mon_vsub_inc_part[bank*`GK_PART_W+:`GK_PART_W] == part) begin
             vsub_gain = vsub_gain + {{(COUNT_W - 1) {1'b0}}, mon_valid[bank] && mon_vsub_inc[bank]};
           end
-          if (mon_evict[bank] && mon_evict_part[bank*`GK_PART_W+:`GK_PART_W] == part) begin
+          if (mon_vsub_dec[bank] && mon_vsub_dec_part[bank*`GK_PART_W+:`GK_PART_W] == part) begin
             vsub_loss = vsub_loss + {{(DROP_W - `GK_SUB_W - 1) {1'b0}},
-                                     mon_evict_vsubs[bank*(`GK_SUB_W+1)+:`GK_SUB_W+1]};
+                                     mon_vsub_dec_count[bank*(`GK_SUB_W+1)+:`GK_SUB_W+1]};
+          end
+          if (mon_ecc_dec[bank] && mon_ecc_dec_part[bank*`GK_PART_W+:`GK_PART_W] == part) begin
+            vsub_loss = vsub_loss + {{(DROP_W - `GK_SUB_W - 1) {1'b0}},
+                                     mon_ecc_dec_count[bank*(`GK_SUB_W+1)+:`GK_SUB_W+1]};
           end
         end
       end

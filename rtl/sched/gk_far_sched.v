@@ -35,9 +35,12 @@ module gk_far_sched #(
     input  wire [`GK_FILL_BUF_W-1:0]             fwr_buf,
     input  wire [`GK_SSADDR_W-1:0]               fwr_ssaddr,
     input  wire [`GK_PART_W-1:0]                 fwr_part,
+    input  wire [`GK_BEAT_W-1:0]                 fwr_beat_first,
+    input  wire [`GK_BEAT_W-1:0]                 fwr_beat_last,
     input  wire                                  fwd_valid,
     output wire                                  fwd_ready,
     input  wire [`GK_MP_DATA_W-1:0]              fwd_data,
+    input  wire [`GK_MP_STRB_W-1:0]              fwd_strb,
     input  wire                                  fwd_poison,
     input  wire                                  fwd_last,
     output wire                                  fb_valid,
@@ -103,7 +106,7 @@ module gk_far_sched #(
     localparam AGE_W        = 9;
     localparam IDS          = 1 << `GK_FAR_ID_W;
     localparam RD_W         = `GK_FILL_BUF_W + `GK_SSADDR_W + `GK_BEAT_W + `GK_PART_W;
-    localparam WR_W         = `GK_FILL_BUF_W + `GK_SSADDR_W + `GK_PART_W;
+    localparam WR_W         = `GK_FILL_BUF_W + `GK_SSADDR_W + `GK_PART_W + 2 * `GK_BEAT_W;
     localparam AXSIZE_64    = 3'd6;
     localparam LEN_4        = 8'd3;
 
@@ -158,7 +161,7 @@ module gk_far_sched #(
         .rst_n     (rst_n),
         .in_valid  (fwr_valid),
         .in_ready  (fwr_ready),
-        .in_data   ({fwr_buf, fwr_ssaddr, fwr_part}),
+        .in_data   ({fwr_buf, fwr_ssaddr, fwr_part, fwr_beat_first, fwr_beat_last}),
         .out_valid (wq_valid),
         .out_ready (wq_pop),
         .out_data  (wq_data),
@@ -288,11 +291,14 @@ module gk_far_sched #(
     wire [`GK_FILL_BUF_W-1:0]   wq_buf;
     wire [`GK_SSADDR_W-1:0]     wq_ssaddr;
     wire [`GK_PART_W-1:0]       wq_part;
+    wire [`GK_BEAT_W-1:0]       wq_first;
+    wire [`GK_BEAT_W-1:0]       wq_last;
+    reg  [7:0]                  aw_len_reg;
     wire                        wpart_valid;
     wire [`GK_PART_W-1:0]       wpart;
     wire                        wpart_ready;
 
-    assign {wq_buf, wq_ssaddr, wq_part} = wq_data;
+    assign {wq_buf, wq_ssaddr, wq_part, wq_first, wq_last} = wq_data;
     assign aw_load = !aw_valid_reg || m_far_awready;
     assign wq_pop  = aw_load && wq_valid && write_mode_reg && wpart_ready;
     assign aw_fire = m_far_awvalid && m_far_awready;
@@ -308,14 +314,15 @@ module gk_far_sched #(
     always @(posedge clk) begin
         if (wq_pop) begin
             aw_id_reg   <= wq_buf;
-            aw_addr_reg <= {wq_ssaddr, 8'd0};
+            aw_addr_reg <= {wq_ssaddr, wq_first, 6'd0};
+            aw_len_reg  <= {{(8 - `GK_BEAT_W){1'b0}}, wq_last - wq_first};
         end
     end
 
     assign m_far_awvalid = aw_valid_reg;
     assign m_far_awid    = aw_id_reg;
     assign m_far_awaddr  = aw_addr_reg;
-    assign m_far_awlen   = LEN_4;
+    assign m_far_awlen   = aw_len_reg;
     assign m_far_awsize  = AXSIZE_64;
     assign m_far_awburst = `GK_BURST_INCR;
 
@@ -340,7 +347,7 @@ module gk_far_sched #(
     assign m_far_wvalid = fwd_valid && (w_credit_reg != 3'd0);
     assign fwd_ready    = m_far_wready && (w_credit_reg != 3'd0);
     assign m_far_wdata  = fwd_data;
-    assign m_far_wstrb  = {`GK_MP_STRB_W{1'b1}};
+    assign m_far_wstrb  = fwd_strb;
     assign m_far_wlast  = fwd_last;
     assign m_far_wuser  = fwd_poison;
     assign w_fire       = m_far_wvalid && m_far_wready;

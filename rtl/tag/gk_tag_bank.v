@@ -122,9 +122,13 @@ module gk_tag_bank #(
     output wire                  mon_hit,
     output wire                  mon_miss,
     output wire                  mon_vsub_inc,
-    output wire                  mon_evict,
-    output wire [`GK_PART_W-1:0] mon_evict_part,
-    output wire [   `GK_SUB_W:0] mon_evict_vsubs,
+    output wire [`GK_PART_W-1:0] mon_vsub_inc_part,
+    output wire                  mon_vsub_dec,
+    output wire [`GK_PART_W-1:0] mon_vsub_dec_part,
+    output wire [   `GK_SUB_W:0] mon_vsub_dec_count,
+    output wire                  mon_ecc_dec,
+    output wire [`GK_PART_W-1:0] mon_ecc_dec_part,
+    output wire [   `GK_SUB_W:0] mon_ecc_dec_count,
 
     // ------------------------------------------------------------------------
     // Tag ECC events
@@ -135,6 +139,16 @@ module gk_tag_bank #(
     output wire [         WAY_W-1:0] err_way,
     input  wire                      spclr_valid,
     input  wire [         SET_W-1:0] spclr_set,
+    output wire                      spclr_done,
+
+    // ------------------------------------------------------------------------
+    // Fix-up of subsectors filled with lost data
+    // ------------------------------------------------------------------------
+    input  wire                    fix_valid,
+    output wire                    fix_ready,
+    input  wire [`GK_SSADDR_W-1:0] fix_ssaddr,
+    input  wire [       WAY_W-1:0] fix_way,
+    output wire                    fix_done,
 
     // ------------------------------------------------------------------------
     // Maintenance visits (range and operation held for the whole walk)
@@ -241,6 +255,38 @@ module gk_tag_bank #(
     mreq_info[I_TAG+:WAY_W] = mreq_way;
   end
 
+  // A fix-up enters the front in place of a maintenance visit
+  wire              fix_inject_valid;
+  wire [INFO_W-1:0] fix_inject_info;
+  wire              front_mreq_ready;
+  wire              fix_result_done;
+  wire              fix_result_retry;
+
+  gk_tag_fixup #(
+      .BANK      (BANK),
+      .WAY_W     (WAY_W),
+      .INFO_W    (INFO_W),
+      .I_OP      (I_OP),
+      .I_SSADDR  (I_SSADDR),
+      .I_TAG     (I_TAG),
+      .I_INTERNAL(I_INTERNAL)
+  ) u_fixup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fix_valid   (fix_valid),
+      .fix_ready   (fix_ready),
+      .fix_ssaddr  (fix_ssaddr),
+      .fix_way     (fix_way),
+      .fix_done    (fix_done),
+      .inject_valid(fix_inject_valid),
+      .inject_info (fix_inject_info),
+      .inject_taken(front_mreq_ready),
+      .result_done (fix_result_done),
+      .result_retry(fix_result_retry)
+  );
+
+  assign mreq_ready = front_mreq_ready && !fix_inject_valid;
+
   gk_tag_front #(
       .BANK      (BANK),
       .SET_W     (SET_W),
@@ -261,9 +307,9 @@ module gk_tag_bank #(
       .lk_info     (lk_info),
       .spclr_valid (spclr_valid),
       .spclr_set   (spclr_set),
-      .mreq_valid  (mreq_valid),
-      .mreq_ready  (mreq_ready),
-      .mreq_info   (mreq_info),
+      .mreq_valid  (mreq_valid || fix_inject_valid),
+      .mreq_ready  (front_mreq_ready),
+      .mreq_info   (fix_inject_valid ? fix_inject_info : mreq_info),
       .retry_clear (decide_repend),
       .retry_set   (t5_info_reg[I_SECTOR+:SET_W]),
       .t4_valid    (t4_valid_reg),
@@ -443,9 +489,13 @@ module gk_tag_bank #(
       .mon_hit             (mon_hit),
       .mon_miss            (mon_miss),
       .mon_vsub_inc        (mon_vsub_inc),
-      .mon_evict           (mon_evict),
-      .mon_evict_part      (mon_evict_part),
-      .mon_evict_vsubs     (mon_evict_vsubs),
+      .mon_vsub_inc_part   (mon_vsub_inc_part),
+      .mon_vsub_dec        (mon_vsub_dec),
+      .mon_vsub_dec_part   (mon_vsub_dec_part),
+      .mon_vsub_dec_count  (mon_vsub_dec_count),
+      .spclr_done          (spclr_done),
+      .fix_done            (fix_result_done),
+      .fix_retry           (fix_result_retry),
       .mrsp_valid          (mrsp_valid),
       .mrsp_retry          (mrsp_retry),
       .mrsp_set            (mrsp_set),
@@ -460,18 +510,21 @@ module gk_tag_bank #(
       .WAYS (WAYS),
       .WAY_W(WAY_W)
   ) u_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load_valid (t6_valid_reg && t6_err_load_reg),
-      .load_set   (t6_sector[SET_W-1:0]),
-      .load_errors(t6_err_reg),
-      .busy       (err_busy),
-      .err_valid  (err_valid),
-      .err_kind   (err_kind),
-      .err_set    (err_set),
-      .err_way    (err_way),
-      .drop_valid (err_drop_valid),
-      .drop_part  (err_drop_part)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load_valid     (t6_valid_reg && t6_err_load_reg),
+      .load_set       (t6_sector[SET_W-1:0]),
+      .load_errors    (t6_err_reg),
+      .busy           (err_busy),
+      .err_valid      (err_valid),
+      .err_kind       (err_kind),
+      .err_set        (err_set),
+      .err_way        (err_way),
+      .drop_valid     (err_drop_valid),
+      .drop_part      (err_drop_part),
+      .vsub_loss      (mon_ecc_dec),
+      .vsub_loss_part (mon_ecc_dec_part),
+      .vsub_loss_count(mon_ecc_dec_count)
   );
 
   assign cap_drop_valid = err_drop_valid || t6_mdrop;

@@ -78,6 +78,9 @@ module gk_tag_decide #(
     output wire                    maint_retry,
     output wire                    maint_drop,
     output wire [  `GK_PART_W-1:0] maint_drop_part,
+    output wire                    clear_done,
+    output wire                    fix_done,
+    output wire                    fix_retry,
 
     // ------------------------------------------------------------------------
     // Updates
@@ -98,9 +101,10 @@ module gk_tag_decide #(
     // ------------------------------------------------------------------------
     output wire                  mon_hit,
     output wire                  mon_vsub_inc,
-    output wire                  mon_evict,
-    output wire [`GK_PART_W-1:0] mon_evict_part,
-    output wire [   `GK_SUB_W:0] mon_evict_vsubs
+    output wire [`GK_PART_W-1:0] mon_vsub_inc_part,
+    output wire                  mon_vsub_dec,
+    output wire [`GK_PART_W-1:0] mon_vsub_dec_part,
+    output wire [   `GK_SUB_W:0] mon_vsub_dec_count
 );
 
   // ==========================================================================
@@ -114,10 +118,6 @@ module gk_tag_decide #(
   localparam F_DIRTY = ID_W + `GK_SUBS;
   localparam F_REUSE = ID_W + 2 * `GK_SUBS;
   localparam FLAG_AT = WAYS * WAY_BITS;
-
-  // Local fill engine op until the shared encodings carry one: a write that
-  // misses in a poisoned set goes to far memory without allocating.
-  localparam [`GK_FE_OP_W-1:0] FE_WRITE_AROUND = 3'd6;
 
   wire                  write = (op == `GK_OP_WRITE);
   wire                  port_op = (op == `GK_OP_READ) || write;
@@ -149,7 +149,10 @@ module gk_tag_decide #(
   wire                  maint_clean = (op == `GK_OP_CLEAN) || (op == `GK_OP_CLEAN_INVAL);
   wire                  maint_inval = (op == `GK_OP_INVAL) || (op == `GK_OP_CLEAN_INVAL);
 
-  assign maint = valid && internal && (op != `GK_OP_READ);
+  // Internal lookups: a poison clear (READ), a fix-up or a maintenance visit
+  wire                  clear = valid && internal && (op == `GK_OP_READ);
+  wire                  fixup = valid && internal && (op == `GK_OP_FIXUP);
+  assign maint = valid && internal && !clear && !fixup;
 
   wire maint_act = maint && maint_present && maint_in_scope;
   wire maint_wb = maint_clean && (|maint_dirty_subs);
@@ -176,14 +179,37 @@ module gk_tag_decide #(
   end
 
   // ==========================================================================
+  // Fix-up of a subsector filled with lost data
+  // ==========================================================================
+  // The fill engine names the way and the sector, and holds the sector until
+  // this row update is decided. The way is checked against the sector
+  // because an uncorrectable identity word may have dropped it meanwhile.
+  wire fix_match = maint_present && (maint_bits[0+:TAG_W] == tag);
+  wire fix_do = fixup && !err_block && fix_match;
+  wire fix_was_valid = maint_valid_subs[sub];
+
+  assign fix_done  = fixup && !err_block;
+  assign fix_retry = fixup && err_block;
+
+  reg [WAY_BITS-1:0] fix_new_bits;
+  always @(*) begin
+    fix_new_bits = maint_bits;
+    fix_new_bits[F_VALID+:`GK_SUBS] = maint_valid_subs & ~sub_bit;
+    fix_new_bits[F_DIRTY+:`GK_SUBS] = maint_dirty_subs | sub_bit;
+  end
+
+  // ==========================================================================
   // Outcome before resources
   // ==========================================================================
   wire lookup = valid && !internal;
   wire open_path = lookup && !chain && !stale && port_op && !err_block;
-  wire hit_path = open_path && hit && !busy_sub;
+  // In a poisoned set only a hit or a poisoned hit acts on its way. A
+  // subsector miss there allocates nothing, like a sector miss.
+  wire sub_held = sub_valid || sub_dirty;
+  wire hit_path = open_path && hit && !busy_sub && (sub_held || !set_poisoned);
   wire want_stream = hit_path && !write && sub_valid;
   wire want_hit_dispatch = hit_path && (write || !sub_valid);
-  wire want_around = open_path && !hit && set_poisoned;
+  wire want_around = open_path && set_poisoned && !(hit && (sub_held || busy_sub));
   wire want_install = open_path && !hit && !set_poisoned && victim_found;
 
   assign cap_req_valid        = want_install && fe_credit_ok;
@@ -221,7 +247,7 @@ module gk_tag_decide #(
     if (maint) begin
       fe_op = `GK_FE_NONE;
     end else if (want_around) begin
-      fe_op = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
+      fe_op = write ? `GK_FE_WRITE_AROUND : `GK_FE_POISON_READ;
     end else if (!write) begin
       fe_op = (hit && sub_poisoned) ? `GK_FE_POISON_READ : `GK_FE_READ_FILL;
     end else if (hit && sub_valid) begin
@@ -255,7 +281,7 @@ module gk_tag_decide #(
   // Way update
   // ==========================================================================
   wire acted = stream || dispatch;
-  wire touch = acted && !maint && (hit || install);
+  wire touch = acted && !maint && !want_around && (hit || install);
   wire sets_valid = dispatch && !want_around && ((fe_op == `GK_FE_READ_FILL) ||
                                                  (fe_op == `GK_FE_WRITE_FILL) ||
                                                  (fe_op == `GK_FE_WRITE_FULL));
@@ -290,7 +316,7 @@ module gk_tag_decide #(
   // ECC repairs are written by every lookup that does not chain, so the bad
   // codewords leave the RAM with the first lookup that can report them.
   wire repair = valid && has_errors && !err_block && !(lookup && chain);
-  wire flag_clear = valid && internal && !maint && set_poisoned && !err_block;
+  wire flag_clear = clear && set_poisoned && !err_block;
 
   integer w;
   always @(*) begin
@@ -302,17 +328,21 @@ module gk_tag_decide #(
       if (maint_do && (maint_way == w[WAY_W-1:0])) begin
         row_next[w*WAY_BITS+:WAY_BITS] = maint_new_bits;
       end
+      if (fix_do && (maint_way == w[WAY_W-1:0])) begin
+        row_next[w*WAY_BITS+:WAY_BITS] = fix_new_bits;
+      end
     end
     if (flag_clear) begin
       row_next[FLAG_AT] = 1'b0;
     end
   end
 
-  assign row_write   = own_change || repair || flag_clear || maint_do;
+  assign row_write   = own_change || repair || flag_clear || maint_do || fix_do;
   assign way_change  = own_change || maint_drop;
   assign lost_change = repair && has_lost;
   assign err_load    = repair;
-  assign repend      = valid && internal && !maint && err_block;
+  assign repend      = clear && err_block;
+  assign clear_done  = clear && !err_block;
 
   // ==========================================================================
   // Pseudo-LRU
@@ -338,18 +368,26 @@ module gk_tag_decide #(
   assign hint_part  = victim_owner;
   assign hint_nt    = !victim_bits[F_REUSE];
 
+  // Valid subsectors are charged to the partition held in the way. A lookup
+  // loses them by eviction, a maintenance visit by invalidation and a fix-up
+  // by poisoning one subsector, and only one of these acts per cycle.
+  wire maint_loss = maint_do && maint_inval;
+  wire [`GK_SUBS-1:0] lost_subs = maint_loss ? maint_valid_subs :
+                                  fix_do ? (maint_valid_subs & sub_bit) : victim_valid_subs;
+
   reg [`GK_SUB_W:0] valid_count;
   always @(*) begin
     valid_count = {(`GK_SUB_W + 1) {1'b0}};
     for (w = 0; w < `GK_SUBS; w = w + 1) begin
-      valid_count = valid_count + {{`GK_SUB_W{1'b0}}, victim_valid_subs[w]};
+      valid_count = valid_count + {{`GK_SUB_W{1'b0}}, lost_subs[w]};
     end
   end
 
-  assign mon_hit         = hit && sub_valid;
-  assign mon_vsub_inc    = sets_valid && (install || !sub_valid);
-  assign mon_evict       = evict;
-  assign mon_evict_part  = victim_owner;
-  assign mon_evict_vsubs = valid_count;
+  assign mon_hit            = hit && (sub_valid || sub_dirty);
+  assign mon_vsub_inc       = sets_valid && (install || !sub_valid);
+  assign mon_vsub_inc_part  = install ? part : hit_bits[F_PART+:`GK_PART_W];
+  assign mon_vsub_dec       = evict || maint_loss || (fix_do && fix_was_valid);
+  assign mon_vsub_dec_part  = (maint_loss || fix_do) ? maint_owner : victim_owner;
+  assign mon_vsub_dec_count = valid_count;
 
 endmodule

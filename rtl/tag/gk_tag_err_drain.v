@@ -13,7 +13,7 @@ module gk_tag_err_drain #(
 
     input  wire               load_valid,
     input  wire [  SET_W-1:0] load_set,
-    input  wire [10*WAYS+1:0] load_errors,
+    input  wire [15*WAYS+1:0] load_errors,
     output wire               busy,
 
     output wire                      err_valid,
@@ -21,7 +21,10 @@ module gk_tag_err_drain #(
     output wire [         SET_W-1:0] err_set,
     output reg  [         WAY_W-1:0] err_way,
     output wire                      drop_valid,
-    output wire [    `GK_PART_W-1:0] drop_part
+    output wire [    `GK_PART_W-1:0] drop_part,
+    output wire                      vsub_loss,
+    output wire [    `GK_PART_W-1:0] vsub_loss_part,
+    output wire [       `GK_SUB_W:0] vsub_loss_count
 );
 
   // ==========================================================================
@@ -42,23 +45,24 @@ module gk_tag_err_drain #(
   localparam EVENTS = 4 * WAYS;
   localparam EVENT_W = WAY_W + 2;
 
-  wire [           WAYS-1:0] load_id_single = load_errors[0+:WAYS];
-  wire [           WAYS-1:0] load_st_single = load_errors[WAYS+:WAYS];
-  wire [           WAYS-1:0] load_id_double = load_errors[2*WAYS+:WAYS];
-  wire [           WAYS-1:0] load_st_double = load_errors[3*WAYS+:WAYS];
-  wire                       load_flag_single = load_errors[4*WAYS];
-  wire                       load_flag_double = load_errors[4*WAYS+1];
+  wire [              WAYS-1:0] load_id_single = load_errors[0+:WAYS];
+  wire [              WAYS-1:0] load_st_single = load_errors[WAYS+:WAYS];
+  wire [              WAYS-1:0] load_id_double = load_errors[2*WAYS+:WAYS];
+  wire [              WAYS-1:0] load_st_double = load_errors[3*WAYS+:WAYS];
+  wire                          load_flag_single = load_errors[4*WAYS];
+  wire                          load_flag_double = load_errors[4*WAYS+1];
 
-  reg  [         EVENTS-1:0] pending_reg;
-  reg  [          SET_W-1:0] set_reg;
-  reg  [           WAYS-1:0] id_double_reg;
-  reg  [           WAYS-1:0] st_double_reg;
-  reg  [           WAYS-1:0] dirty_reg;
-  reg  [           WAYS-1:0] present_reg;
-  reg  [WAYS*`GK_PART_W-1:0] owner_reg;
+  reg  [            EVENTS-1:0] pending_reg;
+  reg  [             SET_W-1:0] set_reg;
+  reg  [              WAYS-1:0] id_double_reg;
+  reg  [              WAYS-1:0] st_double_reg;
+  reg  [              WAYS-1:0] dirty_reg;
+  reg  [              WAYS-1:0] present_reg;
+  reg  [   WAYS*`GK_PART_W-1:0] owner_reg;
+  reg  [WAYS*(`GK_SUB_W+1)-1:0] count_reg;
 
-  wire                       event_found;
-  wire [        EVENT_W-1:0] event_index;
+  wire                          event_found;
+  wire [           EVENT_W-1:0] event_index;
 
   gk_prio_enc #(
       .N    (EVENTS),
@@ -97,6 +101,7 @@ module gk_tag_err_drain #(
       dirty_reg     <= load_errors[4*WAYS+2+:WAYS];
       present_reg   <= load_errors[5*WAYS+2+:WAYS];
       owner_reg     <= load_errors[6*WAYS+2+:WAYS*`GK_PART_W];
+      count_reg     <= load_errors[10*WAYS+2+:WAYS*(`GK_SUB_W+1)];
     end
   end
 
@@ -135,5 +140,11 @@ module gk_tag_err_drain #(
   // A sector lost with its identity word leaves the occupancy count
   assign drop_valid = event_found && lost_id && present_reg[event_way];
   assign drop_part  = owner_reg[event_way*`GK_PART_W+:`GK_PART_W];
+
+  // A way that is invalidated or poisoned whole loses its valid subsectors
+  wire lost_way = event_found && (event_group == 2'd2);
+  assign vsub_loss       = lost_way && (count_reg[event_way*(`GK_SUB_W+1)+:`GK_SUB_W+1] != 0);
+  assign vsub_loss_part  = owner_reg[event_way*`GK_PART_W+:`GK_PART_W];
+  assign vsub_loss_count = count_reg[event_way*(`GK_SUB_W+1)+:`GK_SUB_W+1];
 
 endmodule

@@ -55,7 +55,7 @@ module gk_tag_front #(
     output reg                                          t3_valid_reg,
     output reg [                            INFO_W-1:0] t3_info_reg,
     output reg [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] t3_row_reg,
-    output reg [                           10*WAYS+1:0] t3_err_reg,
+    output reg [                           15*WAYS+1:0] t3_err_reg,
     output reg [                              WAYS-2:0] t3_plru_reg
 );
 
@@ -68,7 +68,7 @@ module gk_tag_front #(
   localparam ST_W = 2 * `GK_SUBS + 1;
   localparam DROW_W = WAYS * (ID_W + ST_W) + 1;
   localparam RAW_W = WAYS * (ID_W + ID_CHK + ST_W + ST_CHK) + 4;
-  localparam ERR_W = 10 * WAYS + 2;
+  localparam ERR_W = 15 * WAYS + 2;
   localparam PLRU_W = WAYS - 1;
   localparam WALK_W = (ROW_W > `GK_HINT_SLICE_W) ? ROW_W : `GK_HINT_SLICE_W;
   localparam QUEUE = 8;

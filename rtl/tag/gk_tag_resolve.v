@@ -20,7 +20,7 @@ module gk_tag_resolve #(
     input wire               t5_valid_reg,
     input wire [ INFO_W-1:0] t5_info_reg,
     input wire [ DROW_W-1:0] t5_row_reg,
-    input wire [10*WAYS+1:0] t5_err_reg,
+    input wire [15*WAYS+1:0] t5_err_reg,
     input wire [   WAYS-2:0] t5_plru_reg,
     input wire               t5_hit_reg,
     input wire [  WAY_W-1:0] t5_hit_way_reg,
@@ -60,7 +60,7 @@ module gk_tag_resolve #(
     output reg  [      `GK_PART_W-1:0] t6_hint_part_reg,
     output reg                         t6_hint_nt_reg,
     output reg                         t6_err_load_reg,
-    output reg  [         10*WAYS+1:0] t6_err_reg,
+    output reg  [         15*WAYS+1:0] t6_err_reg,
     output wire                        t6_mdrop,
     output reg  [      `GK_PART_W-1:0] t6_mdrop_part_reg,
     output reg                         shadow_valid_reg,
@@ -104,9 +104,13 @@ module gk_tag_resolve #(
     output wire                      mon_hit,
     output wire                      mon_miss,
     output wire                      mon_vsub_inc,
-    output wire                      mon_evict,
-    output wire [    `GK_PART_W-1:0] mon_evict_part,
-    output wire [       `GK_SUB_W:0] mon_evict_vsubs,
+    output wire [    `GK_PART_W-1:0] mon_vsub_inc_part,
+    output wire                      mon_vsub_dec,
+    output wire [    `GK_PART_W-1:0] mon_vsub_dec_part,
+    output wire [       `GK_SUB_W:0] mon_vsub_dec_count,
+    output wire                      spclr_done,
+    output wire                      fix_done,
+    output wire                      fix_retry,
     output wire                      mrsp_valid,
     output wire                      mrsp_retry,
     output wire [         SET_W-1:0] mrsp_set,
@@ -137,9 +141,13 @@ module gk_tag_resolve #(
   reg t6_lost_change_reg;
   reg t6_mon_hit_reg;
   reg t6_mon_vsub_inc_reg;
-  reg t6_mon_evict_reg;
-  reg [`GK_PART_W-1:0] t6_mon_evict_part_reg;
-  reg [`GK_SUB_W:0] t6_mon_evict_vsubs_reg;
+  reg [`GK_PART_W-1:0] t6_mon_vsub_inc_part_reg;
+  reg t6_mon_vsub_dec_reg;
+  reg [`GK_PART_W-1:0] t6_mon_vsub_dec_part_reg;
+  reg [`GK_SUB_W:0] t6_mon_vsub_dec_count_reg;
+  reg t6_clear_done_reg;
+  reg t6_fix_done_reg;
+  reg t6_fix_retry_reg;
 
   reg [2*`GK_SUB_W-1:0] shadow_sub_reg;
   reg [1:0] shadow_holds_reg;
@@ -272,9 +280,13 @@ module gk_tag_resolve #(
   wire decide_hint_nt;
   wire decide_mon_hit;
   wire decide_mon_vsub_inc;
-  wire decide_mon_evict;
-  wire [`GK_PART_W-1:0] decide_mon_evict_part;
-  wire [`GK_SUB_W:0] decide_mon_evict_vsubs;
+  wire [`GK_PART_W-1:0] decide_mon_vsub_inc_part;
+  wire decide_mon_vsub_dec;
+  wire [`GK_PART_W-1:0] decide_mon_vsub_dec_part;
+  wire [`GK_SUB_W:0] decide_mon_vsub_dec_count;
+  wire decide_clear_done;
+  wire decide_fix_done;
+  wire decide_fix_retry;
 
   gk_tag_decide #(
       .SET_W(SET_W),
@@ -327,6 +339,9 @@ module gk_tag_resolve #(
       .maint_retry         (decide_maint_retry),
       .maint_drop          (decide_maint_drop),
       .maint_drop_part     (decide_maint_drop_part),
+      .clear_done          (decide_clear_done),
+      .fix_done            (decide_fix_done),
+      .fix_retry           (decide_fix_retry),
       .repend              (repend),
       .row_next            (decide_row),
       .row_write           (decide_row_write),
@@ -340,9 +355,10 @@ module gk_tag_resolve #(
       .hint_nt             (decide_hint_nt),
       .mon_hit             (decide_mon_hit),
       .mon_vsub_inc        (decide_mon_vsub_inc),
-      .mon_evict           (decide_mon_evict),
-      .mon_evict_part      (decide_mon_evict_part),
-      .mon_evict_vsubs     (decide_mon_evict_vsubs)
+      .mon_vsub_inc_part   (decide_mon_vsub_inc_part),
+      .mon_vsub_dec        (decide_mon_vsub_dec),
+      .mon_vsub_dec_part   (decide_mon_vsub_dec_part),
+      .mon_vsub_dec_count  (decide_mon_vsub_dec_count)
   );
 
   assign cap_req_part = t5_part;
@@ -407,9 +423,13 @@ module gk_tag_resolve #(
     t6_hint_nt_reg <= decide_hint_nt;
     t6_mon_hit_reg <= decide_mon_hit;
     t6_mon_vsub_inc_reg <= decide_mon_vsub_inc;
-    t6_mon_evict_reg <= decide_mon_evict;
-    t6_mon_evict_part_reg <= decide_mon_evict_part;
-    t6_mon_evict_vsubs_reg <= decide_mon_evict_vsubs;
+    t6_mon_vsub_inc_part_reg <= decide_mon_vsub_inc_part;
+    t6_mon_vsub_dec_reg <= decide_mon_vsub_dec;
+    t6_mon_vsub_dec_part_reg <= decide_mon_vsub_dec_part;
+    t6_mon_vsub_dec_count_reg <= decide_mon_vsub_dec_count;
+    t6_clear_done_reg <= decide_clear_done;
+    t6_fix_done_reg <= decide_fix_done;
+    t6_fix_retry_reg <= decide_fix_retry;
   end
 
   // Shadows of the two lookups that left T6
@@ -438,49 +458,58 @@ module gk_tag_resolve #(
   // ==========================================================================
   // Outputs to the tracker, schedulers and fill engine
   // ==========================================================================
-  assign dec_valid       = t6_lookup;
-  assign dec_entry       = t6_info_reg[I_ENTRY+:ENTRY_W];
-  assign dec_kind        = t6_kind_reg;
-  assign dec_reason      = t6_reason_reg;
+  assign dec_valid          = t6_lookup;
+  assign dec_entry          = t6_info_reg[I_ENTRY+:ENTRY_W];
+  assign dec_kind           = t6_kind_reg;
+  assign dec_reason         = t6_reason_reg;
 
-  assign nr_valid        = t6_lookup && t6_stream_reg;
-  assign nr_set          = t6_info_reg[I_SECTOR+:SET_W];
-  assign nr_way          = t6_way_reg;
-  assign nr_sub          = t6_info_reg[I_SUB+:`GK_SUB_W];
-  assign nr_beat_first   = t6_info_reg[I_FIRST+:`GK_BEAT_W];
-  assign nr_beat_last    = t6_info_reg[I_LAST+:`GK_BEAT_W];
-  assign nr_port         = t6_info_reg[I_PORT+:2];
-  assign nr_tag          = t6_info_reg[I_TAG+:`GK_PORT_TAG_W];
+  assign nr_valid           = t6_lookup && t6_stream_reg;
+  assign nr_set             = t6_info_reg[I_SECTOR+:SET_W];
+  assign nr_way             = t6_way_reg;
+  assign nr_sub             = t6_info_reg[I_SUB+:`GK_SUB_W];
+  assign nr_beat_first      = t6_info_reg[I_FIRST+:`GK_BEAT_W];
+  assign nr_beat_last       = t6_info_reg[I_LAST+:`GK_BEAT_W];
+  assign nr_port            = t6_info_reg[I_PORT+:2];
+  assign nr_tag             = t6_info_reg[I_TAG+:`GK_PORT_TAG_W];
 
-  assign fe_valid        = t6_valid_reg && t6_dispatch_reg;
-  assign fe_entry        = t6_info_reg[I_ENTRY+:ENTRY_W];
-  assign fe_op           = t6_fe_op_reg;
-  assign fe_ssaddr       = t6_info_reg[I_SSADDR+:`GK_SSADDR_W];
-  assign fe_part         = t6_info_reg[I_PART+:`GK_PART_W];
-  assign fe_port         = t6_info_reg[I_PORT+:2];
-  assign fe_tag          = t6_info_reg[I_TAG+:`GK_PORT_TAG_W];
-  assign fe_beat_first   = t6_info_reg[I_FIRST+:`GK_BEAT_W];
-  assign fe_beat_last    = t6_info_reg[I_LAST+:`GK_BEAT_W];
-  assign fe_way          = t6_way_reg;
-  assign fe_wb_valid     = t6_wb_valid_reg;
-  assign fe_wb_sector    = t6_wb_sector_reg;
-  assign fe_wb_mask      = t6_wb_mask_reg;
-  assign fe_wb_poison    = t6_wb_poison_reg;
-  assign fe_wb_part      = t6_wb_part_reg;
+  assign fe_valid           = t6_valid_reg && t6_dispatch_reg;
+  assign fe_entry           = t6_info_reg[I_ENTRY+:ENTRY_W];
+  assign fe_op              = t6_fe_op_reg;
+  assign fe_ssaddr          = t6_info_reg[I_SSADDR+:`GK_SSADDR_W];
+  assign fe_part            = t6_info_reg[I_PART+:`GK_PART_W];
+  assign fe_port            = t6_info_reg[I_PORT+:2];
+  assign fe_tag             = t6_info_reg[I_TAG+:`GK_PORT_TAG_W];
+  assign fe_beat_first      = t6_info_reg[I_FIRST+:`GK_BEAT_W];
+  assign fe_beat_last       = t6_info_reg[I_LAST+:`GK_BEAT_W];
+  assign fe_way             = t6_way_reg;
+  assign fe_wb_valid        = t6_wb_valid_reg;
+  assign fe_wb_sector       = t6_wb_sector_reg;
+  assign fe_wb_mask         = t6_wb_mask_reg;
+  assign fe_wb_poison       = t6_wb_poison_reg;
+  assign fe_wb_part         = t6_wb_part_reg;
 
-  assign mrsp_valid      = t6_valid_reg && t6_maint_reg;
-  assign mrsp_retry      = t6_mretry_reg;
-  assign mrsp_set        = t6_info_reg[I_SECTOR+:SET_W];
-  assign mrsp_way        = t6_info_reg[I_TAG+:WAY_W];
+  assign mrsp_valid         = t6_valid_reg && t6_maint_reg;
+  assign mrsp_retry         = t6_mretry_reg;
+  assign mrsp_set           = t6_info_reg[I_SECTOR+:SET_W];
+  assign mrsp_way           = t6_info_reg[I_TAG+:WAY_W];
 
-  assign mon_valid       = t6_lookup && (t6_stream_reg || t6_dispatch_reg);
-  assign mon_part        = t6_info_reg[I_PART+:`GK_PART_W];
-  assign mon_hit         = mon_valid && t6_mon_hit_reg;
-  assign mon_miss        = mon_valid && !t6_mon_hit_reg;
-  assign mon_vsub_inc    = mon_valid && t6_mon_vsub_inc_reg;
-  assign mon_evict       = mon_valid && t6_mon_evict_reg;
-  assign mon_evict_part  = t6_mon_evict_part_reg;
-  assign mon_evict_vsubs = t6_mon_evict_vsubs_reg;
+  assign mon_valid          = t6_lookup && (t6_stream_reg || t6_dispatch_reg);
+  assign mon_part           = t6_info_reg[I_PART+:`GK_PART_W];
+  assign mon_hit            = mon_valid && t6_mon_hit_reg;
+  assign mon_miss           = mon_valid && !t6_mon_hit_reg;
+  assign mon_vsub_inc       = mon_valid && t6_mon_vsub_inc_reg;
+
+  // Valid-subsector changes, charged to the partition held in the way
+  assign mon_vsub_inc_part  = t6_mon_vsub_inc_part_reg;
+  assign mon_vsub_dec       = t6_valid_reg && t6_mon_vsub_dec_reg;
+  assign mon_vsub_dec_part  = t6_mon_vsub_dec_part_reg;
+  assign mon_vsub_dec_count = t6_mon_vsub_dec_count_reg;
+
+  // The clear and the fix-up are complete once their row update is queued,
+  // because every later lookup of the set reads the queue or the forward
+  assign spclr_done         = t6_valid_reg && t6_clear_done_reg;
+  assign fix_done           = t6_valid_reg && t6_fix_done_reg;
+  assign fix_retry          = t6_valid_reg && t6_fix_retry_reg;
 
   wire t6_mdrop_valid = t6_valid_reg && t6_mdrop_reg;
   assign t6_mdrop        = t6_mdrop_valid;

@@ -11,7 +11,7 @@ module gk_tag_row_decode #(
 ) (
     input  wire [WAYS*(TAG_W+`GK_PART_W+ID_CHK+2*`GK_SUBS+1+ST_CHK)+4-1:0] raw,
     output reg  [                  WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] row,
-    output wire [                                             10*WAYS+1:0] errors
+    output wire [                                             15*WAYS+1:0] errors
 );
 
   // ==========================================================================
@@ -120,16 +120,34 @@ module gk_tag_row_decode #(
   // ==========================================================================
   // Error record
   // ==========================================================================
-  reg [WAYS*`GK_PART_W-1:0] owner;
+  // The valid count is taken from the state word as read, damaged or not,
+  // because the counters follow the word that the error destroyed
+  reg     [   WAYS*`GK_PART_W-1:0] owner;
+  reg     [WAYS*(`GK_SUB_W+1)-1:0] valid_count;
+  integer                          sub;
 
   always @(*) begin
     for (i = 0; i < WAYS; i = i + 1) begin
       owner[i*`GK_PART_W+:`GK_PART_W] = id_data[i*ID_W+TAG_W+:`GK_PART_W];
+      valid_count[i*(`GK_SUB_W+1)+:`GK_SUB_W+1] = {(`GK_SUB_W + 1) {1'b0}};
+      for (sub = 0; sub < `GK_SUBS; sub = sub + 1) begin
+        valid_count[i*(`GK_SUB_W+1)+:`GK_SUB_W+1] = valid_count[i*(`GK_SUB_W+1)+:`GK_SUB_W+1] +
+            {{`GK_SUB_W{1'b0}}, st_data[i*ST_W+sub]};
+      end
     end
   end
 
   assign errors = {
-    owner, present, dirty_any, flag_double, flag_single, st_double, id_double, st_single, id_single
+    valid_count,
+    owner,
+    present,
+    dirty_any,
+    flag_double,
+    flag_single,
+    st_double,
+    id_double,
+    st_single,
+    id_single
   };
 
 endmodule

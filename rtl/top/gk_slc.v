@@ -211,7 +211,7 @@ module gk_slc (
     wire [NUM_NP-1:0]                   near_rd_err;
     wire [NUM_NP-1:0]                   near_wr_err;
     wire [NUM_SP-1:0]                   part_err;
-    reg                                 spclr_done_reg;
+    wire [BANKS-1:0]                    spclr_done;
 
     assign far_rd_err  = m_far_rvalid && m_far_rready && m_far_rresp[1];
     assign far_wr_err  = m_far_bvalid && m_far_bready && m_far_bresp[1];
@@ -236,15 +236,6 @@ module gk_slc (
                     && {1'b0, s_awuser[sp_index*`GK_PART_W +: `GK_PART_W]} >= NUM_PART_V);
         end
     endgenerate
-
-    // A set-poison clear is taken by every bank in the cycle it is presented
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            spclr_done_reg <= 1'b0;
-        end else begin
-            spclr_done_reg <= spclr_valid;
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Maintenance engine to tag banks and fill engine
@@ -392,9 +383,22 @@ module gk_slc (
     wire [BANKS-1:0]                    mon_hit;
     wire [BANKS-1:0]                    mon_miss;
     wire [BANKS-1:0]                    mon_vsub_inc;
-    wire [BANKS-1:0]                    mon_evict;
-    wire [BANKS*`GK_PART_W-1:0]         mon_evict_part;
-    wire [BANKS*(`GK_SUB_W+1)-1:0]      mon_evict_vsubs;
+    wire [BANKS*`GK_PART_W-1:0]         mon_vsub_inc_part;
+    wire [BANKS-1:0]                    mon_vsub_dec;
+    wire [BANKS*`GK_PART_W-1:0]         mon_vsub_dec_part;
+    wire [BANKS*(`GK_SUB_W+1)-1:0]      mon_vsub_dec_count;
+    wire [BANKS-1:0]                    mon_ecc_dec;
+    wire [BANKS*`GK_PART_W-1:0]         mon_ecc_dec_part;
+    wire [BANKS*(`GK_SUB_W+1)-1:0]      mon_ecc_dec_count;
+
+    // ------------------------------------------------------------------------
+    // Tag fix-ups from the fill engine
+    // ------------------------------------------------------------------------
+    wire                                fix_valid;
+    wire [BANKS-1:0]                    fix_ready;
+    wire [`GK_SSADDR_W-1:0]             fix_ssaddr;
+    wire [WAY_W-1:0]                    fix_way;
+    wire [BANKS-1:0]                    fix_done;
     wire                                mon_far_rd_valid;
     wire [`GK_PART_W-1:0]               mon_far_rd_part;
     wire                                mon_far_wr_valid;
@@ -453,6 +457,9 @@ module gk_slc (
     wire [`GK_FILL_BUF_W-1:0]           fwr_buf;
     wire [`GK_SSADDR_W-1:0]             fwr_ssaddr;
     wire [`GK_PART_W-1:0]               fwr_part;
+    wire [`GK_BEAT_W-1:0]               fwr_beat_first;
+    wire [`GK_BEAT_W-1:0]               fwr_beat_last;
+    wire [`GK_MP_STRB_W-1:0]            fwd_strb;
     wire                                fwd_valid;
     wire                                fwd_ready;
     wire [DATA_W-1:0]                   fwd_data;
@@ -700,15 +707,25 @@ module gk_slc (
                 .mon_hit              (mon_hit[bank]),
                 .mon_miss             (mon_miss[bank]),
                 .mon_vsub_inc         (mon_vsub_inc[bank]),
-                .mon_evict            (mon_evict[bank]),
-                .mon_evict_part       (mon_evict_part[bank*`GK_PART_W +: `GK_PART_W]),
-                .mon_evict_vsubs      (mon_evict_vsubs[bank*(`GK_SUB_W+1) +: `GK_SUB_W+1]),
+                .mon_vsub_inc_part    (mon_vsub_inc_part[bank*`GK_PART_W +: `GK_PART_W]),
+                .mon_vsub_dec         (mon_vsub_dec[bank]),
+                .mon_vsub_dec_part    (mon_vsub_dec_part[bank*`GK_PART_W +: `GK_PART_W]),
+                .mon_vsub_dec_count   (mon_vsub_dec_count[bank*(`GK_SUB_W+1) +: `GK_SUB_W+1]),
+                .mon_ecc_dec          (mon_ecc_dec[bank]),
+                .mon_ecc_dec_part     (mon_ecc_dec_part[bank*`GK_PART_W +: `GK_PART_W]),
+                .mon_ecc_dec_count    (mon_ecc_dec_count[bank*(`GK_SUB_W+1) +: `GK_SUB_W+1]),
                 .err_valid            (err_valid[bank]),
                 .err_kind             (err_kind[bank*`GK_ERR_KIND_W +: `GK_ERR_KIND_W]),
                 .err_set              (err_set[bank*SET_W +: SET_W]),
                 .err_way              (err_way[bank*WAY_W +: WAY_W]),
                 .spclr_valid          (spclr_valid),
                 .spclr_set            (spclr_set),
+                .spclr_done           (spclr_done[bank]),
+                .fix_valid            (fix_valid),
+                .fix_ready            (fix_ready[bank]),
+                .fix_ssaddr           (fix_ssaddr),
+                .fix_way              (fix_way),
+                .fix_done             (fix_done[bank]),
                 .mreq_valid           (mreq_valid[bank]),
                 .mreq_ready           (mreq_ready[bank]),
                 .mreq_set             (mreq_set[bank*SET_W +: SET_W]),
@@ -849,14 +866,22 @@ module gk_slc (
         .fwr_buf         (fwr_buf),
         .fwr_ssaddr      (fwr_ssaddr),
         .fwr_part        (fwr_part),
+        .fwr_beat_first  (fwr_beat_first),
+        .fwr_beat_last   (fwr_beat_last),
         .fwd_valid       (fwd_valid),
         .fwd_ready       (fwd_ready),
         .fwd_data        (fwd_data),
+        .fwd_strb        (fwd_strb),
         .fwd_poison      (fwd_poison),
         .fwd_last        (fwd_last),
         .fb_valid        (fb_valid),
         .fb_buf          (fb_buf),
         .fb_resp         (fb_resp),
+        .fix_valid       (fix_valid),
+        .fix_ready       (|fix_ready),
+        .fix_ssaddr      (fix_ssaddr),
+        .fix_way         (fix_way),
+        .fix_done        (|fix_done),
         .wb_live         (wb_live),
         .idle            (fill_idle)
     );
@@ -1009,9 +1034,12 @@ module gk_slc (
         .fwr_buf       (fwr_buf),
         .fwr_ssaddr    (fwr_ssaddr),
         .fwr_part      (fwr_part),
+        .fwr_beat_first(fwr_beat_first),
+        .fwr_beat_last (fwr_beat_last),
         .fwd_valid     (fwd_valid),
         .fwd_ready     (fwd_ready),
         .fwd_data      (fwd_data),
+        .fwd_strb      (fwd_strb),
         .fwd_poison    (fwd_poison),
         .fwd_last      (fwd_last),
         .fb_valid      (fb_valid),
@@ -1102,9 +1130,13 @@ module gk_slc (
         .mon_hit          (mon_hit),
         .mon_miss         (mon_miss),
         .mon_vsub_inc     (mon_vsub_inc),
-        .mon_evict        (mon_evict),
-        .mon_evict_part   (mon_evict_part),
-        .mon_evict_vsubs  (mon_evict_vsubs),
+        .mon_vsub_inc_part(mon_vsub_inc_part),
+        .mon_vsub_dec     (mon_vsub_dec),
+        .mon_vsub_dec_part(mon_vsub_dec_part),
+        .mon_vsub_dec_count(mon_vsub_dec_count),
+        .mon_ecc_dec      (mon_ecc_dec),
+        .mon_ecc_dec_part (mon_ecc_dec_part),
+        .mon_ecc_dec_count(mon_ecc_dec_count),
         .mon_far_rd_valid (mon_far_rd_valid),
         .mon_far_rd_part  (mon_far_rd_part),
         .mon_far_wr_valid (mon_far_wr_valid),
@@ -1116,7 +1148,7 @@ module gk_slc (
         .err_way          (err_way),
         .spclr_valid      (spclr_valid),
         .spclr_set        (spclr_set),
-        .spclr_done       ({BANKS{spclr_done_reg}}),
+        .spclr_done       (spclr_done),
         .far_rd_err       (far_rd_err),
         .far_wr_err       (far_wr_err),
         .near_rd_err      (near_rd_err),

@@ -50,6 +50,7 @@ module tb_gk_fill;
   int     far_err_pct   = 0;
   int     far_poison_pct = 0;
   int     wb_poison_pct = 0;
+  int     around_pct    = 0;
   int     near_err_pct  = 0;
   int     far_latency   = 40;
   int     near_latency  = 20;
@@ -146,15 +147,23 @@ module tb_gk_fill;
   logic [BUF_W-1:0]                      fwr_buf;
   logic [`GK_SSADDR_W-1:0]               fwr_ssaddr;
   logic [`GK_PART_W-1:0]                 fwr_part;
+  logic [1:0]                            fwr_beat_first;
+  logic [1:0]                            fwr_beat_last;
   logic                                  fwd_valid;
   logic                                  fwd_ready;
   logic [511:0]                          fwd_data;
+  logic [63:0]                           fwd_strb;
   logic                                  fwd_poison;
   logic                                  fwd_last;
   logic                                  fb_valid;
   logic [BUF_W-1:0]                      fb_buf;
   logic [1:0]                            fb_resp;
   logic                                  idle;
+  logic                                  fix_valid;
+  logic                                  fix_ready;
+  logic [`GK_SSADDR_W-1:0]               fix_ssaddr;
+  logic [WAY_W-1:0]                      fix_way;
+  logic                                  fix_done;
 
   gk_fill_engine u_dut (
       .clk             (clk),
@@ -241,14 +250,22 @@ module tb_gk_fill;
       .fwr_buf         (fwr_buf),
       .fwr_ssaddr      (fwr_ssaddr),
       .fwr_part        (fwr_part),
+      .fwr_beat_first  (fwr_beat_first),
+      .fwr_beat_last   (fwr_beat_last),
       .fwd_valid       (fwd_valid),
       .fwd_ready       (fwd_ready),
       .fwd_data        (fwd_data),
+      .fwd_strb        (fwd_strb),
       .fwd_poison      (fwd_poison),
       .fwd_last        (fwd_last),
       .fb_valid        (fb_valid),
       .fb_buf          (fb_buf),
       .fb_resp         (fb_resp),
+      .fix_valid       (fix_valid),
+      .fix_ready       (fix_ready),
+      .fix_ssaddr      (fix_ssaddr),
+      .fix_way         (fix_way),
+      .fix_done        (fix_done),
       .idle            (idle)
   );
 
@@ -394,6 +411,15 @@ module tb_gk_fill;
 
   // Far read error and poison seen for a subsector being filled
   bit     far_err_seen [ssaddr_t];
+
+  // Write-arounds in flight: write data key and beats per subsector, count
+  // per sector, buffers of issued ones and their far B errors
+  int     around_key   [ssaddr_t][$];
+  int     around_first [ssaddr_t][$];
+  int     around_last  [ssaddr_t][$];
+  int     around_busy  [sector_t];
+  bit     around_buf   [int];
+  bit     around_berr  [ssaddr_t];
   int     exp_crit     [ssaddr_t];
   bit [3:0] rdo_err_by_buf [int];
   int     nw_entry_by_buf [int];
@@ -519,10 +545,27 @@ module tb_gk_fill;
         end
         wtag_busy[key] = 1;
       end
+      // Far write of the touched beats under their own strobes
+      `GK_FE_WRITE_AROUND: begin
+        for (int b = d.first; b <= d.last; b++)
+          far_exp[far_key(d.ssaddr, b)] = merge(far_expect(far_key(d.ssaddr, b)),
+                                                wdb_data[key * 4 + b], wdb_strb[key * 4 + b]);
+        if (!exp_fw.exists(d.ssaddr)) exp_fw[d.ssaddr] = 0;
+        exp_fw[d.ssaddr]++;
+        exp_fw_pois[d.ssaddr].push_back(1'b0);
+        exp_fw_part[d.ssaddr].push_back(d.part);
+        around_key[d.ssaddr].push_back(key);
+        around_first[d.ssaddr].push_back(d.first);
+        around_last[d.ssaddr].push_back(d.last);
+        if (!around_busy.exists(d.ssaddr[4+:`GK_SECTOR_W])) around_busy[d.ssaddr[4+:`GK_SECTOR_W]] = 0;
+        around_busy[d.ssaddr[4+:`GK_SECTOR_W]]++;
+        wtag_busy[key] = 1;
+      end
       default: ;
     endcase
 
-    if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ) busy_add(set, d.way, sub, 1);
+    if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND)
+      busy_add(set, d.way, sub, 1);
     entry_busy[d.entry] = 1;
     entry_op[d.entry]   = d;
     entry_wdone[d.entry] = 0;
@@ -586,6 +629,21 @@ module tb_gk_fill;
 
     for (int w = 0; w < tb_ways; w++) begin
       if (tags[set].exists(w) && tags[set][w].valid && tags[set][w].sector == sector) way = w;
+    end
+
+    // The tracker keeps every other request of a sector behind a write-around
+    if (around_busy.exists(sector) && around_busy[sector] > 0) return 0;
+
+    // Write miss in a poisoned set
+    if (write && !force_full_write && way < 0 && $urandom_range(99, 0) < around_pct) begin
+      d.op = `GK_FE_WRITE_AROUND;
+      d.way = $urandom_range(tb_ways - 1, 0);
+      d.ssaddr = {sector, 4'(sub)};
+      d.first = first;
+      d.last = last;
+      make_wdb(port, tag, first, last, 0);
+      apply(d);
+      return 1;
     end
 
     if (!force_read && !force_full_write && kind >= 90 && way >= 0) begin
@@ -730,7 +788,10 @@ module tb_gk_fill;
             automatic logic [1:0] exp_resp = 2'b00;
             if (!exp_rd_pois[key]) begin
               exp_pois = far_pois_seen.exists(far_key(exp_rd_ss[key], beat)) && far_pois_seen[far_key(exp_rd_ss[key], beat)];
-              if (far_err_seen.exists(exp_rd_ss[key]) && far_err_seen[exp_rd_ss[key]]) exp_resp = `GK_RESP_SLVERR;
+              if (far_err_seen.exists(exp_rd_ss[key]) && far_err_seen[exp_rd_ss[key]]) begin
+                exp_resp = `GK_RESP_SLVERR;
+                exp_pois = 1'b1;
+              end
             end
             if (beat != exp_rd_next[key]) fail($sformatf("port %0d tag %0d beat %0d, expected beat %0d", p, key % 256, beat, exp_rd_next[key]));
             else if (rd_data[p*512+:512] !== exp_rd_data[key * 4 + beat]) fail($sformatf("port %0d tag %0d beat %0d data mismatch", p, key % 256, beat));
@@ -749,8 +810,11 @@ module tb_gk_fill;
           foreach (entry_busy[e]) begin
             if (entry_busy[e] && entry_op[e].port == p && entry_op[e].tag == key % 256 &&
                 (entry_op[e].op == `GK_FE_WRITE_HIT || entry_op[e].op == `GK_FE_WRITE_FILL ||
-                 entry_op[e].op == `GK_FE_WRITE_FULL) && !entry_wdone[e]) begin
+                 entry_op[e].op == `GK_FE_WRITE_FULL || entry_op[e].op == `GK_FE_WRITE_AROUND) &&
+                !entry_wdone[e]) begin
               automatic logic [1:0] exp_resp = 2'b00;
+              if (entry_op[e].op == `GK_FE_WRITE_AROUND && around_berr.exists(entry_op[e].ssaddr) &&
+                  around_berr[entry_op[e].ssaddr]) exp_resp = `GK_RESP_SLVERR;
               if (entry_op[e].op == `GK_FE_WRITE_FILL && far_err_seen.exists(entry_op[e].ssaddr) &&
                   far_err_seen[entry_op[e].ssaddr]) exp_resp = `GK_RESP_SLVERR;
               if (entry_nerr.exists(e) && entry_nerr[e]) exp_resp = `GK_RESP_SLVERR;
@@ -770,9 +834,18 @@ module tb_gk_fill;
           fail($sformatf("done for idle entry %0d", e));
         end else begin
           automatic disp_t d = entry_op[e];
-          automatic bit write = (d.op == `GK_FE_WRITE_HIT || d.op == `GK_FE_WRITE_FILL || d.op == `GK_FE_WRITE_FULL);
+          automatic bit write = (d.op == `GK_FE_WRITE_HIT || d.op == `GK_FE_WRITE_FILL ||
+                                 d.op == `GK_FE_WRITE_FULL || d.op == `GK_FE_WRITE_AROUND);
           if (write && !entry_wdone[e]) fail($sformatf("done before wdone for entry %0d", e));
-          if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ)
+          if ((d.op == `GK_FE_READ_FILL || d.op == `GK_FE_WRITE_FILL) && fill_lost(d.ssaddr) &&
+              !(fix_done_ss.exists(d.ssaddr) && fix_done_ss[d.ssaddr]))
+            fail($sformatf("done for entry %0d before the fix-up of %h", e, d.ssaddr));
+          if (fix_done_ss.exists(d.ssaddr)) fix_done_ss.delete(d.ssaddr);
+          if (d.op == `GK_FE_WRITE_AROUND) begin
+            around_busy[d.ssaddr[4+:`GK_SECTOR_W]]--;
+            if (around_berr.exists(d.ssaddr)) around_berr.delete(d.ssaddr);
+          end
+          if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND)
             busy_add(int'(d.ssaddr[4+:SET_W]), d.way, int'(d.ssaddr[3:0]), -1);
           entry_busy[e] = 0;
           ops_done++;
@@ -991,10 +1064,15 @@ module tb_gk_fill;
   typedef struct {
     int      buf_id;
     ssaddr_t ssaddr;
+    int      first;
+    int      last;
+    bit      around;
+    int      key;
     int      beats;
     bit      exp_pois;
     bit [3:0] rdo_err;
     beat_t   data [4];
+    strb_t   strb [4];
     bit      pois [4];
   } fwr_t;
 
@@ -1067,6 +1145,19 @@ module tb_gk_fill;
         w.beats = 0;
         w.exp_pois = 0;
         w.rdo_err = 4'b0;
+        w.first = int'(fwr_beat_first);
+        w.last = int'(fwr_beat_last);
+        w.around = around_key.exists(fwr_ssaddr) && around_key[fwr_ssaddr].size() > 0;
+        w.key = 0;
+        if (w.around) begin
+          automatic int exp_first = around_first[fwr_ssaddr].pop_front();
+          automatic int exp_last = around_last[fwr_ssaddr].pop_front();
+          w.key = around_key[fwr_ssaddr].pop_front();
+          if (w.first != exp_first || w.last != exp_last)
+            fail($sformatf("write-around of %h covers beats %0d to %0d", fwr_ssaddr, w.first, w.last));
+        end else if (w.first != 0 || w.last != 3) begin
+          fail($sformatf("write-back of %h covers beats %0d to %0d", fwr_ssaddr, w.first, w.last));
+        end
         if (fw_open.exists(fwr_ssaddr) && fw_open[fwr_ssaddr] > 0)
           fail($sformatf("far write of %h while an older one is open", fwr_ssaddr));
         if (!fw_open.exists(fwr_ssaddr)) fw_open[fwr_ssaddr] = 0;
@@ -1082,6 +1173,7 @@ module tb_gk_fill;
         end
         fw_q.push_back(w);
         fw_by_buf[w.buf_id].push_back(w.ssaddr);
+        if (w.around) around_buf[w.buf_id] = 1;
         far_writes++;
       end
       fwr_ready <= ($urandom_range(99, 0) < far_wr_pct);
@@ -1090,16 +1182,22 @@ module tb_gk_fill;
         if (fw_q.size() == 0) begin
           fail("far write data with no request");
         end else begin
-          automatic int beat = fw_q[0].beats;
+          automatic int beat = fw_q[0].first + fw_q[0].beats;
+          automatic strb_t exp_strb = fw_q[0].around ? wdb_strb[fw_q[0].key * 4 + beat] : '1;
           fw_q[0].data[beat] = fwd_data;
+          fw_q[0].strb[beat] = fwd_strb;
           fw_q[0].pois[beat] = fwd_poison;
           fw_q[0].beats++;
-          if (fwd_last !== (beat == 3)) fail("far WLAST wrong");
-          if (fwd_poison !== (fw_q[0].exp_pois || fw_q[0].rdo_err[beat]))
+          if (fwd_last !== (beat == fw_q[0].last)) fail("far WLAST wrong");
+          if (fwd_strb !== exp_strb) fail($sformatf("far write strobes wrong for %h beat %0d", fw_q[0].ssaddr, beat));
+          if (fw_q[0].around && fwd_data !== wdb_data[fw_q[0].key * 4 + beat])
+            fail($sformatf("write-around data wrong for %h beat %0d", fw_q[0].ssaddr, beat));
+          if (fwd_poison !== (fw_q[0].exp_pois || fw_q[0].rdo_err[beat] || !(&exp_strb)))
             fail($sformatf("far write poison wrong for %h beat %0d", fw_q[0].ssaddr, beat));
-          if (beat == 3) begin
+          if (beat == fw_q[0].last) begin
             automatic fwr_t w = fw_q.pop_front();
-            for (int b = 0; b < 4; b++) far_mem[far_key(w.ssaddr, b)] = w.data[b];
+            for (int b = w.first; b <= w.last; b++)
+              far_mem[far_key(w.ssaddr, b)] = merge(far_read(far_key(w.ssaddr, b)), w.data[b], w.strb[b]);
             fb_q.push_back(w.buf_id);
             fb_due.push_back(cycle + $urandom_range(fb_latency, 1));
           end
@@ -1113,21 +1211,77 @@ module tb_gk_fill;
         void'(fb_due.pop_front());
         fb_valid <= 1'b1;
         fb_buf   <= BUF_W'(id);
-        fb_resp  <= 2'b00;
-        fb_close(id);
+        fb_resp  <= fb_close(id) ? `GK_RESP_SLVERR : `GK_RESP_OKAY;
       end
     end
   end
 
 
-  function automatic void fb_close(int id);
+  // Far B errors are only seen by write-arounds, and only their B carries it
+  function automatic bit fb_close(int id);
+    automatic bit berr = ($urandom_range(99, 0) < far_err_pct);
     if (!fw_by_buf.exists(id) || fw_by_buf[id].size() == 0) begin
       fail($sformatf("far write ack for buffer %0d with no write", id));
-      return;
+      return 0;
+    end
+    if (around_buf.exists(id) && around_buf[id]) begin
+      around_berr[fw_by_buf[id][0]] = berr;
+      around_buf[id] = 0;
     end
     fw_open[fw_by_buf[id][0]]--;
     void'(fw_by_buf[id].pop_front());
+    return berr;
   endfunction
+
+  // ==========================================================================
+  // Tag fix-up responder
+  // ==========================================================================
+  // A fill that took far data with an error or poison asks the tag bank to
+  // poison its subsector, and keeps its tracker entry until that is done.
+  bit     fix_done_ss [ssaddr_t];
+  int     fix_wait = 0;
+  ssaddr_t fix_ss;
+  int     fixups = 0;
+
+  function automatic bit fill_lost(ssaddr_t ss);
+    if (far_err_seen.exists(ss) && far_err_seen[ss]) return 1;
+    for (int b = 0; b < 4; b++)
+      if (far_pois_seen.exists(far_key(ss, b)) && far_pois_seen[far_key(ss, b)]) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fix_ready <= 1'b0;
+      fix_done  <= 1'b0;
+      fix_wait = 0;
+    end else begin
+      fix_done <= 1'b0;
+      if (fix_valid && fix_ready) begin
+        automatic bit found = 0;
+        foreach (entry_busy[e]) begin
+          if (entry_busy[e] && entry_op[e].ssaddr == fix_ssaddr &&
+              (entry_op[e].op == `GK_FE_READ_FILL || entry_op[e].op == `GK_FE_WRITE_FILL)) begin
+            found = 1;
+            if (int'(fix_way) != entry_op[e].way)
+              fail($sformatf("fix-up of %h names way %0d, expected %0d", fix_ssaddr, fix_way, entry_op[e].way));
+          end
+        end
+        if (!found) fail($sformatf("fix-up of %h with no fill in flight", fix_ssaddr));
+        if (!fill_lost(fix_ssaddr)) fail($sformatf("fix-up of %h whose far data was good", fix_ssaddr));
+        fix_ss = fix_ssaddr;
+        fix_wait = $urandom_range(12, 1);
+      end else if (fix_wait > 0) begin
+        fix_wait--;
+        if (fix_wait == 0) begin
+          fix_done <= 1'b1;
+          fix_done_ss[fix_ss] = 1;
+          fixups++;
+        end
+      end
+      fix_ready <= (fix_wait == 0) && !(fix_valid && fix_ready) && ($urandom_range(99, 0) < 60);
+    end
+  end
 
   // ==========================================================================
   // Record search checks
@@ -1153,7 +1307,8 @@ module tb_gk_fill;
       for (int b = 0; b < BANKS; b++) srch_way_check[b] = srch_way[b];
       for (int b = 0; b < BANKS; b++) begin
         // Search one cycle after a dispatch that moves data
-        if (fe_valid[b] && fe_op[b*OP_W+:OP_W] != `GK_FE_POISON_READ && fe_op[b*OP_W+:OP_W] != `GK_FE_NONE) begin
+        if (fe_valid[b] && fe_op[b*OP_W+:OP_W] != `GK_FE_POISON_READ && fe_op[b*OP_W+:OP_W] != `GK_FE_NONE &&
+            fe_op[b*OP_W+:OP_W] != `GK_FE_WRITE_AROUND) begin
           fsrch_valid[b] <= 1'b1;
           fsrch_set[b*SET_W+:SET_W] <= fe_ssaddr[b*`GK_SSADDR_W+4+:SET_W];
           fsrch_sub[b*4+:4] <= fe_ssaddr[b*`GK_SSADDR_W+:4];
@@ -1293,6 +1448,13 @@ module tb_gk_fill;
     fb_due.delete();
     fw_open.delete();
     fw_by_buf.delete();
+    around_key.delete();
+    around_first.delete();
+    around_last.delete();
+    around_busy.delete();
+    around_buf.delete();
+    around_berr.delete();
+    fix_done_ss.delete();
     near_exp = near_mem;
     far_exp = far_mem;
     ops_made = 0;
@@ -1342,6 +1504,7 @@ module tb_gk_fill;
         far_poison_pct = 10;
         wb_poison_pct = 20;
         near_err_pct = 10;
+        around_pct = 15;
       end
       "drain": begin
         tb_ways = 2;
@@ -1401,8 +1564,8 @@ module tb_gk_fill;
              test_name, seed, ops_done, far_reads, far_writes, readouts, rel_count, cycle);
     $display("max fill buffers %0d, max write-back slots %0d, hold cycles: refetch %0d, far write order %0d, read-out before fill %0d",
              max_fills, max_slots, raw_holds, waw_holds, link_waits);
-    $display("ops by kind: none %0d read fill %0d write hit %0d write fill %0d write full %0d poison read %0d",
-             op_count[0], op_count[1], op_count[2], op_count[3], op_count[4], op_count[5]);
+    $display("ops by kind: none %0d read fill %0d write hit %0d write fill %0d write full %0d poison read %0d write-around %0d, fix-ups %0d",
+             op_count[0], op_count[1], op_count[2], op_count[3], op_count[4], op_count[5], op_count[6], fixups);
     if (ops_done != ops_made) fail($sformatf("%0d ops made, %0d done", ops_made, ops_done));
     if (rel_count < op_count[1] + op_count[2] + op_count[3] + op_count[4])
       fail($sformatf("%0d releases for more operations with a near write", rel_count));

@@ -156,9 +156,12 @@ module tb_gk_regs;
   logic [PART_W-1:0] mt_part;
   logic init_busy, idle;
 
-  logic [BANKS-1:0] mon_valid, mon_hit, mon_miss, mon_vsub_inc, mon_evict;
-  logic [BANKS*PART_W-1:0] mon_part, mon_evict_part;
-  logic [BANKS*5-1:0] mon_evict_vsubs;
+  logic [BANKS-1:0] mon_valid, mon_hit, mon_miss, mon_vsub_inc, mon_vsub_dec;
+  logic [BANKS*PART_W-1:0] mon_part, mon_vsub_inc_part, mon_vsub_dec_part;
+  logic [BANKS*5-1:0] mon_vsub_dec_count;
+  logic [BANKS-1:0] mon_ecc_dec;
+  logic [BANKS*PART_W-1:0] mon_ecc_dec_part;
+  logic [BANKS*5-1:0] mon_ecc_dec_count;
   logic mon_far_rd_valid, mon_far_wr_valid;
   logic [PART_W-1:0] mon_far_rd_part, mon_far_wr_part;
   logic [PARTS*OCC_W-1:0] occupancy;
@@ -208,10 +211,14 @@ module tb_gk_regs;
       .mon_part        (mon_part),
       .mon_hit         (mon_hit),
       .mon_miss        (mon_miss),
-      .mon_vsub_inc    (mon_vsub_inc),
-      .mon_evict       (mon_evict),
-      .mon_evict_part  (mon_evict_part),
-      .mon_evict_vsubs (mon_evict_vsubs),
+      .mon_vsub_inc      (mon_vsub_inc),
+      .mon_vsub_inc_part (mon_vsub_inc_part),
+      .mon_vsub_dec      (mon_vsub_dec),
+      .mon_vsub_dec_part (mon_vsub_dec_part),
+      .mon_vsub_dec_count(mon_vsub_dec_count),
+      .mon_ecc_dec       (mon_ecc_dec),
+      .mon_ecc_dec_part  (mon_ecc_dec_part),
+      .mon_ecc_dec_count (mon_ecc_dec_count),
       .mon_far_rd_valid(mon_far_rd_valid),
       .mon_far_rd_part (mon_far_rd_part),
       .mon_far_wr_valid(mon_far_wr_valid),
@@ -310,7 +317,7 @@ module tb_gk_regs;
   // ==========================================================================
   // Counter rules from the counters section: +1 per hit or miss piece,
   // +64 per far beat, valid subsectors up by one per gain and down by the
-  // count of an eviction. The snapshot holds events before the write cycle.
+  // count of a loss, both charged to the partition held in the way. The snapshot holds events before the write cycle.
   bit traffic_on = 1'b0;
   longint unsigned live_hits[PARTS], live_misses[PARTS], live_far_rd[PARTS], live_far_wr[PARTS];
   longint unsigned snap_hits[PARTS], snap_misses[PARTS], snap_far_rd[PARTS], snap_far_wr[PARTS];
@@ -323,10 +330,14 @@ module tb_gk_regs;
     mon_hit          = '0;
     mon_miss         = '0;
     mon_vsub_inc     = '0;
-    mon_evict        = '0;
+    mon_vsub_dec     = '0;
     mon_part         = '0;
-    mon_evict_part   = '0;
-    mon_evict_vsubs  = '0;
+    mon_vsub_inc_part = '0;
+    mon_vsub_dec_part = '0;
+    mon_vsub_dec_count = '0;
+    mon_ecc_dec      = '0;
+    mon_ecc_dec_part = '0;
+    mon_ecc_dec_count = '0;
     mon_far_rd_valid = 1'b0;
     mon_far_wr_valid = 1'b0;
     mon_far_rd_part  = '0;
@@ -343,11 +354,22 @@ module tb_gk_regs;
         mon_hit[bank] = mon_valid[bank] && $urandom_range(1);
         mon_miss[bank] = mon_valid[bank] && !mon_hit[bank];
         mon_vsub_inc[bank] = mon_valid[bank] && ($urandom_range(99) < 50);
+        // The way's partition, which differs from the requester's after a
+        // sector of another partition is hit
+        mon_vsub_inc_part[bank*PART_W+:PART_W] =
+            ($urandom_range(99) < 50) ? PART_W'(part) : PART_W'($urandom_range(15));
         part = $urandom_range(15);
-        mon_evict_part[bank*PART_W+:PART_W] = PART_W'(part);
-        mon_evict_vsubs[bank*5+:5] = 5'($urandom_range(16));
-        mon_evict[bank] = ($urandom_range(99) < 20) && part < PARTS &&
-            live_vsubs[part] >= 64 + mon_evict_vsubs[bank*5+:5];
+        mon_vsub_dec_part[bank*PART_W+:PART_W] = PART_W'(part);
+        mon_vsub_dec_count[bank*5+:5] = 5'($urandom_range(16));
+        mon_vsub_dec[bank] = ($urandom_range(99) < 20) && part < PARTS &&
+            live_vsubs[part] >= 64 + mon_vsub_dec_count[bank*5+:5];
+        // A way lost to an ECC error, in the same cycle as a lookup's loss
+        // now and then, and sometimes with a partition ID outside the build
+        part = $urandom_range(15);
+        mon_ecc_dec_part[bank*PART_W+:PART_W] = PART_W'(part);
+        mon_ecc_dec_count[bank*5+:5] = 5'($urandom_range(16, 1));
+        mon_ecc_dec[bank] = ($urandom_range(99) < 5) &&
+            (part >= PARTS || live_vsubs[part] >= 128 + mon_ecc_dec_count[bank*5+:5]);
       end
       mon_far_rd_valid = ($urandom_range(99) < 60);
       mon_far_rd_part  = PART_W'($urandom_range(15));
@@ -395,14 +417,17 @@ module tb_gk_regs;
       end
       for (int bank = 0; bank < BANKS; bank++) begin
         automatic int part = mon_part[bank*PART_W+:PART_W];
-        automatic int evict_part = mon_evict_part[bank*PART_W+:PART_W];
+        automatic int gain_part = mon_vsub_inc_part[bank*PART_W+:PART_W];
+        automatic int loss_part = mon_vsub_dec_part[bank*PART_W+:PART_W];
         if (mon_valid[bank] && part < PARTS) begin
           if (mon_hit[bank]) live_hits[part] = (live_hits[part] + 1) & EVENT_MASK;
           if (mon_miss[bank]) live_misses[part] = (live_misses[part] + 1) & EVENT_MASK;
-          if (mon_vsub_inc[bank]) live_vsubs[part] += 1;
         end
-        if (mon_evict[bank] && evict_part < PARTS)
-          live_vsubs[evict_part] -= mon_evict_vsubs[bank*5+:5];
+        if (mon_valid[bank] && mon_vsub_inc[bank] && gain_part < PARTS) live_vsubs[gain_part] += 1;
+        if (mon_vsub_dec[bank] && loss_part < PARTS)
+          live_vsubs[loss_part] -= mon_vsub_dec_count[bank*5+:5];
+        if (mon_ecc_dec[bank] && mon_ecc_dec_part[bank*PART_W+:PART_W] < PARTS)
+          live_vsubs[mon_ecc_dec_part[bank*PART_W+:PART_W]] -= mon_ecc_dec_count[bank*5+:5];
       end
       if (mon_far_rd_valid && mon_far_rd_part < PARTS)
         live_far_rd[mon_far_rd_part] = (live_far_rd[mon_far_rd_part] + 64) & EVENT_MASK;

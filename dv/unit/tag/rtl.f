@@ -18,5 +18,6 @@ rtl/tag/gk_tag_decide.v
 rtl/tag/gk_tag_front.v
 rtl/tag/gk_tag_compare.v
 rtl/tag/gk_tag_resolve.v
+rtl/tag/gk_tag_fixup.v
 rtl/tag/gk_tag_bank.v
 rtl/capacity/gk_capacity.v

@@ -119,9 +119,16 @@ module tb_gk_tag_bank;
   logic                          mon_hit;
   logic                          mon_miss;
   logic                          mon_vsub_inc;
+  logic [`GK_PART_W-1:0]         mon_vsub_inc_part;
   logic                          mon_evict;
   logic [`GK_PART_W-1:0]         mon_evict_part;
   logic [`GK_SUB_W:0]            mon_evict_vsubs;
+  logic                          mon_ecc_dec;
+  logic [`GK_PART_W-1:0]         mon_ecc_dec_part;
+  logic [`GK_SUB_W:0]            mon_ecc_dec_count;
+  logic                          spclr_done;
+  logic                          fix_ready;
+  logic                          fix_done;
   logic                          err_valid;
   logic [`GK_ERR_KIND_W-1:0]     err_kind;
   logic [SET_W-1:0]              err_set;
@@ -213,15 +220,25 @@ module tb_gk_tag_bank;
       .mon_hit             (mon_hit),
       .mon_miss            (mon_miss),
       .mon_vsub_inc        (mon_vsub_inc),
-      .mon_evict           (mon_evict),
-      .mon_evict_part      (mon_evict_part),
-      .mon_evict_vsubs     (mon_evict_vsubs),
+      .mon_vsub_inc_part   (mon_vsub_inc_part),
+      .mon_vsub_dec        (mon_evict),
+      .mon_vsub_dec_part   (mon_evict_part),
+      .mon_vsub_dec_count  (mon_evict_vsubs),
+      .mon_ecc_dec         (mon_ecc_dec),
+      .mon_ecc_dec_part    (mon_ecc_dec_part),
+      .mon_ecc_dec_count   (mon_ecc_dec_count),
       .err_valid           (err_valid),
       .err_kind            (err_kind),
       .err_set             (err_set),
       .err_way             (err_way),
       .spclr_valid         (spclr_valid),
       .spclr_set           (spclr_set),
+      .spclr_done          (spclr_done),
+      .fix_valid           (1'b0),
+      .fix_ready           (fix_ready),
+      .fix_ssaddr          ('0),
+      .fix_way             ('0),
+      .fix_done            (fix_done),
       .mreq_valid          (1'b0),
       .mreq_ready          (mreq_ready),
       .mreq_set            ('0),
@@ -516,6 +533,7 @@ module tb_gk_tag_bank;
     logic [SUBS-1:0] wb_poison;
     logic            hit;
     logic            vsub_inc;
+    int              vsub_part;
     logic            evict;
     int              evict_part;
     int              evict_vsubs;
@@ -540,6 +558,7 @@ module tb_gk_tag_bank;
     int              t5 = n - 1;
     int              t3 = n - 3;
     logic            install = 1'b0;
+    logic            around = 1'b0;
     logic            acted = 1'b0;
     way_t            old;
     way_t            now;
@@ -598,11 +617,14 @@ module tb_gk_tag_bank;
 
     e.kind   = `GK_DEC_REPLAY;
     e.reason = `GK_RPL_RESOURCE;
-    e.hit    = (hit >= 0) && seq[hit >= 0 ? hit : 0].valid[l.sub];
+    // A poisoned subsector of a present sector counts as a hit
+    e.hit    = (hit >= 0) && (seq[hit >= 0 ? hit : 0].valid[l.sub] ||
+                              seq[hit >= 0 ? hit : 0].dirty[l.sub]);
 
     if (chain) begin
       e.kind = `GK_DEC_CHAIN;
-    end else if (hit >= 0) begin
+    end else if (hit >= 0 && (!m_flag[row] || seq[hit].valid[l.sub] || seq[hit].dirty[l.sub] ||
+                              record_sub(row, hit, l.sub, t3))) begin
       way_t w = seq[hit];
       e.way = hit;
       if (record_sub(row, hit, l.sub, t3)) begin
@@ -617,6 +639,8 @@ module tb_gk_tag_bank;
         else e.op = w.dirty[l.sub] ? `GK_FE_WRITE_HIT : `GK_FE_WRITE_FILL;
       end
     end else if (m_flag[row]) begin
+      // Subsector or sector miss in a poisoned set: nothing is allocated
+      around = 1'b1;
       if (fe_ok) begin
         e.kind = `GK_DEC_DISPATCH;
         e.op   = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
@@ -639,7 +663,7 @@ module tb_gk_tag_bank;
     acted = (e.kind == `GK_DEC_STREAM) || (e.kind == `GK_DEC_DISPATCH);
     h.kind = e.kind;
     h.old_plru = m_plru[row];
-    if (acted && (hit >= 0 || install)) begin
+    if (acted && !around && (hit >= 0 || install)) begin
       int way = hit >= 0 ? hit : victim;
       old = seq[way];
       now = old;
@@ -666,6 +690,7 @@ module tb_gk_tag_bank;
       if (e.op inside {`GK_FE_READ_FILL, `GK_FE_WRITE_FILL, `GK_FE_WRITE_FULL} &&
           e.kind == `GK_DEC_DISPATCH) begin
         e.vsub_inc = !now.valid[l.sub];
+        e.vsub_part = int'(now.part);
         now.valid[l.sub] = 1'b1;
       end
       if (write && e.kind == `GK_DEC_DISPATCH) now.dirty[l.sub] = 1'b1;
@@ -734,6 +759,7 @@ module tb_gk_tag_bank;
       fail("monitor valid");
     if (mon_valid && (mon_hit != e.hit || mon_miss == e.hit || mon_part != 4'(l.part) ||
                       mon_vsub_inc != e.vsub_inc || mon_evict != e.evict ||
+                      (e.vsub_inc && mon_vsub_inc_part != 4'(e.vsub_part)) ||
                       (e.evict && (mon_evict_part != 4'(e.evict_part) ||
                                    mon_evict_vsubs != 5'(e.evict_vsubs)))))
       fail($sformatf("monitor: hit %0d vsub %0d evict %0d, expected %0d %0d %0d",
