@@ -50,5 +50,6 @@ rtl/maint/gk_maint.v
 rtl/regs/gk_regs.v
 rtl/regs/gk_regs_commit.v
 rtl/regs/gk_regs_counters.v
+rtl/regs/gk_regs_errors.v
 rtl/top/gk_rsp_mux.v
 rtl/top/gk_slc.v

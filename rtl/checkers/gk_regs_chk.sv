@@ -17,7 +17,10 @@ module gk_regs_chk (
     input logic        commit_busy,
     input logic        maint_busy,
     input logic        irq,
-    input logic        irq_next
+    input logic        irq_next,
+    input logic        spclr_busy,
+    input logic        log_valid,
+    input logic        log_overflow
 );
 
   // ==========================================================================
@@ -62,6 +65,15 @@ module gk_regs_chk (
   a_irq_registered :
   assert property (@(posedge clk) rst_n ##1 rst_n |-> irq == $past(irq_next));
 
+  // ==========================================================================
+  // Error log and poison clear
+  // ==========================================================================
+  a_poison_clear_busy :
+  assert property (@(posedge clk) rst_n && spclr_valid |-> spclr_busy);
+
+  a_overflow_needs_entry :
+  assert property (@(posedge clk) rst_n && log_overflow |-> log_valid);
+
 endmodule
 
 bind gk_regs gk_regs_chk u_regs_chk (
@@ -80,5 +92,8 @@ bind gk_regs gk_regs_chk u_regs_chk (
     .commit_busy(commit_busy),
     .maint_busy (maint_busy_reg),
     .irq        (irq),
-    .irq_next   (|(int_status_reg & int_enable_reg))
+    .irq_next   (|(int_status & int_enable)),
+    .spclr_busy (spclr_busy),
+    .log_valid  (log_valid),
+    .log_overflow(log_overflow)
 );

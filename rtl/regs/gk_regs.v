@@ -138,7 +138,6 @@ module gk_regs #(
   localparam [FIELD_W-1:0] RESET_MAX = CAPACITY[FIELD_W-1:0];
   localparam integer PART_COUNT_I = NUM_PART;
   localparam [`GK_PART_W:0] PART_COUNT = PART_COUNT_I[`GK_PART_W:0];
-  localparam [13:0] SETS_LIMIT = SETS[13:0];
 
   // ==========================================================================
   // Global register word offsets (byte offset / 4)
@@ -166,22 +165,7 @@ module gk_regs #(
   localparam [5:0] W_INT_STATUS = 6'h1C;
   localparam [5:0] W_INT_ENABLE = 6'h1D;
 
-  // ==========================================================================
-  // Interrupt bits
-  // ==========================================================================
   localparam INT_W = 11;
-  localparam INT_TAG_UE = 0;
-  localparam INT_TAG_CE = 1;
-  localparam INT_FAR_RD_ERR = 2;
-  localparam INT_FAR_WR_ERR = 3;
-  localparam INT_NEAR_RD_ERR = 4;
-  localparam INT_NEAR_WR_ERR = 5;
-  localparam INT_PART_ERR = 6;
-  localparam INT_MAINT_DONE = 7;
-  localparam INT_MAINT_REJECT = 8;
-  localparam INT_COMMIT_DONE = 9;
-  localparam INT_COMMIT_REJECT = 10;
-  localparam [INT_W-1:0] INT_ENABLE_RESET = 11'h07D;
 
   // ==========================================================================
   // Address decode
@@ -536,163 +520,64 @@ module gk_regs #(
   );
 
   // ==========================================================================
-  // Tag error log and corrected count
+  // Tag error log, set poison clear and interrupt
   // ==========================================================================
-  localparam CE_W = 16;
-  localparam CE_SUM_W = CE_W + 1;
-  localparam BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam [CE_W-1:0] CE_MAX = {CE_W{1'b1}};
+  wire                      log_valid;
+  wire                      log_overflow;
+  wire [`GK_ERR_KIND_W-1:0] log_type;
+  wire [         WAY_W-1:0] log_way;
+  wire [         SET_W-1:0] log_set;
+  wire [              15:0] ce_count;
+  wire [         INT_W-1:0] int_status;
+  wire [         INT_W-1:0] int_enable;
+  wire                      spclr_busy;
+  wire                      clear_write = write_global && (global_word == W_ERR_CLEAR);
 
-  reg [BANKS-1:0] uncorrectable;
-  reg [BANKS-1:0] corrected;
-  reg [CE_SUM_W-1:0] corrected_count;
-  integer bank;
-
-  always @(*) begin
-    corrected_count = {CE_SUM_W{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      uncorrectable[bank] = err_valid[bank] &&
-          (err_kind[bank*`GK_ERR_KIND_W+:`GK_ERR_KIND_W] != {`GK_ERR_KIND_W{1'b0}});
-      corrected[bank] = err_valid[bank] &&
-          (err_kind[bank*`GK_ERR_KIND_W+:`GK_ERR_KIND_W] == {`GK_ERR_KIND_W{1'b0}});
-      corrected_count = corrected_count + {{(CE_SUM_W - 1) {1'b0}}, corrected[bank]};
-    end
-  end
-
-  wire ue_found;
-  wire [BANK_SEL_W-1:0] ue_bank;
-
-  gk_prio_enc #(
-      .N    (BANKS),
-      .IDX_W(BANK_SEL_W)
-  ) u_ue_first (
-      .in   (uncorrectable),
-      .valid(ue_found),
-      .idx  (ue_bank)
+  gk_regs_errors #(
+      .NUM_SP(NUM_SP),
+      .NUM_NP(NUM_NP),
+      .WAY_W (WAY_W),
+      .SET_W (SET_W),
+      .BANKS (BANKS),
+      .INT_W (INT_W)
+  ) u_errors (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .log_clear    (clear_write && wdata[0]),
+      .ce_clear     (clear_write && wdata[1]),
+      .poison_write (write_global && (global_word == W_POISON_CLEAR)),
+      .poison_set   (wdata[12:0]),
+      .status_clear (write_global && (global_word == W_INT_STATUS)),
+      .enable_write (write_global && (global_word == W_INT_ENABLE)),
+      .wdata        (wdata[INT_W-1:0]),
+      .init_busy    (init_busy),
+      .err_valid    (err_valid),
+      .err_kind     (err_kind),
+      .err_set      (err_set),
+      .err_way      (err_way),
+      .spclr_valid  (spclr_valid),
+      .spclr_set    (spclr_set),
+      .spclr_done   (spclr_done),
+      .spclr_busy   (spclr_busy),
+      .far_rd_err   (far_rd_err),
+      .far_wr_err   (far_wr_err),
+      .near_rd_err  (near_rd_err),
+      .near_wr_err  (near_wr_err),
+      .part_err     (part_err),
+      .maint_done   (maint_complete),
+      .maint_reject (maint_reject),
+      .commit_done  (commit_report_valid && commit_report_accepted),
+      .commit_reject((commit_report_valid && !commit_report_accepted) || commit_busy_reject),
+      .log_valid    (log_valid),
+      .log_overflow (log_overflow),
+      .log_type     (log_type),
+      .log_way      (log_way),
+      .log_set      (log_set),
+      .ce_count     (ce_count),
+      .int_status   (int_status),
+      .int_enable   (int_enable),
+      .irq          (irq)
   );
-
-  wire ue_several = (uncorrectable & (uncorrectable - 1'b1)) != {BANKS{1'b0}};
-  wire clear_write = write_global && (global_word == W_ERR_CLEAR);
-  wire log_clear = clear_write && wdata[0];
-  wire ce_clear = clear_write && wdata[1];
-
-  reg log_valid_reg;
-  reg log_overflow_reg;
-  reg [`GK_ERR_KIND_W-1:0] log_type_reg;
-  reg [WAY_W-1:0] log_way_reg;
-  reg [SET_W-1:0] log_set_reg;
-  reg [CE_W-1:0] ce_count_reg;
-
-  // An error in the same cycle as a clear is recorded after the clear
-  wire log_kept = log_valid_reg && !log_clear;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      log_valid_reg    <= 1'b0;
-      log_overflow_reg <= 1'b0;
-      log_type_reg     <= {`GK_ERR_KIND_W{1'b0}};
-      log_way_reg      <= {WAY_W{1'b0}};
-      log_set_reg      <= {SET_W{1'b0}};
-    end else if (ue_found && log_kept) begin
-      log_overflow_reg <= 1'b1;
-    end else if (ue_found) begin
-      log_valid_reg    <= 1'b1;
-      log_overflow_reg <= ue_several;
-      log_type_reg     <= err_kind[ue_bank*`GK_ERR_KIND_W+:`GK_ERR_KIND_W];
-      log_way_reg      <= err_way[ue_bank*WAY_W+:WAY_W];
-      log_set_reg      <= err_set[ue_bank*SET_W+:SET_W];
-    end else if (log_clear) begin
-      log_valid_reg    <= 1'b0;
-      log_overflow_reg <= 1'b0;
-      log_type_reg     <= {`GK_ERR_KIND_W{1'b0}};
-      log_way_reg      <= {WAY_W{1'b0}};
-      log_set_reg      <= {SET_W{1'b0}};
-    end
-  end
-
-  wire [CE_SUM_W-1:0] ce_sum = {1'b0, ce_clear ? {CE_W{1'b0}} : ce_count_reg} + corrected_count;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ce_count_reg <= {CE_W{1'b0}};
-    end else begin
-      ce_count_reg <= ce_sum[CE_W] ? CE_MAX : ce_sum[CE_W-1:0];
-    end
-  end
-
-  // ==========================================================================
-  // Set poison clear
-  // ==========================================================================
-  reg spclr_busy_reg;
-  reg spclr_valid_reg;
-  reg [SET_W-1:0] spclr_set_reg;
-
-  wire poison_write = write_global && (global_word == W_POISON_CLEAR);
-  wire [12:0] poison_set = wdata[12:0];
-  wire poison_accept = poison_write && !spclr_busy_reg && !init_busy && ({1'b0, poison_set} < SETS_LIMIT);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      spclr_busy_reg  <= 1'b0;
-      spclr_valid_reg <= 1'b0;
-      spclr_set_reg   <= {SET_W{1'b0}};
-    end else begin
-      spclr_valid_reg <= poison_accept;
-      if (poison_accept) begin
-        spclr_busy_reg <= 1'b1;
-        spclr_set_reg  <= poison_set[SET_W-1:0];
-      end else if (|spclr_done) begin
-        spclr_busy_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign spclr_valid = spclr_valid_reg;
-  assign spclr_set   = spclr_set_reg;
-
-  // ==========================================================================
-  // Interrupt
-  // ==========================================================================
-  reg [INT_W-1:0] int_status_reg;
-  reg [INT_W-1:0] int_enable_reg;
-  reg irq_reg;
-  reg [INT_W-1:0] int_event;
-
-  always @(*) begin
-    int_event = {INT_W{1'b0}};
-    int_event[INT_TAG_UE] = ue_found;
-    int_event[INT_TAG_CE] = |corrected;
-    int_event[INT_FAR_RD_ERR] = far_rd_err;
-    int_event[INT_FAR_WR_ERR] = far_wr_err;
-    int_event[INT_NEAR_RD_ERR] = |near_rd_err;
-    int_event[INT_NEAR_WR_ERR] = |near_wr_err;
-    int_event[INT_PART_ERR] = |part_err;
-    int_event[INT_MAINT_DONE] = maint_complete;
-    int_event[INT_MAINT_REJECT] = maint_reject;
-    int_event[INT_COMMIT_DONE] = commit_report_valid && commit_report_accepted;
-    int_event[INT_COMMIT_REJECT] = (commit_report_valid && !commit_report_accepted) ||
-        commit_busy_reject;
-  end
-
-  wire status_clear = write_global && (global_word == W_INT_STATUS);
-  wire enable_write = write_global && (global_word == W_INT_ENABLE);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      int_status_reg <= {INT_W{1'b0}};
-      int_enable_reg <= INT_ENABLE_RESET;
-      irq_reg        <= 1'b0;
-    end else begin
-      int_status_reg <= (int_status_reg & ~(status_clear ? wdata[INT_W-1:0] : {INT_W{1'b0}})) |
-          int_event;
-      if (enable_write) begin
-        int_enable_reg <= wdata[INT_W-1:0];
-      end
-      irq_reg <= |(int_status_reg & int_enable_reg);
-    end
-  end
-
-  assign irq = irq_reg;
 
   // ==========================================================================
   // Read data
@@ -711,7 +596,7 @@ module gk_regs #(
         W_CAPACITY: read_value = CAPACITY_VALUE;
         W_TRACKERS: read_value = TRACKERS_VALUE;
         W_RESOURCES: read_value = RESOURCES_VALUE;
-        W_STATUS: read_value[3:0] = {spclr_busy_reg, maint_busy_reg, commit_busy, init_busy};
+        W_STATUS: read_value[3:0] = {spclr_busy, maint_busy_reg, commit_busy, init_busy};
         W_COMMIT_STATUS:
         read_value[19:0] = {commit_part_reg, commit_errors_reg, 6'd0, commit_result_reg};
         W_MAINT_START_LO: read_value[31:12] = maint_start_lo_reg;
@@ -720,15 +605,15 @@ module gk_regs #(
         W_MAINT_END_HI: read_value[15:0] = maint_end_hi_reg;
         W_MAINT_STATUS: read_value[2:0] = {maint_rejected_reg, maint_done_reg, maint_busy_reg};
         W_ERR_LOG: begin
-          read_value[31]                 = log_valid_reg;
-          read_value[30]                 = log_overflow_reg;
-          read_value[16+:SET_W]          = log_set_reg;
-          read_value[4+:WAY_W]           = log_way_reg;
-          read_value[`GK_ERR_KIND_W-1:0] = log_type_reg;
+          read_value[31]                 = log_valid;
+          read_value[30]                 = log_overflow;
+          read_value[16+:SET_W]          = log_set;
+          read_value[4+:WAY_W]           = log_way;
+          read_value[`GK_ERR_KIND_W-1:0] = log_type;
         end
-        W_ERR_CE_COUNT: read_value[CE_W-1:0] = ce_count_reg;
-        W_INT_STATUS: read_value[INT_W-1:0] = int_status_reg;
-        W_INT_ENABLE: read_value[INT_W-1:0] = int_enable_reg;
+        W_ERR_CE_COUNT: read_value[15:0] = ce_count;
+        W_INT_STATUS: read_value[INT_W-1:0] = int_status;
+        W_INT_ENABLE: read_value[INT_W-1:0] = int_enable;
         default: read_value = {DW{1'b0}};
       endcase
     end
