@@ -20,6 +20,7 @@ rtl/tag/gk_tag_err_drain.v
 rtl/tag/gk_tag_front.v
 rtl/tag/gk_tag_compare.v
 rtl/tag/gk_tag_resolve.v
+rtl/tag/gk_tag_fixup.v
 rtl/tag/gk_tag_hint.v
 rtl/tag/gk_tag_plru_pick.v
 rtl/tag/gk_tag_plru_update.v
@@ -29,6 +30,11 @@ rtl/tag/gk_tag_row_queue.v
 rtl/tag/gk_tag_victim.v
 rtl/capacity/gk_capacity.v
 rtl/fill/gk_fill_data.v
+rtl/fill/gk_fill_pop.v
+rtl/fill/gk_fill_table.v
+rtl/fill/gk_fill_issue.v
+rtl/fill/gk_fill_search.v
+rtl/fill/gk_fill_fixup.v
 rtl/fill/gk_fill_engine.v
 rtl/fill/gk_fill_forward.v
 rtl/fill/gk_fill_queue.v
@@ -44,5 +50,6 @@ rtl/maint/gk_maint.v
 rtl/regs/gk_regs.v
 rtl/regs/gk_regs_commit.v
 rtl/regs/gk_regs_counters.v
+rtl/regs/gk_regs_errors.v
 rtl/top/gk_rsp_mux.v
 rtl/top/gk_slc.v

@@ -128,9 +128,10 @@ module gk_fill_engine_chk #(
   assert property (@(posedge clk) rst_n && frr_valid && frr_ready
                    |-> busy_reg[frr_buf] && !wb_reg[frr_buf] && !frd_pend_reg[frr_buf]);
 
+  // A far B ends a write-back or a write-around
   a_far_ack_owner :
   assert property (@(posedge clk) rst_n && fb_valid
-                   |-> busy_reg[fb_buf] && wb_reg[fb_buf] && fwr_sent_reg[fb_buf] && !acked_reg[fb_buf]);
+                   |-> busy_reg[fb_buf] && fwr_sent_reg[fb_buf] && !acked_reg[fb_buf]);
 
   genvar near_port;
   generate
@@ -255,12 +256,12 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .fe_credit   (fe_credit),
     .done_valid  (done_valid),
     .done_entry  (done_entry),
-    .busy_reg    (busy_reg),
-    .wb_reg      (wb_reg),
-    .frd_pend_reg(frd_pend_reg),
-    .nw_sent_reg (nw_sent_reg),
-    .fwr_sent_reg(fwr_sent_reg),
-    .acked_reg   (acked_reg),
+    .busy_reg    (buf_busy),
+    .wb_reg      (buf_wb),
+    .frd_pend_reg(buf_frd_pend),
+    .nw_sent_reg (buf_nw_sent),
+    .fwr_sent_reg(buf_fwr_sent),
+    .acked_reg   (buf_acked),
     .freeing     (freeing),
     .pop_buffer  (pop_buffer),
     .free_low    (free_low),
