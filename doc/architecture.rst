@@ -153,6 +153,19 @@ are passed only after their AW has been issued. When one dispatch creates
 both a read-out and a near write of the same location, the fill and
 eviction engine presents the read-out first.
 
+Returned beats enter a return buffer of eight entries per near port in the
+large build and two in the small build. A beat is held there until its
+slave port's reorder buffer or the fill and eviction engine takes it. The
+buffer releases beats out of order across destinations and oldest first
+for each destination, so a beat whose slave port is busy does not hold up
+the beats behind it. Each cycle the scheduler names one destination per
+near port. The port named first alternates between cycles and takes the
+destination of its oldest beat, unless the other port holds beats for that
+slave port only. The second port avoids the first port's slave port
+whenever it holds a beat for another destination. A slave port that is
+still offered beats by both near ports takes them round robin. RREADY is
+deasserted only while the return buffer is full.
+
 4. Maintenance
 ==============
 
@@ -198,5 +211,52 @@ Tracker entries                   126, 30  Large and small build, two numbers ke
 Near hit queue per bank           8        Credits of the bank
 Fill engine queue per bank        4        Credits of the bank
 Near read numbers per port        256      At most 192 outstanding
+Near return buffer per port       8, 2     Large and small build
 Far read and write queues         8 each
 ================================= ======== ==========================================
+
+7. Budgets
+==========
+
+7.1 All-hit read bandwidth
+--------------------------
+
+A slave port returns 32 bytes per cycle and a near port delivers 64, so in
+the large build the two near ports exactly match the four slave ports, and
+in the small build the one near port matches the two slave ports. A cycle
+in which a near port cannot pass a beat on is therefore lost to the slave
+ports for good.
+
+A 64-byte read hit holds its slave port's resources for about 76 cycles
+from the AR handshake to its last R beat: 8 cycles to the near AR, 60
+cycles of near-memory latency and about 8 cycles through the return
+buffer, the reorder buffer and the R queue. A 256-byte read holds them
+about 8 cycles longer. The table below gives what is needed in flight for
+full upstream bandwidth and what the design provides.
+
+=============================== ============================= ========== =========== ===========
+Resource                        Held                          64 B reads 256 B reads Provided
+=============================== ============================= ========== =========== ===========
+Read bursts per slave port      AR handshake to last R beat   38         11          32
+Read pieces per slave port      AR handshake to last R beat   38         11          64
+Reorder slots per slave port    Piece sent to last R beat     38         42          128
+Tracker entries (all ports)     Piece taken to near AR        14         4           126, 30
+Near read credits per bank      T5 to near AR                 3          3           8
+Near read numbers per near port Near AR to last beat returned 62         16          192
+=============================== ============================= ========== =========== ===========
+
+A partition that runs alone may use its 4 reserved reorder slots and the
+shared ones, 68 slots in the large build and 100 in the small build, which
+covers the need. The 32-entry burst table is short of the 38 bursts that
+64-byte reads need, which limits them to 32 / 76 x 2 beats, about 84 % of
+upstream bandwidth, in both builds.
+
+Beats from the two near ports that target one slave port in the same cycle
+are merged into its reorder buffer, which takes one 64-byte beat per
+cycle. With a plain two-entry buffer per near port, a beat waiting for its
+slave port blocked every beat behind it, and the near ports lost about
+17 % of their cycles with 256-byte reads (about 6 % with 64-byte reads).
+The out-of-order return buffer of Section 3 removes most of that loss.
+
+All reads to one sector use one bank and therefore one near port, so in
+the large build they are limited to half of upstream bandwidth.

@@ -16,6 +16,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/gk_slc.v" -match "*s_arqos*"
 // Near AWID carries a fill buffer number in its low bits and zeros above, so BID's upper bits are unused
 lint_off -rule UNUSEDSIGNAL -file "*/gk_near_port.v" -match "*m_bid*"
 
+// With one near port there is no other port to steer around, so the held destinations go unused
+lint_off -rule UNUSEDSIGNAL -file "*/gk_near_sched.v" -match "*r_held*"
+
 // Far-bandwidth shares drive the token buckets, which are not built yet (README known issues)
 lint_off -rule UNUSEDSIGNAL -file "*/gk_far_sched.v" -match "*cfg_share*"
 

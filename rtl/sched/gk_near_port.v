@@ -7,7 +7,9 @@ module gk_near_port #(
     parameter IN_BANKS  = 2,
     parameter SET_W     = `GK_SET_W,
     parameter WAY_W     = `GK_WAY_W,
-    parameter NEAR_AW   = `GK_NEAR_AW
+    parameter NEAR_AW   = `GK_NEAR_AW,
+    parameter R_DEPTH   = 2,
+    parameter R_PTR_W   = 1
 ) (
     input  wire                                  clk,
     input  wire                                  rst_n,
@@ -59,6 +61,9 @@ module gk_near_port #(
     output wire [`GK_BEAT_W-1:0]                 r_beat,
     output wire [`GK_MP_DATA_W-1:0]              r_data,
     output wire [1:0]                            r_resp,
+    input  wire [2:0]                            r_want,
+    output wire [4:0]                            r_held,
+    output wire [2:0]                            r_oldest,
 
     // ------------------------------------------------------------------------
     // AXI4 master
@@ -114,6 +119,9 @@ module gk_near_port #(
     localparam HITQ_W       = HIT_W + `GK_NEAR_ID_W;
     localparam AXSIZE_64    = 3'd6;
     localparam INFO_W       = 1 + 2 + `GK_PORT_TAG_W + `GK_FILL_BUF_W + `GK_BEAT_W;
+    localparam DEST_W       = 3;
+    localparam DEST_CODES   = 5;
+    localparam [DEST_W-1:0] READOUT_DEST = 3'd4;
 
     genvar source;
     integer index;
@@ -359,51 +367,123 @@ module gk_near_port #(
     end
 
     // ========================================================================
-    // R decode into a two-entry skid buffer
+    // R decode into the return buffer
     // ========================================================================
-    localparam R_W = INFO_W + `GK_MP_DATA_W + 2;
+    // Beats leave out of order across destinations and oldest first within
+    // one, so a beat whose slave port is taken by the other near port does
+    // not hold up the beats behind it. The scheduler names the destination.
+    localparam SIDE_W = `GK_PORT_TAG_W + `GK_FILL_BUF_W + `GK_BEAT_W + 2;
 
-    reg  [R_W-1:0]              skid_mem [0:1];
-    reg                         skid_rd_reg;
-    reg                         skid_wr_reg;
-    reg  [1:0]                  skid_count_reg;
+    reg  [R_DEPTH-1:0]          rb_valid_reg;
+    reg  [R_DEPTH-1:0]          rb_readout_reg;
+    reg  [1:0]                  rb_port_reg  [0:R_DEPTH-1];
+    reg  [R_DEPTH-1:0]          rb_older_reg [0:R_DEPTH-1];
+    reg  [`GK_MP_DATA_W-1:0]    rb_data_mem  [0:R_DEPTH-1];
+    reg  [SIDE_W-1:0]           rb_side_mem  [0:R_DEPTH-1];
     wire                        r_push;
     wire                        r_pop;
     wire [INFO_W-1:0]           rinfo;
     wire [`GK_BEAT_W-1:0]       rbeat;
-    wire [R_W-1:0]              rword;
+    wire [R_PTR_W-1:0]          rb_free_idx;
+    wire [R_PTR_W-1:0]          rb_pick_idx;
+    reg  [R_DEPTH-1:0]          rb_match;
+    reg  [R_DEPTH-1:0]          rb_pick;
+    reg  [R_DEPTH-1:0]          rb_oldest;
+    reg  [DEST_CODES-1:0]       held_mask;
+    reg  [DEST_W-1:0]           oldest_dest;
 
-    assign m_rready = active_reg && (skid_count_reg != 2'd2);
+    function automatic [DEST_W-1:0] dest_code;
+        input       readout;
+        input [1:0] port;
+        begin
+            dest_code = readout ? READOUT_DEST : {1'b0, port};
+        end
+    endfunction
+
+    assign m_rready = active_reg && !(&rb_valid_reg);
     assign r_push   = m_rvalid && m_rready;
     assign rinfo    = {info_high_mem[m_rid], info_low_mem[m_rid]};
     assign rbeat    = rinfo[`GK_BEAT_W-1:0] + beat_mem[m_rid];
-    assign rword    = {rinfo[INFO_W-1:`GK_BEAT_W], rbeat, m_rdata, m_rresp};
+
+    gk_prio_enc #(
+        .N     (R_DEPTH),
+        .IDX_W (R_PTR_W)
+    ) u_rb_free (
+        .in    (~rb_valid_reg),
+        .valid (),
+        .idx   (rb_free_idx)
+    );
+
+    // Oldest entry overall, and the oldest for the named destination
+    always @(*) begin
+        held_mask   = {DEST_CODES{1'b0}};
+        oldest_dest = {DEST_W{1'b0}};
+        for (index = 0; index < R_DEPTH; index = index + 1) begin
+            rb_match[index]  = rb_valid_reg[index]
+                               && (dest_code(rb_readout_reg[index], rb_port_reg[index]) == r_want);
+            rb_oldest[index] = rb_valid_reg[index] && !(|(rb_valid_reg & rb_older_reg[index]));
+            if (rb_valid_reg[index]) begin
+                held_mask = held_mask
+                            | ({{(DEST_CODES-1){1'b0}}, 1'b1} << dest_code(rb_readout_reg[index],
+                                                                           rb_port_reg[index]));
+            end
+            if (rb_oldest[index]) begin
+                oldest_dest = dest_code(rb_readout_reg[index], rb_port_reg[index]);
+            end
+        end
+        for (index = 0; index < R_DEPTH; index = index + 1) begin
+            rb_pick[index] = rb_match[index] && !(|(rb_match & rb_older_reg[index]));
+        end
+    end
+
+    gk_prio_enc #(
+        .N     (R_DEPTH),
+        .IDX_W (R_PTR_W)
+    ) u_rb_pick (
+        .in    (rb_pick),
+        .valid (),
+        .idx   (rb_pick_idx)
+    );
+
+    assign r_held   = held_mask;
+    assign r_oldest = oldest_dest;
 
     always @(posedge clk) begin
         if (r_push) begin
-            skid_mem[skid_wr_reg] <= rword;
+            rb_data_mem[rb_free_idx]    <= m_rdata;
+            rb_side_mem[rb_free_idx]    <= {rinfo[INFO_W-4:`GK_BEAT_W], rbeat, m_rresp};
+            rb_port_reg[rb_free_idx]    <= rinfo[INFO_W-2:INFO_W-3];
+            rb_readout_reg[rb_free_idx] <= rinfo[INFO_W-1];
         end
     end
 
+    // Row k of the age matrix marks the entries older than entry k
     always @(posedge clk) begin
         if (!rst_n) begin
-            skid_rd_reg    <= 1'b0;
-            skid_wr_reg    <= 1'b0;
-            skid_count_reg <= 2'd0;
+            rb_valid_reg <= {R_DEPTH{1'b0}};
+            for (index = 0; index < R_DEPTH; index = index + 1) begin
+                rb_older_reg[index] <= {R_DEPTH{1'b0}};
+            end
         end else begin
-            if (r_push) begin
-                skid_wr_reg <= ~skid_wr_reg;
-            end
             if (r_pop) begin
-                skid_rd_reg <= ~skid_rd_reg;
+                rb_valid_reg[rb_pick_idx] <= 1'b0;
             end
-            skid_count_reg <= skid_count_reg + (r_push ? 2'd1 : 2'd0) - (r_pop ? 2'd1 : 2'd0);
+            if (r_push) begin
+                rb_valid_reg[rb_free_idx] <= 1'b1;
+                for (index = 0; index < R_DEPTH; index = index + 1) begin
+                    rb_older_reg[index][rb_free_idx] <= 1'b0;
+                end
+                rb_older_reg[rb_free_idx] <= rb_valid_reg;
+            end
         end
     end
 
-    assign r_valid   = (skid_count_reg != 2'd0);
+    assign r_valid   = |rb_pick;
     assign r_pop     = r_valid && r_ready;
-    assign {r_readout, r_port, r_tag, r_buf, r_beat, r_data, r_resp} = skid_mem[skid_rd_reg];
+    assign r_readout = rb_readout_reg[rb_pick_idx];
+    assign r_port    = rb_port_reg[rb_pick_idx];
+    assign r_data    = rb_data_mem[rb_pick_idx];
+    assign {r_tag, r_buf, r_beat, r_resp} = rb_side_mem[rb_pick_idx];
 
     // Beat counters per read, and the returned-read bitmap behind the head pointer
     always @(posedge clk) begin
@@ -557,6 +637,6 @@ module gk_near_port #(
     assign wb_resp  = m_bresp;
 
     assign idle = (seq_pending == 0) && !(|hq_valid) && !roq_valid && !(|wq_used_reg)
-                  && !aw_valid_reg && (b_pending_reg == 0) && !ar_valid_reg && !r_valid;
+                  && !aw_valid_reg && (b_pending_reg == 0) && !ar_valid_reg && !(|rb_valid_reg);
 
 endmodule

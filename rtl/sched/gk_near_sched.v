@@ -113,6 +113,10 @@ module gk_near_sched #(
     localparam IN_BANKS  = BANKS / NUM_NP;
     localparam NP_BIT    = 12 + WAY_W;
 
+    // Two near ports share the slave ports, so each gets a deeper return buffer
+    localparam R_DEPTH   = (NUM_NP > 1) ? 8 : 2;
+    localparam R_PTR_W   = (NUM_NP > 1) ? 3 : 1;
+
     genvar np;
     genvar slot;
     integer index;
@@ -131,6 +135,9 @@ module gk_near_sched #(
     wire [NUM_NP-1:0]                    port_idle;
     wire [NUM_NP-1:0]                    ro_sel;
     wire [NUM_NP-1:0]                    wr_sel;
+    reg  [NUM_NP*3-1:0]                  r_want;
+    wire [NUM_NP*5-1:0]                  r_held;
+    wire [NUM_NP*3-1:0]                  r_oldest;
 
     generate
         for (np = 0; np < NUM_NP; np = np + 1) begin : g_np
@@ -170,7 +177,9 @@ module gk_near_sched #(
                 .IN_BANKS (IN_BANKS),
                 .SET_W    (SET_W),
                 .WAY_W    (WAY_W),
-                .NEAR_AW  (NEAR_AW)
+                .NEAR_AW  (NEAR_AW),
+                .R_DEPTH  (R_DEPTH),
+                .R_PTR_W  (R_PTR_W)
             ) u_port (
                 .clk            (clk),
                 .rst_n          (rst_n),
@@ -210,6 +219,9 @@ module gk_near_sched #(
                 .r_beat         (r_beat[np*`GK_BEAT_W +: `GK_BEAT_W]),
                 .r_data         (r_data[np*`GK_MP_DATA_W +: `GK_MP_DATA_W]),
                 .r_resp         (r_resp[np*2 +: 2]),
+                .r_want         (r_want[np*3 +: 3]),
+                .r_held         (r_held[np*5 +: 5]),
+                .r_oldest       (r_oldest[np*3 +: 3]),
                 .m_awvalid      (m_near_awvalid[np]),
                 .m_awready      (m_near_awready[np]),
                 .m_awid         (m_near_awid[np*`GK_NEAR_ID_W +: `GK_NEAR_ID_W]),
@@ -253,6 +265,82 @@ module gk_near_sched #(
 
     assign nrd_ready = |(ro_ready_np & ro_sel);
     assign nw_ready  = |(wr_ready_np & wr_sel);
+
+    // ========================================================================
+    // Return destinations
+    // ========================================================================
+    // Destination codes are the slave port number, or 4 for a read-out. The
+    // port chosen first alternates each cycle. It serves the destination of
+    // its oldest beat unless the other port holds beats for that slave port
+    // only. The second port then avoids the first one's slave port when it
+    // holds a beat for any other destination.
+    localparam [2:0] READOUT_DEST = 3'd4;
+
+    function automatic [4:0] dest_bit;
+        input [2:0] code;
+        begin
+            dest_bit = 5'd1 << code;
+        end
+    endfunction
+
+    function automatic [2:0] lowest_dest;
+        input [4:0] held;
+        integer bit_index;
+        begin
+            lowest_dest = READOUT_DEST;
+            for (bit_index = 3; bit_index >= 0; bit_index = bit_index - 1) begin
+                if (held[bit_index]) begin
+                    lowest_dest = bit_index[2:0];
+                end
+            end
+        end
+    endfunction
+
+    generate
+        if (NUM_NP == 1) begin : g_want_one
+            always @(*) begin
+                r_want = r_oldest;
+            end
+        end else begin : g_want_two
+            reg        first_reg;
+            wire       second;
+            wire [4:0] held_first;
+            wire [4:0] held_second;
+            wire [2:0] oldest_first;
+            wire [2:0] oldest_second;
+            wire [4:0] others_first;
+            wire [4:0] others_second;
+            wire [2:0] want_first;
+            wire [2:0] want_second;
+
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    first_reg <= 1'b0;
+                end else begin
+                    first_reg <= ~first_reg;
+                end
+            end
+
+            assign second        = ~first_reg;
+            assign held_first    = r_held[first_reg*5 +: 5];
+            assign held_second   = r_held[second*5 +: 5];
+            assign oldest_first  = r_oldest[first_reg*3 +: 3];
+            assign oldest_second = r_oldest[second*3 +: 3];
+            assign others_first  = held_first & ~dest_bit(oldest_first);
+            assign want_first    = (oldest_first != READOUT_DEST && held_second == dest_bit(oldest_first)
+                                    && others_first != 5'd0) ? lowest_dest(others_first) : oldest_first;
+            assign others_second = held_second & ~dest_bit(want_first);
+            assign want_second   = (held_first != 5'd0 && want_first != READOUT_DEST
+                                    && oldest_second == want_first && others_second != 5'd0)
+                                   ? lowest_dest(others_second) : oldest_second;
+
+            always @(*) begin
+                r_want                    = {NUM_NP*3{1'b0}};
+                r_want[first_reg*3 +: 3]  = want_first;
+                r_want[second*3 +: 3]     = want_second;
+            end
+        end
+    endgenerate
 
     // ========================================================================
     // Hit data to the slave ports
