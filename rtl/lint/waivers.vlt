@@ -26,7 +26,7 @@ lint_off -rule PINCONNECTEMPTY
 lint_off -rule UNUSEDSIGNAL -file "*/gk_port_rd.v" -match "*rsp_tag*"
 
 // Only the 64-byte beat field of a piece's last address is needed
-lint_off -rule UNUSEDSIGNAL -file "*/gk_port_rd.v" -match "*piece_last_off*"
+lint_off -rule UNUSEDSIGNAL -file "*/gk_port_rd_intake.v" -match "*piece_last_off*"
 
 // Write tags are five bits inside the seven-bit port tag field; the top bits are always zero
 lint_off -rule UNUSEDSIGNAL -file "*/gk_port_wr.v" -match "*wdb_rd_tag*"

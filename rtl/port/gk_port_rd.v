@@ -70,76 +70,33 @@ module gk_port_rd #(
     localparam SLOTS        = 128;
     localparam SLOT_W       = 7;
     localparam RESERVE      = 4;
-    localparam SHARED       = SLOTS - RESERVE * NUM_PART;
     localparam PART_IDX_W   = (NUM_PART > 8) ? 4 : 3;
     localparam CNT_W        = 8;
     localparam BEATS_W      = 9;
-    localparam AR_W         = `GK_ID_W + `GK_ADDR_W + 8 + 3 + 2 + `GK_PART_W;
-    localparam [`GK_PART_W:0] NUM_PART_V = NUM_PART;
 
     integer index;
     genvar  part;
 
     // ========================================================================
-    // AR intake
+    // AR intake and split
     // ========================================================================
     wire                    ar_valid;
-    wire                    ar_pop;
-    wire                    ar_in_ready;
-    wire                    ar_fifo_valid;
-    wire [AR_W-1:0]         ar_fifo_data;
-    wire                    ar_bypass;
-    wire                    ar_taken;
-    wire [AR_W-1:0]         ar_data;
     wire [`GK_ID_W-1:0]     ar_id;
-    wire [`GK_ADDR_W-1:0]   ar_addr;
     wire [7:0]              ar_len;
     wire [2:0]              ar_size;
-    wire [1:0]              ar_burst;
     wire [`GK_PART_W-1:0]   ar_part;
-
-    // An AR that finds the queue empty is split in its handshake cycle, which
-    // the read-hit budget needs. It is queued unless that cycle finishes it.
-    assign s_arready = ar_in_ready && !init_busy;
-    assign ar_bypass = !ar_fifo_valid;
-    assign ar_taken  = s_arvalid && s_arready;
-    assign ar_valid  = ar_fifo_valid || ar_taken;
-    assign ar_data   = ar_fifo_valid ? ar_fifo_data
-                                     : {s_arid, s_araddr, s_arlen, s_arsize, s_arburst, s_aruser};
-
-    gk_fifo #(
-        .WIDTH (AR_W),
-        .DEPTH (2),
-        .CNT_W (2)
-    ) u_ar_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (ar_taken && !(ar_bypass && ar_pop)),
-        .in_ready  (ar_in_ready),
-        .in_data   ({s_arid, s_araddr, s_arlen, s_arsize, s_arburst, s_aruser}),
-        .out_valid (ar_fifo_valid),
-        .out_ready (ar_pop && !ar_bypass),
-        .out_data  (ar_fifo_data),
-        .count     ()
-    );
-
-    assign {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_part} = ar_data;
 
     // ========================================================================
     // Tables
     // ========================================================================
-    // Bursts in flight, each with the same-ID bursts it must follow when
-    // sending (dep_send) and when returning data (dep_out)
+    // Bursts in flight
     reg  [BURSTS-1:0]       b_valid_reg;
     reg  [BURSTS-1:0]       b_err_reg;
-    reg  [BURSTS-1:0]       b_split_done_reg;
     reg  [`GK_ID_W-1:0]     b_id_reg       [0:BURSTS-1];
     reg  [BEATS_W-1:0]      b_beats_reg    [0:BURSTS-1];
     reg  [PIECE_W-1:0]      b_cur_reg      [0:BURSTS-1];
-    reg  [CNT_W-1:0]        b_unsent_reg   [0:BURSTS-1];
-    reg  [BURSTS-1:0]       b_dep_send_reg [0:BURSTS-1];
-    reg  [BURSTS-1:0]       b_dep_out_reg  [0:BURSTS-1];
-    wire [BURSTS-1:0]       b_sent_all;
+    wire [BURSTS-1:0]       b_send_clear;
+    wire [BURSTS-1:0]       b_out_clear;
 
     // Pieces: one subsector's share of a burst
     reg  [PIECES-1:0]       p_valid_reg;
@@ -160,72 +117,27 @@ module gk_port_rd #(
     reg  [2:0]              p_rcvd_reg     [0:PIECES-1];
 
     // Reorder slots
-    reg  [SLOTS-1:0]        s_free_reg;
     reg  [SLOTS-1:0]        s_rcvd_reg;
     reg  [SLOTS-1:0]        s_poison_reg;
     reg  [1:0]              s_resp_reg     [0:SLOTS-1];
 
     genvar burst;
-    generate
-        for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_sent
-            assign b_sent_all[burst] = b_split_done_reg[burst] && (b_unsent_reg[burst] == 0);
-        end
-    endgenerate
-
-    // ========================================================================
-    // Free burst and piece entries
-    // ========================================================================
-    wire                    b_free_valid;
     wire [BURST_W-1:0]      b_free_idx;
-    wire                    p_free_valid;
     wire [PIECE_W-1:0]      p_free_idx;
-
-    gk_prio_enc #(
-        .N     (BURSTS),
-        .IDX_W (BURST_W)
-    ) u_burst_free (
-        .in    (~b_valid_reg),
-        .valid (b_free_valid),
-        .idx   (b_free_idx)
-    );
-
-    gk_prio_enc #(
-        .N     (PIECES),
-        .IDX_W (PIECE_W)
-    ) u_piece_free (
-        .in    (~p_valid_reg),
-        .valid (p_free_valid),
-        .idx   (p_free_idx)
-    );
 
     // ========================================================================
     // Burst split
     // ========================================================================
-    // One piece per cycle. A piece ends at a subsector boundary or where a
-    // WRAP burst wraps, so addresses inside a piece only increase.
-    reg                     sp_busy_reg;
-    reg  [BURST_W-1:0]      sp_burst_reg;
-    reg  [11:0]             sp_off_reg;
-    reg  [BEATS_W-1:0]      sp_left_reg;
-    reg  [PIECE_W-1:0]      sp_prev_reg;
-
-    wire                    ar_err;
-    wire [BURST_W-1:0]      cur_burst;
-    wire [11:0]             cur_off;
-    wire [BEATS_W-1:0]      cur_left;
-    wire [11:0]             size_bytes;
-    wire [11:0]             off_aligned;
-    wire [12:0]             wrap_bytes;
-    wire [11:0]             wrap_base;
-    wire [12:0]             to_sub_end;
-    wire [12:0]             to_wrap_end;
-    reg  [BEATS_W-1:0]      piece_beats;
-    wire [7:0]              piece_last_off;
-    wire [12:0]             next_off_raw;
-    wire [11:0]             next_off;
-    wire                    split_fire;
-    wire                    split_start;
     wire                    err_start;
+    wire                    split_start;
+    wire                    split_fire;
+    wire                    split_last;
+    wire                    sp_busy_reg;
+    wire [BURST_W-1:0]      sp_burst_reg;
+    wire [PIECE_W-1:0]      sp_prev_reg;
+    wire [BURST_W-1:0]      cur_burst;
+    wire [BEATS_W-1:0]      piece_beats;
+    wire [7:0]              new_start;
     wire                    new_valid;
     wire [PIECE_W-1:0]      new_idx;
     wire [`GK_SSADDR_W-1:0] new_ssaddr;
@@ -235,72 +147,56 @@ module gk_port_rd #(
     wire [BURSTS-1:0]       same_id;
     wire [BURSTS-1:0]       new_dep_send;
 
-    assign ar_err      = ({1'b0, ar_part} >= NUM_PART_V);
-    assign cur_burst   = sp_busy_reg ? sp_burst_reg : b_free_idx;
-    assign cur_off     = sp_busy_reg ? sp_off_reg : ar_addr[11:0];
-    assign cur_left    = sp_busy_reg ? sp_left_reg : {1'b0, ar_len} + 1'b1;
-    assign size_bytes  = 12'd1 << ar_size;
-    assign off_aligned = cur_off & ~(size_bytes - 12'd1);
-    assign wrap_bytes  = {1'b0, size_bytes} * ({5'd0, ar_len} + 13'd1);
-    assign wrap_base   = cur_off & ~(wrap_bytes[11:0] - 12'd1);
-    assign to_sub_end  = 13'd256 - {5'd0, off_aligned[7:0]};
-    assign to_wrap_end = {1'b0, wrap_base} + wrap_bytes - {1'b0, off_aligned};
-    assign new_fixed   = (ar_burst == `GK_BURST_FIXED);
+    gk_port_rd_intake #(
+        .NUM_PART (NUM_PART),
+        .BURST_W  (BURST_W),
+        .PIECE_W  (PIECE_W),
+        .BEATS_W  (BEATS_W)
+    ) u_intake (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .init_busy        (init_busy),
+        .s_arvalid        (s_arvalid),
+        .s_arready        (s_arready),
+        .s_arid           (s_arid),
+        .s_araddr         (s_araddr),
+        .s_arlen          (s_arlen),
+        .s_arsize         (s_arsize),
+        .s_arburst        (s_arburst),
+        .s_aruser         (s_aruser),
+        .burst_valid      (b_valid_reg),
+        .piece_valid      (p_valid_reg),
+        .burst_free_idx   (b_free_idx),
+        .piece_free_idx   (p_free_idx),
+        .ar_valid         (ar_valid),
+        .ar_id            (ar_id),
+        .ar_len           (ar_len),
+        .ar_size          (ar_size),
+        .ar_part          (ar_part),
+        .err_start        (err_start),
+        .split_start      (split_start),
+        .split_fire       (split_fire),
+        .split_last       (split_last),
+        .split_busy       (sp_busy_reg),
+        .split_burst      (sp_burst_reg),
+        .split_prev       (sp_prev_reg),
+        .piece_burst      (cur_burst),
+        .piece_ssaddr     (new_ssaddr),
+        .piece_first      (new_first),
+        .piece_last       (new_last),
+        .piece_beats      (piece_beats),
+        .piece_start      (new_start),
+        .piece_fixed      (new_fixed)
+    );
 
-    always @(*) begin
-        if (new_fixed) begin
-            piece_beats = cur_left;
-        end else if (ar_burst == `GK_BURST_WRAP && to_wrap_end < to_sub_end) begin
-            piece_beats = to_wrap_end[BEATS_W-1:0] >> ar_size;
-        end else begin
-            piece_beats = to_sub_end[BEATS_W-1:0] >> ar_size;
-        end
-        if (piece_beats > cur_left) begin
-            piece_beats = cur_left;
-        end
-    end
-
-    assign piece_last_off = new_fixed ? cur_off[7:0]
-                                      : off_aligned[7:0] + ((piece_beats[7:0] - 8'd1) << ar_size);
-    assign next_off_raw   = {1'b0, off_aligned} + ({4'd0, piece_beats} << ar_size);
-    assign next_off       = (ar_burst == `GK_BURST_WRAP && next_off_raw == {1'b0, wrap_base} + wrap_bytes)
-                            ? wrap_base : next_off_raw[11:0];
-
-    assign new_first  = cur_off[7:6];
-    assign new_last   = piece_last_off[7:6];
-    assign new_ssaddr = {ar_addr[`GK_ADDR_W-1:12], cur_off[11:8]};
-
-    // A burst needs a table entry to start, and every piece needs a piece entry
-    assign err_start   = ar_valid && !sp_busy_reg && ar_err && b_free_valid;
-    assign split_start = ar_valid && !sp_busy_reg && !ar_err && b_free_valid && p_free_valid;
-    assign split_fire  = (sp_busy_reg && p_free_valid) || split_start;
-    assign new_valid   = split_fire;
-    assign new_idx     = p_free_idx;
-    assign ar_pop      = err_start || (split_fire && piece_beats == cur_left);
+    assign new_valid = split_fire;
+    assign new_idx   = p_free_idx;
 
     generate
         for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_same
-            assign same_id[burst]      = b_valid_reg[burst] && (b_id_reg[burst] == ar_id);
-            assign new_dep_send[burst] = same_id[burst] && !b_sent_all[burst];
+            assign same_id[burst] = b_valid_reg[burst] && (b_id_reg[burst] == ar_id);
         end
     endgenerate
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            sp_busy_reg <= 1'b0;
-        end else if (split_fire) begin
-            sp_busy_reg <= (piece_beats != cur_left);
-        end
-    end
-
-    always @(posedge clk) begin
-        if (split_fire) begin
-            sp_burst_reg <= cur_burst;
-            sp_off_reg   <= next_off;
-            sp_left_reg  <= cur_left - piece_beats;
-            sp_prev_reg  <= new_idx;
-        end
-    end
 
     // ========================================================================
     // Partition queues (linked lists through the piece table)
@@ -321,30 +217,12 @@ module gk_port_rd #(
     reg                     cand_valid_reg;
     reg  [PIECE_W-1:0]      cand_idx_reg;
 
-    // ------------------------------------------------------------------------
-    // Reorder space per partition
-    // ------------------------------------------------------------------------
-    reg  [SLOT_W:0]         used_reg [0:NUM_PART-1];
-    reg  [SLOT_W:0]         shared_used_reg;
-    reg  [SLOT_W-1:0]       stage_reg [0:3];
-    reg  [2:0]              stage_cnt_reg;
-
-    function automatic [SLOT_W:0] above_reserve;
-        input [SLOT_W:0] used;
-        begin
-            above_reserve = (used > RESERVE) ? (used - RESERVE) : {(SLOT_W+1){1'b0}};
-        end
-    endfunction
-
-    function automatic [SLOT_W:0] reserve_left;
-        input [SLOT_W:0] used;
-        begin
-            reserve_left = (used < RESERVE) ? (RESERVE - used) : {(SLOT_W+1){1'b0}};
-        end
-    endfunction
+    wire [2:0]              stage_count;
+    wire [4*SLOT_W-1:0]     stage_slots;
+    wire [NUM_PART*(SLOT_W+1)-1:0] room;
 
     assign new_part     = ar_part;
-    assign new_sendable = (sp_busy_reg ? (b_dep_send_reg[sp_burst_reg] == 0) : (new_dep_send == 0));
+    assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : (new_dep_send == 0));
     assign cand_load    = !cand_valid_reg || cand_take;
 
     generate
@@ -353,16 +231,15 @@ module gk_port_rd #(
             wire [2:0]            need;
             wire                  from_new;
             wire                  sendable;
-            wire [SLOT_W:0]       room;
 
             assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
             assign head     = q_busy_reg[part] ? q_head_reg[part] : new_idx;
             assign need     = q_busy_reg[part] ? ({1'b0, p_last_reg[head]} - {1'b0, p_first_reg[head]} + 3'd1)
                                                : ({1'b0, new_last} - {1'b0, new_first} + 3'd1);
-            assign sendable = q_busy_reg[part] ? (b_dep_send_reg[p_burst_reg[head]] == 0) : new_sendable;
-            assign room     = reserve_left(used_reg[part]) + (SHARED - shared_used_reg);
+            assign sendable = q_busy_reg[part] ? b_send_clear[p_burst_reg[head]] : new_sendable;
             assign eligible[part] = (q_busy_reg[part] || from_new) && sendable && alloc_ok[part]
-                                    && (stage_cnt_reg >= need) && ({5'd0, need} <= room) && cand_load;
+                                    && (stage_count >= need)
+                                    && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]) && cand_load;
         end
     endgenerate
 
@@ -390,9 +267,7 @@ module gk_port_rd #(
     wire [2:0] sent_need = send_new ? ({1'b0, new_last} - {1'b0, new_first} + 3'd1) : send_need;
     wire       send_fire = |eligible;
 
-    // ========================================================================
-    // Output sequencer state (declared here for the free logic below)
-    // ========================================================================
+    // Output sequencer state, used by the release logic below
     reg                     o_busy_reg;
     reg  [BURST_W-1:0]      o_burst_reg;
     reg  [PIECE_W-1:0]      o_piece_reg;
@@ -406,49 +281,66 @@ module gk_port_rd #(
     wire                    o_switch;
     wire [BURST_W-1:0]      o_start_burst;
 
+    gk_port_rd_order #(
+        .BURSTS  (BURSTS),
+        .BURST_W (BURST_W),
+        .CNT_W   (CNT_W)
+    ) u_order (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .burst_valid   (b_valid_reg),
+        .start         (err_start || split_start),
+        .start_err     (err_start),
+        .start_idx     (b_free_idx),
+        .start_same_id (same_id),
+        .split_done    (split_fire && split_last),
+        .split_idx     (cur_burst),
+        .enqueue       (new_enqueue),
+        .enqueue_idx   (cur_burst),
+        .dequeue       (send_fire && !send_new),
+        .dequeue_idx   (p_burst_reg[send_idx]),
+        .burst_end     (o_burst_end),
+        .burst_end_idx (o_burst_reg),
+        .new_dep_send  (new_dep_send),
+        .send_clear    (b_send_clear),
+        .out_clear     (b_out_clear)
+    );
+
     // ========================================================================
     // Table updates
     // ========================================================================
     wire [SLOT_W-1:0]       free_slot_idx;
-    wire                    free_slot_valid;
     wire                    stage_fill;
-    wire [SLOT_W:0]         rsv_left_send;
-    wire [SLOT_W:0]         shared_take;
     wire [`GK_PART_W-1:0]   send_part;
-    wire [PIECE_W-1:0]      free_piece;
     wire [2:0]              free_need;
     wire [`GK_PART_W-1:0]   free_part;
-    wire [SLOT_W:0]         shared_give;
     wire [SLOT_W-1:0]       rsp_slot;
-    reg  [SLOT_W-1:0]       stage_next [0:3];
-    wire [2:0]              stage_after_send;
-    wire [1:0]              stage_slot;
 
-    gk_prio_enc #(
-        .N     (SLOTS),
-        .IDX_W (SLOT_W)
-    ) u_slot_free (
-        .in    (s_free_reg),
-        .valid (free_slot_valid),
-        .idx   (free_slot_idx)
+    assign send_part  = send_new ? new_part : p_part_reg[send_idx];
+    assign free_need  = {1'b0, p_last_reg[o_piece_reg]} - {1'b0, p_first_reg[o_piece_reg]} + 3'd1;
+    assign free_part  = p_part_reg[o_piece_reg];
+
+    gk_port_rd_slots #(
+        .NUM_PART (NUM_PART),
+        .SLOTS    (SLOTS),
+        .SLOT_W   (SLOT_W),
+        .RESERVE  (RESERVE)
+    ) u_slots (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .send          (send_fire),
+        .send_part     (send_part),
+        .send_need     (sent_need),
+        .release_valid (o_piece_end),
+        .release_part  (free_part),
+        .release_need  (free_need),
+        .release_slots (p_slots_reg[o_piece_reg]),
+        .stage_count   (stage_count),
+        .stage_slots   (stage_slots),
+        .fill          (stage_fill),
+        .fill_slot     (free_slot_idx),
+        .room          (room)
     );
-
-    assign stage_after_send = stage_cnt_reg - (send_fire ? sent_need : 3'd0);
-    assign stage_slot       = stage_after_send[1:0];
-    assign stage_fill       = free_slot_valid && (stage_after_send < 3'd4);
-    assign send_part     = send_new ? new_part : p_part_reg[send_idx];
-    assign rsv_left_send = reserve_left(used_reg[send_part[PART_IDX_W-1:0]]);
-    assign shared_take   = ({5'd0, sent_need} > rsv_left_send) ? ({5'd0, sent_need} - rsv_left_send)
-                                                                 : {(SLOT_W+1){1'b0}};
-    assign free_piece    = o_piece_reg;
-    assign free_need     = {1'b0, p_last_reg[free_piece]} - {1'b0, p_first_reg[free_piece]} + 3'd1;
-    assign free_part     = p_part_reg[free_piece];
-    assign shared_give   = (used_reg[free_part[PART_IDX_W-1:0]] > RESERVE)
-                           ? (((used_reg[free_part[PART_IDX_W-1:0]] - RESERVE) < {5'd0, free_need})
-                              ? (used_reg[free_part[PART_IDX_W-1:0]] - RESERVE) : {5'd0, free_need})
-                           : {(SLOT_W+1){1'b0}};
-    wire [SLOT_W:0] same_old = used_reg[free_part[PART_IDX_W-1:0]];
-    wire [SLOT_W:0] same_new = same_old + {5'd0, sent_need} - {5'd0, free_need};
 
     assign rsp_slot      = p_slots_reg[rsp_tag[PIECE_W-1:0]][rsp_beat_index(rsp_tag[PIECE_W-1:0])*SLOT_W +: SLOT_W];
 
@@ -459,68 +351,22 @@ module gk_port_rd #(
         end
     endfunction
 
-    always @(*) begin
-        for (index = 0; index < 4; index = index + 1) begin
-            stage_next[index] = stage_reg[index];
-        end
-        if (send_fire) begin
-            for (index = 0; index < 4; index = index + 1) begin
-                if (index + {29'd0, sent_need} < 4) begin
-                    stage_next[index] = stage_reg[index + {29'd0, sent_need}];
-                end
-            end
-        end
-    end
-
     // ------------------------------------------------------------------------
     // Control state
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
             b_valid_reg      <= {BURSTS{1'b0}};
-            b_split_done_reg <= {BURSTS{1'b0}};
             p_valid_reg      <= {PIECES{1'b0}};
             p_sent_reg       <= {PIECES{1'b0}};
             p_has_next_reg   <= {PIECES{1'b0}};
             q_busy_reg       <= {NUM_PART{1'b0}};
-            s_free_reg       <= {SLOTS{1'b1}};
             s_rcvd_reg       <= {SLOTS{1'b0}};
-            stage_cnt_reg    <= 3'd0;
-            shared_used_reg  <= {(SLOT_W+1){1'b0}};
             cand_valid_reg   <= 1'b0;
-            for (index = 0; index < NUM_PART; index = index + 1) begin
-                used_reg[index] <= {(SLOT_W+1){1'b0}};
-            end
-            for (index = 0; index < BURSTS; index = index + 1) begin
-                b_unsent_reg[index] <= {CNT_W{1'b0}};
-            end
         end else begin
             // Burst start
             if (err_start || split_start) begin
-                b_valid_reg[b_free_idx]      <= 1'b1;
-                b_split_done_reg[b_free_idx] <= err_start;
-            end
-            if (split_fire && piece_beats == cur_left) begin
-                b_split_done_reg[cur_burst] <= 1'b1;
-            end
-            for (index = 0; index < BURSTS; index = index + 1) begin
-                b_unsent_reg[index] <= (((err_start || split_start) && b_free_idx == index[BURST_W-1:0])
-                                        ? {CNT_W{1'b0}} : b_unsent_reg[index])
-                                       + {{(CNT_W-1){1'b0}}, new_enqueue && cur_burst == index[BURST_W-1:0]}
-                                       - {{(CNT_W-1){1'b0}}, send_fire && !send_new
-                                                             && p_burst_reg[send_idx] == index[BURST_W-1:0]};
-            end
-
-            // Dependencies fall away as older bursts finish sending or leave
-            for (index = 0; index < BURSTS; index = index + 1) begin
-                b_dep_send_reg[index] <= b_dep_send_reg[index] & ~b_sent_all & b_valid_reg;
-                b_dep_out_reg[index]  <= b_dep_out_reg[index] & b_valid_reg
-                                         & ~((o_burst_end) ? ({{(BURSTS-1){1'b0}}, 1'b1} << o_burst_reg)
-                                                           : {BURSTS{1'b0}});
-            end
-            if (err_start || split_start) begin
-                b_dep_send_reg[b_free_idx] <= new_dep_send;
-                b_dep_out_reg[b_free_idx]  <= same_id;
+                b_valid_reg[b_free_idx] <= 1'b1;
             end
             if (o_burst_end) begin
                 b_valid_reg[o_burst_reg] <= 1'b0;
@@ -555,40 +401,17 @@ module gk_port_rd #(
             end
 
             // Slot staging
-            stage_cnt_reg <= stage_cnt_reg - (send_fire ? sent_need : 3'd0) + (stage_fill ? 3'd1 : 3'd0);
             if (stage_fill) begin
-                s_free_reg[free_slot_idx] <= 1'b0;
                 s_rcvd_reg[free_slot_idx] <= 1'b0;
-            end
-            if (o_piece_end) begin
-                for (index = 0; index < 4; index = index + 1) begin
-                    if (index < free_need) begin
-                        s_free_reg[p_slots_reg[free_piece][index*SLOT_W +: SLOT_W]] <= 1'b1;
-                    end
-                end
             end
             if (rsp_valid) begin
                 s_rcvd_reg[rsp_slot] <= 1'b1;
             end
-
-            // Reorder space accounting
-            for (index = 0; index < NUM_PART; index = index + 1) begin
-                used_reg[index] <= used_reg[index]
-                                   + ((send_fire && send_part == index[`GK_PART_W-1:0]) ? {5'd0, sent_need} : {(SLOT_W+1){1'b0}})
-                                   - ((o_piece_end && free_part == index[`GK_PART_W-1:0]) ? {5'd0, free_need} : {(SLOT_W+1){1'b0}});
-            end
-            // Shared use is the sum over partitions of their use above the reserve
-            if (send_fire && o_piece_end && send_part == free_part) begin
-                shared_used_reg <= shared_used_reg + above_reserve(same_new) - above_reserve(same_old);
-            end else begin
-                shared_used_reg <= shared_used_reg + (send_fire ? shared_take : {(SLOT_W+1){1'b0}})
-                                   - (o_piece_end ? shared_give : {(SLOT_W+1){1'b0}});
-            end
-
-            // Candidate register
             if (cand_load) begin
                 cand_valid_reg <= send_fire;
             end
+
+            // Candidate register
         end
     end
 
@@ -614,7 +437,7 @@ module gk_port_rd #(
             p_first_reg[new_idx]  <= new_first;
             p_last_reg[new_idx]   <= new_last;
             p_beats_reg[new_idx]  <= piece_beats;
-            p_start_reg[new_idx]  <= cur_off[7:0];
+            p_start_reg[new_idx]  <= new_start;
             p_size_reg[new_idx]   <= ar_size;
             p_fixed_reg[new_idx]  <= new_fixed;
             p_rcvd_reg[new_idx]   <= 3'd0;
@@ -629,13 +452,7 @@ module gk_port_rd #(
         end
 
         if (send_fire) begin
-            p_slots_reg[send_idx] <= {stage_reg[3], stage_reg[2], stage_reg[1], stage_reg[0]};
-        end
-        for (index = 0; index < 4; index = index + 1) begin
-            stage_reg[index] <= stage_next[index];
-        end
-        if (stage_fill) begin
-            stage_reg[stage_slot] <= free_slot_idx;
+            p_slots_reg[send_idx] <= stage_slots;
         end
 
         for (index = 0; index < NUM_PART; index = index + 1) begin
@@ -667,27 +484,6 @@ module gk_port_rd #(
     assign rsp_ready       = 1'b1;
 
     // ========================================================================
-    // Reorder buffer storage
-    // ========================================================================
-    wire                    ram_re;
-    wire [SLOT_W-1:0]       ram_raddr;
-    wire [`GK_MP_DATA_W-1:0] ram_rdata;
-
-    gk_ram_1r1w #(
-        .WIDTH  (`GK_MP_DATA_W),
-        .DEPTH  (SLOTS),
-        .ADDR_W (SLOT_W)
-    ) u_rob_ram (
-        .clk   (clk),
-        .re    (ram_re),
-        .raddr (ram_raddr),
-        .rdata (ram_rdata),
-        .we    (rsp_valid),
-        .waddr (rsp_slot),
-        .wdata (rsp_data)
-    );
-
-    // ========================================================================
     // Output sequencer
     // ========================================================================
     // A burst is served one piece at a time, and only a piece whose data has
@@ -700,7 +496,6 @@ module gk_port_rd #(
     wire                    o_ready;
     wire [7:0]              o_next_off;
     wire [7:0]              o_size_bytes;
-    reg  [1:0]              o_inflight_reg;
     wire                    skid_room;
 
     generate
@@ -712,7 +507,7 @@ module gk_port_rd #(
                                                   - {1'b0, p_first_reg[cur_piece]} + 3'd1);
             wire               followed  = p_has_next_reg[cur_piece]
                                            || (p_beats_reg[cur_piece] == b_beats_reg[burst]);
-            assign o_eligible[burst] = b_valid_reg[burst] && (b_dep_out_reg[burst] == 0)
+            assign o_eligible[burst] = b_valid_reg[burst] && b_out_clear[burst]
                                        && !(o_busy_reg && o_burst_reg == burst)
                                        && (b_err_reg[burst] || (complete && followed));
         end
@@ -738,15 +533,12 @@ module gk_port_rd #(
     assign o_index      = o_off_reg[7:6] - p_first_reg[o_cur_piece];
     assign o_slot       = p_slots_reg[o_cur_piece][o_index*SLOT_W +: SLOT_W];
     assign o_ready      = b_err_reg[o_burst_reg] || (p_sent_reg[o_cur_piece] && s_rcvd_reg[o_slot]);
-    assign skid_room    = (o_inflight_reg < 2'd3);
     assign o_issue      = o_busy_reg && o_ready && skid_room;
     assign o_size_bytes = 8'd1 << p_size_reg[o_cur_piece];
     assign o_next_off   = p_fixed_reg[o_cur_piece] ? o_off_reg
                                                    : (o_off_reg & ~(o_size_bytes - 8'd1)) + o_size_bytes;
     assign o_piece_end  = o_issue && !b_err_reg[o_burst_reg] && (o_piece_left_reg == 1);
     assign o_burst_end  = o_issue && (o_burst_left_reg == 1);
-    assign ram_re       = o_issue && !b_err_reg[o_burst_reg];
-    assign ram_raddr    = o_slot;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -773,71 +565,34 @@ module gk_port_rd #(
     end
 
     // ------------------------------------------------------------------------
-    // Beat pipeline: RAM read, then a three-entry output queue
+    // Reorder storage and R beat pipeline
     // ------------------------------------------------------------------------
-    reg                     pipe_valid_reg;
-    reg                     pipe_half_reg;
-    reg                     pipe_err_reg;
-    reg                     pipe_last_reg;
-    reg                     pipe_poison_reg;
-    reg  [1:0]              pipe_resp_reg;
-    reg  [`GK_ID_W-1:0]     pipe_id_reg;
-    wire                    out_push;
-    wire                    out_pop;
-    wire [`GK_SP_DATA_W-1:0] pipe_data;
-    localparam OUT_W = `GK_ID_W + `GK_SP_DATA_W + 2 + 1 + 1;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            pipe_valid_reg <= 1'b0;
-        end else begin
-            pipe_valid_reg <= o_issue;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (o_issue) begin
-            pipe_half_reg   <= o_off_reg[5];
-            pipe_err_reg    <= b_err_reg[o_burst_reg];
-            pipe_last_reg   <= (o_burst_left_reg == 1);
-            pipe_poison_reg <= !b_err_reg[o_burst_reg] && s_poison_reg[o_slot];
-            pipe_resp_reg   <= b_err_reg[o_burst_reg] ? `GK_RESP_SLVERR : s_resp_reg[o_slot];
-            pipe_id_reg     <= b_id_reg[o_burst_reg];
-        end
-    end
-
-    assign pipe_data = pipe_err_reg ? {`GK_SP_DATA_W{1'b0}}
-                     : (pipe_half_reg ? ram_rdata[`GK_MP_DATA_W-1:`GK_SP_DATA_W]
-                                      : ram_rdata[`GK_SP_DATA_W-1:0]);
-    assign out_push  = pipe_valid_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            o_inflight_reg <= 2'd0;
-        end else begin
-            o_inflight_reg <= o_inflight_reg + {1'b0, o_issue} - {1'b0, out_pop};
-        end
-    end
-
-    // A beat takes three cycles from issue to leaving the queue, so three
-    // credits keep R busy every cycle
-    gk_fifo #(
-        .WIDTH (OUT_W),
-        .DEPTH (3),
-        .CNT_W (2)
-    ) u_out_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (out_push),
-        .in_ready  (),
-        .in_data   ({pipe_id_reg, pipe_data, pipe_resp_reg, pipe_last_reg, pipe_poison_reg}),
-        .out_valid (s_rvalid),
-        .out_ready (s_rready),
-        .out_data  ({s_rid, s_rdata, s_rresp, s_rlast, s_ruser}),
-        .count     ()
+    gk_port_rd_out #(
+        .SLOTS  (SLOTS),
+        .SLOT_W (SLOT_W)
+    ) u_out (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rsp_valid    (rsp_valid),
+        .rsp_slot     (rsp_slot),
+        .rsp_data     (rsp_data),
+        .issue_room   (skid_room),
+        .issue        (o_issue),
+        .issue_slot   (o_slot),
+        .issue_half   (o_off_reg[5]),
+        .issue_err    (b_err_reg[o_burst_reg]),
+        .issue_last   (o_burst_left_reg == 1),
+        .issue_poison (!b_err_reg[o_burst_reg] && s_poison_reg[o_slot]),
+        .issue_resp   (b_err_reg[o_burst_reg] ? `GK_RESP_SLVERR : s_resp_reg[o_slot]),
+        .issue_id     (b_id_reg[o_burst_reg]),
+        .s_rvalid     (s_rvalid),
+        .s_rready     (s_rready),
+        .s_rid        (s_rid),
+        .s_rdata      (s_rdata),
+        .s_rresp      (s_rresp),
+        .s_rlast      (s_rlast),
+        .s_ruser      (s_ruser)
     );
-
-    assign out_pop = s_rvalid && s_rready;
 
     assign idle = !ar_valid && !(|b_valid_reg) && !cand_valid_reg;
 

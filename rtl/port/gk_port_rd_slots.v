@@ -1,0 +1,181 @@
+// ============================================================================
+// gk_port_rd_slots.v : reorder slot allocation and partition space
+// ============================================================================
+`include "gk_defs.vh"
+
+module gk_port_rd_slots #(
+    parameter NUM_PART = `GK_NUM_PART,
+    parameter SLOTS    = 128,
+    parameter SLOT_W   = 7,
+    parameter RESERVE  = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Piece sent to the tracker
+    // ------------------------------------------------------------------------
+    input wire                  send,
+    input wire [`GK_PART_W-1:0] send_part,
+    input wire [           2:0] send_need,
+
+    // ------------------------------------------------------------------------
+    // Piece whose last beat left the port
+    // ------------------------------------------------------------------------
+    input wire                  release_valid,
+    input wire [`GK_PART_W-1:0] release_part,
+    input wire [           2:0] release_need,
+    input wire [  4*SLOT_W-1:0] release_slots,
+
+    // ------------------------------------------------------------------------
+    // Staged slots and space
+    // ------------------------------------------------------------------------
+    output wire [                    2:0] stage_count,
+    output wire [           4*SLOT_W-1:0] stage_slots,
+    output wire                           fill,
+    output wire [             SLOT_W-1:0] fill_slot,
+    output wire [NUM_PART*(SLOT_W+1)-1:0] room
+);
+
+  localparam SHARED = SLOTS - RESERVE * NUM_PART;
+  localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
+  localparam COUNT_W = SLOT_W + 1;
+
+  integer index;
+  genvar part;
+
+  function automatic [COUNT_W-1:0] above_reserve;
+    input [COUNT_W-1:0] used;
+    begin
+      above_reserve = (used > RESERVE) ? (used - RESERVE) : {COUNT_W{1'b0}};
+    end
+  endfunction
+
+  function automatic [COUNT_W-1:0] reserve_left;
+    input [COUNT_W-1:0] used;
+    begin
+      reserve_left = (used < RESERVE) ? (RESERVE - used) : {COUNT_W{1'b0}};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Free slots, staged four deep
+  // ==========================================================================
+  reg  [ SLOTS-1:0] s_free_reg;
+  reg  [SLOT_W-1:0] stage_reg        [0:3];
+  reg  [       2:0] stage_cnt_reg;
+  reg  [SLOT_W-1:0] stage_next       [0:3];
+  wire              free_slot_valid;
+  wire [       2:0] stage_after_send;
+  wire [       1:0] stage_slot;
+
+  gk_prio_enc #(
+      .N    (SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_slot_free (
+      .in   (s_free_reg),
+      .valid(free_slot_valid),
+      .idx  (fill_slot)
+  );
+
+  assign stage_after_send = stage_cnt_reg - (send ? send_need : 3'd0);
+  assign stage_slot       = stage_after_send[1:0];
+  assign fill             = free_slot_valid && (stage_after_send < 3'd4);
+
+  always @(*) begin
+    for (index = 0; index < 4; index = index + 1) begin
+      stage_next[index] = stage_reg[index];
+    end
+    if (send) begin
+      for (index = 0; index < 4; index = index + 1) begin
+        if (index + {29'd0, send_need} < 4) begin
+          stage_next[index] = stage_reg[index+{29'd0, send_need}];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_free_reg    <= {SLOTS{1'b1}};
+      stage_cnt_reg <= 3'd0;
+    end else begin
+      stage_cnt_reg <= stage_cnt_reg - (send ? send_need : 3'd0) + (fill ? 3'd1 : 3'd0);
+      if (fill) begin
+        s_free_reg[fill_slot] <= 1'b0;
+      end
+      if (release_valid) begin
+        for (index = 0; index < 4; index = index + 1) begin
+          if (index < release_need) begin
+            s_free_reg[release_slots[index*SLOT_W+:SLOT_W]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < 4; index = index + 1) begin
+      stage_reg[index] <= stage_next[index];
+    end
+    if (fill) begin
+      stage_reg[stage_slot] <= fill_slot;
+    end
+  end
+
+  assign stage_count = stage_cnt_reg;
+  assign stage_slots = {stage_reg[3], stage_reg[2], stage_reg[1], stage_reg[0]};
+
+  // ==========================================================================
+  // Space per partition
+  // ==========================================================================
+  reg  [COUNT_W-1:0] used_reg        [0:NUM_PART-1];
+  reg  [COUNT_W-1:0] shared_used_reg;
+  wire [COUNT_W-1:0] rsv_left_send;
+  wire [COUNT_W-1:0] shared_take;
+  wire [COUNT_W-1:0] shared_give;
+  wire [COUNT_W-1:0] release_used;
+  wire [COUNT_W-1:0] same_new;
+
+  assign rsv_left_send = reserve_left(used_reg[send_part[PART_IDX_W-1:0]]);
+  assign shared_take = ({5'd0, send_need} > rsv_left_send) ? ({5'd0, send_need} - rsv_left_send)
+                                                           : {COUNT_W{1'b0}};
+  assign release_used = used_reg[release_part[PART_IDX_W-1:0]];
+  assign shared_give = (release_used > RESERVE)
+                       ? (((release_used - RESERVE) < {5'd0, release_need})
+                          ? (release_used - RESERVE) : {5'd0, release_need})
+                       : {COUNT_W{1'b0}};
+  assign same_new = release_used + {5'd0, send_need} - {5'd0, release_need};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shared_used_reg <= {COUNT_W{1'b0}};
+      for (index = 0; index < NUM_PART; index = index + 1) begin
+        used_reg[index] <= {(SLOT_W + 1) {1'b0}};
+      end
+    end else begin
+      for (index = 0; index < NUM_PART; index = index + 1) begin
+        used_reg[index] <= used_reg[index]
+            + ((send && send_part == index[`GK_PART_W-1:0]) ? {5'd0, send_need} : {COUNT_W{1'b0}})
+            - ((release_valid && release_part == index[`GK_PART_W-1:0])
+               ? {5'd0, release_need} : {COUNT_W{1'b0}});
+      end
+      // Shared use is the sum over partitions of their use above the reserve
+      if (send && release_valid && send_part == release_part) begin
+        shared_used_reg <= shared_used_reg + above_reserve(same_new) - above_reserve(release_used);
+      end else begin
+        shared_used_reg <= shared_used_reg + (send ? shared_take : {COUNT_W{1'b0}})
+                           - (release_valid ? shared_give : {COUNT_W{1'b0}});
+      end
+    end
+  end
+
+  generate
+    for (part = 0; part < NUM_PART; part = part + 1) begin : g_room
+      assign room[part*COUNT_W+:COUNT_W] = reserve_left(
+          used_reg[part]
+      ) + (SHARED - shared_used_reg);
+    end
+  endgenerate
+
+endmodule
