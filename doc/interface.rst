@@ -447,11 +447,57 @@ older read of the same port with the same ID, and no write leaves ahead of
 an older write of the same port with the same ID, whatever their
 partitions. Reads and writes are kept apart for this rule.
 
-An AXI channel is accepted in order. When the queue of one partition is
-full, because that partition waits for reorder space, a tracker entry or
-far-bandwidth tokens, the request at the head of the port's AR or AW
-channel cannot be accepted, and the partitions behind it on that channel
-are delayed as well.
+Blocking at a shared port
+-------------------------
+
+An AXI address channel is accepted in order, and the tables that hold a
+port's requests are shared by its partitions. They are listed below.
+
+=================== ======= ======================================================
+Table               Entries Held
+=================== ======= ======================================================
+AR intake queue     2       From the AR handshake until the AR is split
+Read burst table    32      From the first piece of a burst until its last R beat
+Read piece table    64      From the split of a piece until its last R beat
+AW intake queue     2       From the AW handshake until its last W beat
+Write burst table   16      From the first W beat of a burst until its B
+Write data buffer   32      From the first W beat of a piece until it is complete
+=================== ======= ======================================================
+
+The AR at the head of the intake queue is split one piece per cycle, and
+each piece needs a free read piece entry, and the first piece of a burst a
+free read burst entry as well. A W beat that starts a piece needs a free
+write burst entry (for the first piece of a burst) and a write data buffer
+slot of its partition. Pieces that wait in a partition queue, for a
+tracker token, reorder space, an older burst of the same ID or R
+backpressure, keep their entries.
+
+One partition's pending pieces stop another partition's AR exactly when the
+read burst or read piece table is full at the moment an AR of any partition
+is at the head of the AR intake queue. That AR is not split, the ARs
+behind it wait, and s_arready falls once the intake queue is full. In the
+same way, an AW of another partition waits when the write burst table is
+full, or when the AW at the head of the AW channel needs a write data
+buffer slot that its partition cannot take. The reorder buffer and the
+write data buffer reserve space for each partition, but the burst and piece
+tables are not reserved, because on an in-order channel a reserve cannot
+help a partition whose AR is queued behind an AR that has no room.
+
+A partition is therefore never stopped by another partition's queued misses
+when the upstream keeps the following limit at each port, which AXI gives
+the port no means to enforce on one partition alone.
+
+* At most 32 read bursts and 64 read pieces are outstanding, counted from
+  the AR handshake to the last R beat.
+* At most 16 write bursts are outstanding, counted from the AW handshake to
+  the B handshake, and the write pieces whose data is buffered fit the
+  write data buffer: one slot for each partition and the shared slots for
+  the pieces above that.
+
+A partition that keeps within a share of these limits that the upstream
+assigns to it (for example an equal share of 2 read bursts and 4 read
+pieces per partition in the large build) is then never blocked by another
+partition that also keeps to its share.
 
 Data order
 ----------
