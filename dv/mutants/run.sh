@@ -2,9 +2,11 @@
 # ============================================================================
 # run.sh : apply each enabled mutant to a copy and run its test
 # ============================================================================
-# A mutant is killed when its test fails. A mutant that does not build, or
-# whose line is gone, is reported and fails the run so the table is kept
-# current. Survivors fail the run unless waived with a reason.
+# A mutant is killed when its test fails. A row whose test is an eqy script
+# passes only when the proof finishes with the mutant equivalent. A mutant
+# that does not build, or whose line is gone, is reported and fails the run
+# so the table is kept current. Survivors fail the run unless waived with a
+# reason.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -37,10 +39,11 @@ done | xargs -0 -n 6 -P "${jobs}" bash dv/mutants/run_one.sh "${out}" | tee -a "
 
 total=$(wc -l < "${results}")
 killed=$(grep -c ' KILLED$' "${results}" || true)
+equivalent=$(grep -c ' EQUIVALENT$' "${results}" || true)
 bad=0
 while read -r id verdict; do
     case "${verdict}" in
-        KILLED) ;;
+        KILLED | EQUIVALENT) ;;
         SURVIVED)
             if grep -q "^${id}	" "${waivers}" 2> /dev/null; then
                 echo "${id} survived, waived: $(grep "^${id}	" "${waivers}" | cut -f2)"
@@ -52,7 +55,7 @@ while read -r id verdict; do
     esac
 done < "${results}"
 
-echo "mutants: ${killed} of ${total} killed"
+echo "mutants: ${killed} of ${total} killed, ${equivalent} proved equivalent"
 if [ "${total}" -eq 0 ] || [ "${bad}" -ne 0 ]; then
     echo "mutants: FAIL"
     exit 1

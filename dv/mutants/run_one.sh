@@ -3,7 +3,9 @@
 # run_one.sh : build and test one mutant in its own copy
 # ============================================================================
 # Usage: run_one.sh OUT ID FILE LINE OLD NEW TEST
-# Prints the mutant's verdict: KILLED, SURVIVED, NOBUILD or GONE.
+# Prints the mutant's verdict: KILLED, SURVIVED, NOBUILD or GONE. A TEST
+# ending in .eqy is an equivalence proof of the mutant against the original
+# file, and its verdict is EQUIVALENT or NOTPROVED.
 set -uo pipefail
 
 out="$1" id="$2" file="$3" line="$4" old="$5" new="$6" test="$7"
@@ -20,6 +22,19 @@ fi
 if ! (cd "${dir}" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
           rtl/lint/waivers.vlt -f rtl/gk_slc_large.f --top-module gk_slc > mutant_build.log 2>&1); then
     echo "${id} NOBUILD"
+    exit 0
+fi
+
+if [[ "${test}" == *.eqy ]]; then
+    mkdir -p "${dir}/gold/$(dirname "${file}")"
+    cp "${file}" "${dir}/gold/${file}"
+    if (cd "${dir}" && timeout 1800 eqy -f -d eqy_work "${test}" > mutant_test.log 2>&1) &&
+        grep -q "Successfully proved designs equivalent" "${dir}/mutant_test.log"; then
+        echo "${id} EQUIVALENT"
+    else
+        echo "${id} NOTPROVED"
+    fi
+    rm -rf "${dir}/eqy_work"
     exit 0
 fi
 

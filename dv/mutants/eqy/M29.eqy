@@ -1,0 +1,19 @@
+# ============================================================================
+# M29.eqy : reorder space reset loop run one index past the partitions
+# ============================================================================
+# Run by run_one.sh in the mutant's copy, where gold/ holds the unmutated file
+[gold]
+read -sv -Irtl/include gold/rtl/port/gk_port_rd_slots.v rtl/lib/gk_prio_enc.v
+prep -top gk_port_rd_slots
+memory_map
+opt_clean
+
+[gate]
+read -sv -Irtl/include rtl/port/gk_port_rd_slots.v rtl/lib/gk_prio_enc.v
+prep -top gk_port_rd_slots
+memory_map
+opt_clean
+
+[strategy simple]
+use sat
+depth 1
