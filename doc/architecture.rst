@@ -42,9 +42,9 @@ handshake takes place is cycle 0, and the near AR is presented in cycle 8.
 ===== ============================= =====================================================
 Edge  Register                      Work in the cycle before it
 ===== ============================= =====================================================
-E0    AR intake FIFO                AR handshake
-E1    Port candidate register       Split into a piece, partition arbitration
-E2    Tracker lookup register (T1)  Allocation, bank arbitration
+E0    AR intake FIFO                AR handshake (bypassed when the queue is empty)
+E1    Port request skid             Split into a piece, partition arbitration
+E2    Tracker lookup register (T1)  Bank arbitration, entry number
 E3    Tag RAM output (T2)           Tag RAM read, pseudo-LRU read
 E4    T3                            SECDED decode, tracker and record searches issued
 E5    T4                            Tag compare, victim choice, forwarding
@@ -53,7 +53,9 @@ E7    T6                            Dispatch, decision to the tracker, row updat
 E8    Near AR register              Near port arbitration (an empty queue is bypassed)
 ===== ============================= =====================================================
 
-The tracker's lookup register is the T1 register of the bank, so the bank
+An AR that finds the intake queue empty is split in its handshake cycle,
+so the piece enters the port's request skid at the end of cycle 0. The
+tracker's lookup register is the T1 register of the bank, so the bank
 drives the tag RAM address straight from it.
 
 2.2 Slave port
@@ -67,11 +69,11 @@ piece of a burst belongs to one sector.
 Read pieces wait in one linked list per partition, threaded through a
 64-entry piece table. A weighted round robin over the partitions picks the
 piece sent to the tracker. A partition is eligible when its head piece's
-burst has no older burst of the same ID still sending, its alloc_ok bit is
-set, and it has reorder space. The reorder buffer holds 128 slots of 64
-bytes. Free slots are found by a priority encoder at one per cycle and
-staged four deep, so a piece of up to four blocks can be sent in one
-cycle. Returned beats are written by piece tag and beat number. A
+burst has no older burst of the same ID still sending, the port holds a
+tracker token of the partition, and it has reorder space. The reorder
+buffer holds 128 slots of 64 bytes. Free slots are found by a priority
+encoder at one per cycle and staged four deep, so a piece of up to four
+blocks can be sent in one cycle. Returned beats are written by piece tag and beat number. A
 sequencer returns one 32-byte R beat per cycle and starts a burst only
 when its first piece has all its data, so bursts are never interleaved.
 Same-ID order is kept by a dependency vector per burst, taken when the
@@ -85,18 +87,54 @@ pieces end at wrap points. A piece joins its partition's list once its last
 chunk is written. B is returned in AW order per ID once every piece of the
 burst has completed.
 
-2.3 Tracker and bank arbitration
---------------------------------
+2.3 Port to tracker interface
+-----------------------------
 
-A tracker entry is allocated when the tracker accepts a piece and freed
-when the piece is done. The tracker holds the entries less the two entry
-numbers kept for maintenance. A partition may allocate while it holds
-fewer entries than its reserve, or while the shared part of the pool has a
-free entry. The alloc_ok bits only steer the ports' partition choice; the
-tracker itself refuses a piece whose partition cannot allocate. Each bank
-arbiter rotates over woken chain heads, due replays and new port pieces,
-and takes port pieces round robin over the ports. A port piece that wins
-goes straight into the bank's lookup register, which is T1.
+The read and the write side of a port each offer the piece chosen by their
+weighted round robin, and the port loads one of them per cycle, in turn,
+into a two-entry request skid. A piece is loaded only while the skid held
+fewer than two pieces at the start of the cycle, so the tracker's take
+reaches only the skid pointers and never the partition arbiters. With two
+entries a port still loads and the tracker still takes one piece per
+cycle.
+
+A port loads a piece only under a token of its partition. The tracker's
+pool keeps, per port, a reserve token bit for each partition and one
+shared token bit, and it gives tokens from registered counts: the entries
+held by each partition, the pieces loaded at the ports and not yet taken,
+and the tokens already given. A reserve token of p is given to a port that
+wants p (a registered bit from the port) while those counts for p are below
+its reserve, and a shared token while the shared part has room, each in
+rotating port order. A load spends the partition's reserve token if the
+port holds one and the shared token otherwise, and the pool gives a new
+token at the same edge if there is room, so a port with room can load
+every cycle. A shared token stays at an idle port, so the first piece of a
+read after an idle period loads without waiting and the read-hit budget
+keeps its 8 cycles. Because every loaded piece has been counted, the
+tracker never refuses a piece for want of room. It only waits for a free
+entry number when a commit has raised the reserves above the entries that
+are free.
+
+The signals between the port and the tracker start or end at a register as
+listed below.
+
+====================== ================ ==============================================
+Signal                 Direction        Register
+====================== ================ ==============================================
+req_* (skid head)      Port to tracker  Starts at the port's skid
+want                   Port to tracker  Starts at the port's want register
+load_valid, load_part  Port to tracker  Ends at the pool's token and count registers
+port_ok                Tracker to port  Starts at the pool's token registers
+req_ready              Tracker to port  Ends at the port's skid pointers
+====================== ================ ==============================================
+
+A tracker entry is allocated when a bank arbiter takes a port piece and
+freed when the piece is done. The tracker holds the entries less the two
+entry numbers kept for maintenance. Each bank arbiter rotates over woken
+chain heads, due replays and port pieces, and takes port pieces round
+robin over the ports. A port piece that wins goes straight into the bank's
+lookup register, which is T1, with the entry number picked in port order
+from the free entries.
 
 2.4 Sector chains and ownership
 -------------------------------
@@ -189,6 +227,7 @@ The sizes of the main queues and tables are listed below.
 ================================= ======== ==========================================
 Structure                         Entries  Note
 ================================= ======== ==========================================
+Request skid per port             2        Pieces loaded for the tracker
 Read pieces per port              64       Tags of the reorder buffer
 Read bursts per port              32
 Reorder slots per port            128      64 bytes each, 4 reserved per partition

@@ -631,8 +631,12 @@ dispatched to near memory. Every other piece is done when the fill and
 eviction engine reports it complete. The pool that partitions can use is
 TRACKERS.POOL, which is the number of entries less the two that the
 maintenance engine reserves. The shared part of the pool is the pool less
-the sum of PART_RESERVE. A partition p holding H_p entries may allocate an
-entry when H_p < PART_RESERVE_p, or when the shared part has a free entry.
+the sum of PART_RESERVE. A port may send a piece of partition p when the
+entries of p, the pieces of p sent and not yet allocated, and the reserve
+tokens of p at the ports number fewer than PART_RESERVE_p, or when the port
+holds a shared token. Each port keeps at most one shared token, also while
+it is idle, so up to SLAVE_PORTS entries of the shared part are held as
+tokens.
 
 Ingress arbitration
 -------------------
@@ -647,7 +651,8 @@ way separately, and the port takes the read and the write choice in turn
 when both are present. A piece at the head of its queue is eligible only
 when all of the following hold.
 
-* Its partition may allocate a tracker entry.
+* The port holds a tracker token of its partition (see the section on the
+  reserved-tracker bound).
 * A read piece has space in the port's read reorder buffer, and a write
   piece has space for its data in the port's write data buffer.
 * No older request of the same port, ID and direction waits in another
@@ -667,39 +672,55 @@ first W beat and frees it when the piece is complete.
 Reserved-tracker bound
 ----------------------
 
+A port loads a piece for the tracker only while it holds a token of the
+piece's partition, and a loaded piece is never refused. The tracker gives
+a port a reserve token of p when the port has a piece of p waiting and p's
+entries, loaded pieces and reserve tokens are below PART_RESERVE_p, and it
+gives shared tokens, valid for any partition, while the shared part has
+room for them. Tokens are given from registered counts, so a token arrives
+at most two cycles after the piece of p reaches the head of its queue.
+
 A partition p with a piece at the head of one of its queues at a port gets
 a tracker entry within T_p cycles, where::
 
-    T_p = 2 * (G_p + 1) * (3 * SLAVE_PORTS + 1) + 2
+    T_p = 2 * (G_p + 2) * (3 * SLAVE_PORTS + 1) + 2
     G_p = sum of max(PART_WEIGHT_q, 1) over the partitions q other than p
 
 Each bank arbiter rotates over three kinds of requester (woken chain heads,
 due replays and port requests) and takes port requests round robin over the
-ports, so a port request is accepted within 3 * SLAVE_PORTS + 1 cycles.
-The port's weighted round robin grants at most G_p pieces of other
-partitions before p, and the port alternates between its read and write
-choice, which gives the factor 2. The bound is counted from the cycle in
-which the piece reaches the head of its queue to the cycle in which its
-entry is allocated. It holds under these assumptions.
+ports, so the piece at the head of a port's two-entry request queue is
+taken within 3 * SLAVE_PORTS + 1 cycles. Once p holds its token, the port's
+weighted round robin loads at most G_p pieces of other partitions of the
+same direction before p, and the port alternates between its read and its
+write choice, so at most 2 * G_p + 1 pieces are loaded ahead of p's piece,
+behind at most two pieces already queued. The piece is therefore taken
+after at most 2 * G_p + 4 takes. The two further cycles are the token. The
+bound is counted from the cycle in which the piece reaches the head of its
+queue to the cycle in which its entry is allocated. It holds under these
+assumptions.
 
-* H_p < PART_RESERVE_p when the piece reaches the head of its queue.
+* C_p + W_p <= PART_RESERVE_p while the piece waits, where C_p counts the
+  entries of p and the pieces of p loaded at the ports, and W_p is the
+  number of ports at which a piece of p is at the head of a queue.
 * The reserved reorder slots (or the reserved write data slot) of p at that
   port are free.
 * No older request of the same port, ID and direction waits in another
   partition queue.
 * Every bank accepts one lookup per cycle.
-* A piece of another partition that the port presents is accepted, because
-  its partition could allocate when the port chose it.
-* The weights do not change while the piece waits.
+* The weights and reserves do not change while the piece waits.
 
 The bound for the reset weights and for one weighted case is given below.
 
 ===================================== ============ ============
 Weights                               Large build  Small build
 ===================================== ============ ============
-All 1 (reset)                         418 cycles   114 cycles
-All 15                                5,878 cycles 1,486 cycles
+All 1 (reset)                         444 cycles   128 cycles
+All 15                                5,904 cycles 1,500 cycles
 ===================================== ============ ============
+
+A commit that raises the reserves above the entries that are free can make
+a loaded piece wait for an entry to be released. The bound does not hold
+until the entries held above the new reserves have been released.
 
 Far-memory bandwidth shares
 ===========================

@@ -8,8 +8,8 @@
 // ============================================================================
 // The environment is constrained as follows. Reset is asserted in the first
 // cycle only and the initialization walk is over. Reserves are fixed and sum
-// to at most the entry count. A port holds a presented request until it is
-// taken. A bank decides only lookups it has accepted, decides CHAIN only for
+// to at most the entry count. A port loads a piece only under a token of its
+// partition and holds the presented piece until it is taken. A bank decides only lookups it has accepted, decides CHAIN only for
 // a lookup issued without the head flag, and lets such a lookup own only when
 // no other entry of its sector is chained. Completions name dispatched
 // entries. Banks may drop lk_ready at will. Exclusivity is proved by
@@ -277,15 +277,14 @@ module gk_tracker_props #(
   // ==========================================================================
   // Reserved-tracker bound
   // ==========================================================================
-  // Waiting is counted in cycles where every bank takes a lookup.
+  // Every presented piece, whatever its partition's count, is taken within
+  // BOUND cycles in which every bank takes a lookup, because a loaded piece
+  // always finds a free entry. Waiting is counted in such cycles only.
   reg     [  WAIT_W-1:0] waited      [0:NUM_PART-1];
   reg     [NUM_PART-1:0] presented;
   reg     [NUM_PART-1:0] granted;
-  reg     [NUM_PART-1:0] below;
-  reg     [   ENTRY_W:0] count;
   integer                bound_part;
   integer                bound_port;
-  integer                bound_entry;
   integer                wait_part;
 
   always @(*) begin
@@ -298,18 +297,12 @@ module gk_tracker_props #(
           if (sp_req_ready[bound_port]) granted[bound_part] = 1'b1;
         end
       end
-      count = 0;
-      for (bound_entry = 0; bound_entry < ENTRIES; bound_entry = bound_entry + 1) begin
-        if (entry_valid[bound_entry] && entry_part[bound_entry*PART_W+:PART_W] == bound_part)
-          count = count + 1'b1;
-      end
-      below[bound_part] = (count < cfg_reserve[bound_part*RES_W+:RES_W]);
     end
   end
 
   always @(posedge clk) begin
     for (wait_part = 0; wait_part < NUM_PART; wait_part = wait_part + 1) begin
-      if (!rst_n || !presented[wait_part] || granted[wait_part] || !below[wait_part])
+      if (!rst_n || !presented[wait_part] || granted[wait_part])
         waited[wait_part] <= 0;
       else if (&lk_ready && waited[wait_part] != {WAIT_W{1'b1}})
         waited[wait_part] <= waited[wait_part] + 1'b1;
@@ -377,45 +370,86 @@ bind gk_tracker gk_tracker_props #(
 );
 
 // ============================================================================
-// Pool estimates never exceed the true room, bound inside the pool
+// Token accounting, bound inside the pool
 // ============================================================================
+// Every partition's claim (entries, loaded pieces, reserve tokens) is kept
+// within max(reserve, claim) summed with the shared tokens, and that sum
+// never exceeds the entries, so a loaded piece always finds a free entry.
+// A port that has wanted p for a cycle while p's reserve has room for
+// every wanting port holds p's token.
 module gk_tracker_pool_props #(
     parameter NUM_SP   = 2,
     parameter NUM_PART = 2,
     parameter ENTRIES  = 4,
     parameter ENTRY_W  = 2,
-    parameter ROOM_W   = 3,
-    parameter SP_W     = 2
+    parameter SP_W     = 2,
+    parameter LOAD_W   = 3
 ) (
+    input logic                              clk,
     input logic                              rst_n,
     input logic [NUM_PART*`GK_RESERVE_W-1:0] cfg_reserve,
+    input logic [           NUM_SP*NUM_PART-1:0] want,
+    input logic [           NUM_SP*NUM_PART-1:0] port_ok,
+    input logic [           NUM_SP*NUM_PART-1:0] rtok_reg,
+    input logic [                    NUM_SP-1:0] stok_reg,
     input logic [  NUM_PART*(ENTRY_W+1)-1:0] held,
-    input logic [                ROOM_W-1:0] room_a_reg      [0:NUM_PART-1],
-    input logic [                  SP_W-1:0] alloc_count_reg [0:NUM_PART-1],
-    input logic [                ROOM_W-1:0] shared_a_reg,
-    input logic [                  SP_W-1:0] shared_count_reg
+    input logic [                LOAD_W-1:0] loaded_reg      [0:NUM_PART-1],
+    input logic [                  SP_W-1:0] reserve_room    [0:NUM_PART-1]
 );
 
   localparam RES_W = `GK_RESERVE_W;
 
 `ifdef GK_PROVE_BOUND
   integer        part;
-  reg     [15:0] claimed;
-  reg     [15:0] held_part;
+  integer        port;
+  reg     [15:0] claim;
+  reg     [15:0] total;
   reg     [15:0] reserve_part;
-  reg     [15:0] room;
+  reg     [15:0] wanting;
+  reg     [NUM_SP*NUM_PART-1:0] want_prev;
+  reg     [15:0] wanting_prev [0:NUM_PART-1];
+  reg     [15:0] room_prev    [0:NUM_PART-1];
+  reg            started = 1'b0;
+
   always @(*) begin
     if (rst_n) begin
-      claimed = 0;
+      total = 0;
       for (part = 0; part < NUM_PART; part = part + 1) begin
-        held_part    = held[part*(ENTRY_W+1)+:ENTRY_W+1];
+        claim        = held[part*(ENTRY_W+1)+:ENTRY_W+1] + loaded_reg[part];
         reserve_part = cfg_reserve[part*RES_W+:RES_W];
-        room         = (reserve_part > held_part) ? reserve_part - held_part : 0;
-        claimed      = claimed + ((reserve_part > held_part) ? reserve_part : held_part);
-        assert (room_a_reg[part] <= room + alloc_count_reg[part]);
+        for (port = 0; port < NUM_SP; port = port + 1) begin
+          if (rtok_reg[port*NUM_PART+part]) claim = claim + 1;
+        end
+        total = total + ((reserve_part > claim) ? reserve_part : claim);
       end
-      assert (claimed <= ENTRIES);
-      assert (shared_a_reg <= ENTRIES - claimed + shared_count_reg);
+      for (port = 0; port < NUM_SP; port = port + 1) begin
+        if (stok_reg[port]) total = total + 1;
+      end
+      assert (total <= ENTRIES);
+    end
+  end
+
+  always @(posedge clk) begin
+    started   <= rst_n;
+    want_prev <= want;
+    for (part = 0; part < NUM_PART; part = part + 1) begin
+      wanting = 0;
+      for (port = 0; port < NUM_SP; port = port + 1) begin
+        if (want[port*NUM_PART+part]) wanting = wanting + 1;
+      end
+      wanting_prev[part] <= wanting;
+      room_prev[part]    <= reserve_room[part];
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && started) begin
+      for (part = 0; part < NUM_PART; part = part + 1) begin
+        for (port = 0; port < NUM_SP; port = port + 1) begin
+          if (want_prev[port*NUM_PART+part] && room_prev[part] >= wanting_prev[part])
+            assert (port_ok[port*NUM_PART+part]);
+        end
+      end
     end
   end
 `endif
@@ -427,16 +461,19 @@ bind gk_tracker_pool gk_tracker_pool_props #(
     .NUM_PART(NUM_PART),
     .ENTRIES (ENTRIES),
     .ENTRY_W (ENTRY_W),
-    .ROOM_W  (ROOM_W),
-    .SP_W    (SP_W)
+    .SP_W    (SP_W),
+    .LOAD_W  (LOAD_W)
 ) u_pool_props (
-    .rst_n           (rst_n),
-    .cfg_reserve     (cfg_reserve),
-    .held            (held),
-    .room_a_reg      (room_a_reg),
-    .alloc_count_reg (alloc_count_reg),
-    .shared_a_reg    (shared_a_reg),
-    .shared_count_reg(shared_count_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_reserve (cfg_reserve),
+    .want        (want),
+    .port_ok     (port_ok),
+    .rtok_reg    (rtok_reg),
+    .stok_reg    (stok_reg),
+    .held        (held),
+    .loaded_reg  (loaded_reg),
+    .reserve_room(reserve_room)
 );
 
 // ============================================================================
@@ -450,6 +487,9 @@ module gk_tracker_formal (
     input logic [ 1:0] sp_req_write,
     input logic [ 5:0] sp_req_sector,
     input logic [ 1:0] sp_req_part,
+    input logic [ 3:0] sp_want,
+    input logic [ 1:0] sp_load_valid,
+    input logic [ 1:0] sp_load_part,
     input logic [ 3:0] lk_ready,
     input logic [ 3:0] dec_valid,
     input logic [ 7:0] dec_entry,
@@ -473,15 +513,19 @@ module gk_tracker_formal (
     4'd0
   };
 
-  wire [1:0] alloc_ok;
+  wire [3:0] sp_port_ok;
   wire [1:0] sp_req_ready;
 
-  // Ports hold a request until it is taken
+  // Each port loads a piece only under a token of its partition and only
+  // while nothing is presented, presents it from the next cycle, and holds
+  // it until it is taken. Nothing is presented without a load.
   reg       first = 1'b1;
   reg [1:0] pending;
   reg [5:0] pending_sector;
   reg [1:0] pending_part;
   reg [1:0] pending_write;
+  reg [1:0] loaded;
+  reg [1:0] loaded_part;
 
   always @(posedge clk) begin
     first          <= 1'b0;
@@ -489,16 +533,29 @@ module gk_tracker_formal (
     pending_sector <= sp_req_sector;
     pending_part   <= sp_req_part;
     pending_write  <= sp_req_write;
+    loaded         <= rst_n ? sp_load_valid : 2'b00;
+    loaded_part    <= sp_load_part;
   end
 
   integer sp;
   always @(*) begin
     for (sp = 0; sp < 2; sp = sp + 1) begin
-      if (!first && pending[sp]) begin
-        assume (sp_req_valid[sp]);
-        assume (sp_req_sector[sp*3+:3] == pending_sector[sp*3+:3]);
-        assume (sp_req_part[sp] == pending_part[sp]);
-        assume (sp_req_write[sp] == pending_write[sp]);
+      if (first || !rst_n) begin
+        assume (!sp_req_valid[sp]);
+        assume (!sp_load_valid[sp]);
+      end else begin
+        assume (sp_req_valid[sp] == (pending[sp] || loaded[sp]));
+        if (pending[sp]) begin
+          assume (sp_req_sector[sp*3+:3] == pending_sector[sp*3+:3]);
+          assume (sp_req_part[sp] == pending_part[sp]);
+          assume (sp_req_write[sp] == pending_write[sp]);
+        end else if (loaded[sp]) begin
+          assume (sp_req_part[sp] == loaded_part[sp]);
+        end
+        if (sp_load_valid[sp]) begin
+          assume (!sp_req_valid[sp]);
+          assume (sp_port_ok[sp*2+sp_load_part[sp]]);
+        end
       end
     end
   end
@@ -518,7 +575,10 @@ module gk_tracker_formal (
       .rst_n            (rst_n),
       .init_busy        (1'b0),
       .cfg_reserve      (cfg_reserve),
-      .alloc_ok         (alloc_ok),
+      .sp_want          (sp_want),
+      .sp_load_valid    (sp_load_valid),
+      .sp_load_part     ({3'd0, sp_load_part[1], 3'd0, sp_load_part[0]}),
+      .sp_port_ok       (sp_port_ok),
       .sp_req_valid     (sp_req_valid),
       .sp_req_ready     (sp_req_ready),
       .sp_req_write     (sp_req_write),

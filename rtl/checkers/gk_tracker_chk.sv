@@ -19,6 +19,9 @@ module gk_tracker_chk #(
     input logic [           NUM_SP-1:0] sp_req_valid,
     input logic [           NUM_SP-1:0] sp_req_ready,
     input logic [NUM_SP*`GK_PART_W-1:0] sp_req_part,
+    input logic [  NUM_SP*NUM_PART-1:0] sp_port_ok,
+    input logic [           NUM_SP-1:0] sp_load_valid,
+    input logic [NUM_SP*`GK_PART_W-1:0] sp_load_part,
     input logic [   NUM_SP*ENTRY_W-1:0] pick_entry,
 
     input logic [               BANKS-1:0] lk_valid,
@@ -260,6 +263,18 @@ module gk_tracker_chk #(
   end
 
   // ==========================================================================
+  // Tokens
+  // ==========================================================================
+  // A port loads a piece only under a token of its partition, and a presented
+  // piece always finds a free entry number once reserves fit in the entries
+  for (genvar sp = 0; sp < NUM_SP; sp++) begin : g_token
+    a_load_token :
+    assert property (@(posedge clk) disable iff (!rst_n) sp_load_valid[sp] |->
+        int'(sp_load_part[sp*PART_W+:PART_W]) < NUM_PART &&
+        sp_port_ok[sp*NUM_PART+int'(sp_load_part[sp*PART_W+:PART_W])]);
+  end
+
+  // ==========================================================================
   // Reserve accounting
   // ==========================================================================
   int unsigned model_held   [NUM_PART];
@@ -307,16 +322,11 @@ module gk_tracker_chk #(
   // classes (waiting heads, the oldest due replay, port requests) and then
   // over ports, so a held port request wins within 3 * NUM_SP grants.
   //
-  // Behind the slave port's weighted round robin (gk_wrr_arb), p waits for at
-  // most G = sum over j != p of max(weight[j], 1) requests of other
-  // partitions. Each is accepted within 3 * NUM_SP lookup-ready cycles when
-  // the port presents only partitions whose alloc_ok bit is set and withdraws
-  // a request whose bit falls. A request is refused with its bit set only
-  // when other ports take the last room in the same cycle, and the bit then
-  // falls. A waiting request of p therefore gets an entry within
-  // (G + 1) * 3 * NUM_SP + 2 cycles, two cycles being the alloc_ok register
-  // and its estimate. With every weight at 15 that is 2,714 cycles in the
-  // large build (G = 225) and 638 in the small build (G = 105).
+  // A loaded piece was counted against its partition's reserve or the shared
+  // part when its token was given, so it is never refused and the wait
+  // above holds for every presented piece. The wait behind the slave port's
+  // weighted round robin is measured by the port unit test against the
+  // specification's reserved-tracker bound.
   for (genvar part = 0; part < NUM_PART; part++) begin : g_bound
     logic        presented;
     logic        granted;
@@ -365,6 +375,9 @@ bind gk_tracker gk_tracker_chk #(
     .sp_req_valid (sp_req_valid),
     .sp_req_ready (sp_req_ready),
     .sp_req_part  (sp_req_part),
+    .sp_port_ok   (sp_port_ok),
+    .sp_load_valid(sp_load_valid),
+    .sp_load_part (sp_load_part),
     .pick_entry   (pick_entry),
     .lk_valid     (lk_valid),
     .lk_ready     (lk_ready),

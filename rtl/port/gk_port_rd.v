@@ -33,7 +33,8 @@ module gk_port_rd #(
     // Configuration and tracker status
     // ------------------------------------------------------------------------
     input  wire [NUM_PART*`GK_WEIGHT_W-1:0] cfg_weight,
-    input  wire [NUM_PART-1:0]              alloc_ok,
+    input  wire [NUM_PART-1:0]              port_ok,
+    output wire [NUM_PART-1:0]              want,
 
     // ------------------------------------------------------------------------
     // Sub-request candidate
@@ -207,15 +208,14 @@ module gk_port_rd #(
 
     wire [NUM_PART-1:0]     eligible;
     wire [PART_IDX_W-1:0]   grant_idx;
-    wire                    cand_load;
     wire                    send_new;
     wire [PIECE_W-1:0]      send_idx;
     wire                    new_enqueue;
     wire [`GK_PART_W-1:0]   new_part;
     wire                    new_sendable;
 
-    reg                     cand_valid_reg;
-    reg  [PIECE_W-1:0]      cand_idx_reg;
+    wire                    offer_new;
+    wire                    send_fire;
 
     wire [2:0]              stage_count;
     wire [4*SLOT_W-1:0]     stage_slots;
@@ -223,7 +223,6 @@ module gk_port_rd #(
 
     assign new_part     = ar_part;
     assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : (new_dep_send == 0));
-    assign cand_load    = !cand_valid_reg || cand_take;
 
     generate
         for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
@@ -237,9 +236,9 @@ module gk_port_rd #(
             assign need     = q_busy_reg[part] ? ({1'b0, p_last_reg[head]} - {1'b0, p_first_reg[head]} + 3'd1)
                                                : ({1'b0, new_last} - {1'b0, new_first} + 3'd1);
             assign sendable = q_busy_reg[part] ? b_send_clear[p_burst_reg[head]] : new_sendable;
-            assign eligible[part] = (q_busy_reg[part] || from_new) && sendable && alloc_ok[part]
-                                    && (stage_count >= need)
-                                    && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]) && cand_load;
+            assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
+                                && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]);
+            assign eligible[part] = want[part] && port_ok[part];
         end
     endgenerate
 
@@ -252,20 +251,21 @@ module gk_port_rd #(
         .rst_n     (rst_n),
         .req       (eligible),
         .weight    (cfg_weight),
-        .advance   (|eligible),
+        .advance   (send_fire),
         .grant     (),
         .grant_idx (grant_idx)
     );
 
     wire [`GK_PART_W-1:0] grant_part = {{(`GK_PART_W-PART_IDX_W){1'b0}}, grant_idx};
 
-    assign send_new    = (|eligible) && !q_busy_reg[grant_idx] && new_valid && (new_part == grant_part);
+    assign offer_new   = !q_busy_reg[grant_idx];
+    assign send_new    = send_fire && offer_new;
     assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
     assign new_enqueue = new_valid && !send_new;
 
     wire [2:0] send_need = {1'b0, p_last_reg[send_idx]} - {1'b0, p_first_reg[send_idx]} + 3'd1;
     wire [2:0] sent_need = send_new ? ({1'b0, new_last} - {1'b0, new_first} + 3'd1) : send_need;
-    wire       send_fire = |eligible;
+    assign     send_fire = (|eligible) && cand_take;
 
     // Output sequencer state, used by the release logic below
     reg                     o_busy_reg;
@@ -362,7 +362,6 @@ module gk_port_rd #(
             p_has_next_reg   <= {PIECES{1'b0}};
             q_busy_reg       <= {NUM_PART{1'b0}};
             s_rcvd_reg       <= {SLOTS{1'b0}};
-            cand_valid_reg   <= 1'b0;
         end else begin
             // Burst start
             if (err_start || split_start) begin
@@ -406,9 +405,6 @@ module gk_port_rd #(
             end
             if (rsp_valid) begin
                 s_rcvd_reg[rsp_slot] <= 1'b1;
-            end
-            if (cand_load) begin
-                cand_valid_reg <= send_fire;
             end
 
             // Candidate register
@@ -469,18 +465,15 @@ module gk_port_rd #(
                 q_tail_reg[index] <= new_idx;
             end
         end
-
-        if (cand_load && send_fire) begin
-            cand_idx_reg <= send_idx;
-        end
     end
 
-    assign cand_valid      = cand_valid_reg;
-    assign cand_tag        = {{(`GK_PORT_TAG_W-PIECE_W){1'b0}}, cand_idx_reg};
-    assign cand_ssaddr     = p_ssaddr_reg[cand_idx_reg];
-    assign cand_part       = p_part_reg[cand_idx_reg];
-    assign cand_beat_first = p_first_reg[cand_idx_reg];
-    assign cand_beat_last  = p_last_reg[cand_idx_reg];
+    // A piece split in this cycle is offered before its table entry is written
+    assign cand_valid      = |eligible;
+    assign cand_tag        = {{(`GK_PORT_TAG_W-PIECE_W){1'b0}}, send_idx};
+    assign cand_ssaddr     = offer_new ? new_ssaddr : p_ssaddr_reg[send_idx];
+    assign cand_part       = grant_part;
+    assign cand_beat_first = offer_new ? new_first : p_first_reg[send_idx];
+    assign cand_beat_last  = offer_new ? new_last : p_last_reg[send_idx];
     assign rsp_ready       = 1'b1;
 
     // ========================================================================
@@ -594,6 +587,6 @@ module gk_port_rd #(
         .s_ruser      (s_ruser)
     );
 
-    assign idle = !ar_valid && !(|b_valid_reg) && !cand_valid_reg;
+    assign idle = !ar_valid && !(|b_valid_reg);
 
 endmodule

@@ -35,7 +35,8 @@ module gk_port_wr #(
     // Configuration and tracker status
     // ------------------------------------------------------------------------
     input  wire [NUM_PART*`GK_WEIGHT_W-1:0] cfg_weight,
-    input  wire [NUM_PART-1:0]              alloc_ok,
+    input  wire [NUM_PART-1:0]              port_ok,
+    output wire [NUM_PART-1:0]              want,
 
     // ------------------------------------------------------------------------
     // Sub-request candidate
@@ -411,13 +412,10 @@ module gk_port_wr #(
     reg  [NUM_PART-1:0]     q_busy_reg;
     reg  [SLOT_W-1:0]       q_head_reg [0:NUM_PART-1];
     reg  [SLOT_W-1:0]       q_tail_reg [0:NUM_PART-1];
-    reg                     cand_valid_reg;
-    reg  [SLOT_W-1:0]       cand_idx_reg;
 
     wire [NUM_PART-1:0]     eligible;
     wire [PART_IDX_W-1:0]   grant_idx;
     wire [`GK_PART_W-1:0]   grant_part;
-    wire                    cand_load;
     wire                    send_fire;
     wire                    send_new;
     wire [SLOT_W-1:0]       send_idx;
@@ -425,7 +423,6 @@ module gk_port_wr #(
     wire [`GK_PART_W-1:0]   done_part;
     wire                    done_sendable;
 
-    assign cand_load     = !cand_valid_reg || cand_take;
     assign done_part     = p_part_reg[done_slot];
     assign done_sendable = (b_dep_send_reg[p_burst_reg[done_slot]] == 0);
 
@@ -434,8 +431,8 @@ module gk_port_wr #(
             wire from_done = !q_busy_reg[part] && piece_done && (done_part == part);
             wire sendable  = q_busy_reg[part] ? (b_dep_send_reg[p_burst_reg[q_head_reg[part]]] == 0)
                                               : done_sendable;
-            assign eligible[part] = (q_busy_reg[part] || from_done) && sendable && alloc_ok[part]
-                                    && cand_load;
+            assign want[part]     = (q_busy_reg[part] || from_done) && sendable;
+            assign eligible[part] = want[part] && port_ok[part];
         end
     endgenerate
 
@@ -448,13 +445,13 @@ module gk_port_wr #(
         .rst_n     (rst_n),
         .req       (eligible),
         .weight    (cfg_weight),
-        .advance   (|eligible),
+        .advance   (send_fire),
         .grant     (),
         .grant_idx (grant_idx)
     );
 
     assign grant_part   = {{(`GK_PART_W-PART_IDX_W){1'b0}}, grant_idx};
-    assign send_fire    = |eligible;
+    assign send_fire    = (|eligible) && cand_take;
     assign send_new     = send_fire && !q_busy_reg[grant_idx];
     assign send_idx     = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : done_slot;
     assign done_enqueue = piece_done && !send_new;
@@ -513,7 +510,6 @@ module gk_port_wr #(
             b_split_done_reg <= {BURSTS{1'b0}};
             p_valid_reg      <= {SLOTS{1'b0}};
             q_busy_reg       <= {NUM_PART{1'b0}};
-            cand_valid_reg   <= 1'b0;
             bout_valid_reg   <= 1'b0;
             shared_used_reg  <= {(SLOT_W+1){1'b0}};
             for (index = 0; index < NUM_PART; index = index + 1) begin
@@ -595,9 +591,6 @@ module gk_port_wr #(
                 end
             end
 
-            if (cand_load) begin
-                cand_valid_reg <= send_fire;
-            end
             if (bout_load) begin
                 bout_valid_reg <= |b_eligible;
             end
@@ -650,22 +643,24 @@ module gk_port_wr #(
             end
         end
 
-        if (cand_load && send_fire) begin
-            cand_idx_reg <= send_idx;
-        end
         if (bout_load && |b_eligible) begin
             bout_burst_reg <= b_pick;
         end
     end
 
-    assign cand_valid      = cand_valid_reg;
-    assign cand_tag        = {{(`GK_PORT_TAG_W-SLOT_W){1'b0}}, cand_idx_reg};
-    assign cand_ssaddr     = p_ssaddr_reg[cand_idx_reg];
-    assign cand_part       = p_part_reg[cand_idx_reg];
-    assign cand_beat_first = p_first_reg[cand_idx_reg];
-    assign cand_beat_last  = p_last_reg[cand_idx_reg];
-    assign cand_full       = &p_full_reg[cand_idx_reg];
+    // A piece whose last chunk is flushed in this cycle is offered with that
+    // chunk's full bit taken from the staging register
+    wire [7:0] offer_full = p_full_reg[send_idx]
+                            | ((q_busy_reg[grant_idx] || !(&st_strb_reg)) ? 8'd0 : (8'd1 << st_chunk_reg));
 
-    assign idle = !aw_valid && !(|b_valid_reg) && !cand_valid_reg && !st_valid_reg;
+    assign cand_valid      = |eligible;
+    assign cand_tag        = {{(`GK_PORT_TAG_W-SLOT_W){1'b0}}, send_idx};
+    assign cand_ssaddr     = p_ssaddr_reg[send_idx];
+    assign cand_part       = grant_part;
+    assign cand_beat_first = p_first_reg[send_idx];
+    assign cand_beat_last  = p_last_reg[send_idx];
+    assign cand_full       = &offer_full;
+
+    assign idle = !aw_valid && !(|b_valid_reg) && !st_valid_reg;
 
 endmodule

@@ -47,10 +47,13 @@ module gk_slave_port #(
     output wire                          s_ruser,
 
     // ------------------------------------------------------------------------
-    // Configuration and tracker status
+    // Configuration and entry tokens
     // ------------------------------------------------------------------------
     input  wire [NUM_PART*`GK_WEIGHT_W-1:0] cfg_weight,
-    input  wire [NUM_PART-1:0]           alloc_ok,
+    input  wire [NUM_PART-1:0]           port_ok,
+    output wire [NUM_PART-1:0]           want,
+    output wire                          load_valid,
+    output wire [`GK_PART_W-1:0]         load_part,
 
     // ------------------------------------------------------------------------
     // Sub-requests to the tracker
@@ -98,6 +101,7 @@ module gk_slave_port #(
     // Read side
     // ========================================================================
     wire                        rd_cand_valid;
+    wire [NUM_PART-1:0]         rd_want;
     wire                        rd_cand_take;
     wire [`GK_SSADDR_W-1:0]     rd_cand_ssaddr;
     wire [`GK_PART_W-1:0]       rd_cand_part;
@@ -128,7 +132,8 @@ module gk_slave_port #(
         .s_rlast         (s_rlast),
         .s_ruser         (s_ruser),
         .cfg_weight      (cfg_weight),
-        .alloc_ok        (alloc_ok),
+        .port_ok         (port_ok),
+        .want            (rd_want),
         .cand_valid      (rd_cand_valid),
         .cand_take       (rd_cand_take),
         .cand_ssaddr     (rd_cand_ssaddr),
@@ -150,6 +155,7 @@ module gk_slave_port #(
     // Write side
     // ========================================================================
     wire                        wr_cand_valid;
+    wire [NUM_PART-1:0]         wr_want;
     wire                        wr_cand_take;
     wire [`GK_SSADDR_W-1:0]     wr_cand_ssaddr;
     wire [`GK_PART_W-1:0]       wr_cand_part;
@@ -183,7 +189,8 @@ module gk_slave_port #(
         .s_bid           (s_bid),
         .s_bresp         (s_bresp),
         .cfg_weight      (cfg_weight),
-        .alloc_ok        (alloc_ok),
+        .port_ok         (port_ok),
+        .want            (wr_want),
         .cand_valid      (wr_cand_valid),
         .cand_take       (wr_cand_take),
         .cand_ssaddr     (wr_cand_ssaddr),
@@ -204,42 +211,71 @@ module gk_slave_port #(
     );
 
     // ========================================================================
-    // Read and write candidates share the tracker request, alternating
+    // Request skid
     // ========================================================================
-    // A request waiting for the tracker is held until it is taken
-    reg  write_turn_reg;
-    reg  held_reg;
-    reg  held_write_reg;
-    wire pick_write;
+    // The read and write choices are loaded in turn into a two-entry skid
+    // that presents its head to the tracker. Loading depends only on the
+    // registered fill, so the tracker's take never reaches the partition
+    // arbiters, and two entries keep one piece per cycle flowing.
+    localparam REQ_W = 1 + `GK_SSADDR_W + `GK_PART_W + `GK_PORT_TAG_W + 2 * `GK_BEAT_W + 1;
 
-    assign pick_write   = held_reg ? held_write_reg
-                                   : (wr_cand_valid && (!rd_cand_valid || write_turn_reg));
-    assign rd_cand_take = req_ready && rd_cand_valid && !pick_write;
-    assign wr_cand_take = req_ready && pick_write;
+    reg  [1:0]          skid_count_reg;
+    reg                 skid_head_reg;
+    reg                 skid_tail_reg;
+    reg  [REQ_W-1:0]    skid_data_reg [0:1];
+    reg                 write_turn_reg;
+    reg  [NUM_PART-1:0] want_reg;
+    wire                pick_write;
+    wire                load;
+    wire                pop;
+    wire [REQ_W-1:0]    load_data;
+
+    assign load         = (skid_count_reg != 2'd2) && (rd_cand_valid || wr_cand_valid);
+    assign pick_write   = wr_cand_valid && (!rd_cand_valid || write_turn_reg);
+    assign rd_cand_take = load && !pick_write;
+    assign wr_cand_take = load && pick_write;
+    assign pop          = req_valid && req_ready;
+    assign load_data    = pick_write
+                          ? {1'b1, wr_cand_ssaddr, wr_cand_part, wr_cand_tag, wr_cand_first,
+                             wr_cand_last, wr_cand_full}
+                          : {1'b0, rd_cand_ssaddr, rd_cand_part, rd_cand_tag, rd_cand_first,
+                             rd_cand_last, 1'b0};
 
     always @(posedge clk) begin
         if (!rst_n) begin
+            skid_count_reg <= 2'd0;
+            skid_head_reg  <= 1'b0;
+            skid_tail_reg  <= 1'b0;
             write_turn_reg <= 1'b0;
-            held_reg       <= 1'b0;
-            held_write_reg <= 1'b0;
+            want_reg       <= {NUM_PART{1'b0}};
         end else begin
-            if (req_valid && req_ready) begin
+            skid_count_reg <= skid_count_reg + {1'b0, load} - {1'b0, pop};
+            if (load) begin
+                skid_tail_reg  <= !skid_tail_reg;
                 write_turn_reg <= !pick_write;
             end
-            held_reg       <= req_valid && !req_ready;
-            held_write_reg <= pick_write;
+            if (pop) begin
+                skid_head_reg <= !skid_head_reg;
+            end
+            want_reg <= rd_want | wr_want;
         end
     end
 
-    assign req_valid      = rd_cand_valid || wr_cand_valid;
-    assign req_write      = pick_write;
-    assign req_ssaddr     = pick_write ? wr_cand_ssaddr : rd_cand_ssaddr;
-    assign req_part       = pick_write ? wr_cand_part : rd_cand_part;
-    assign req_tag        = pick_write ? wr_cand_tag : rd_cand_tag;
-    assign req_beat_first = pick_write ? wr_cand_first : rd_cand_first;
-    assign req_beat_last  = pick_write ? wr_cand_last : rd_cand_last;
-    assign req_full       = pick_write && wr_cand_full;
+    always @(posedge clk) begin
+        if (load) begin
+            skid_data_reg[skid_tail_reg] <= load_data;
+        end
+    end
 
-    assign idle = rd_idle && wr_idle;
+    assign req_valid = (skid_count_reg != 2'd0);
+    assign {req_write, req_ssaddr, req_part, req_tag, req_beat_first, req_beat_last, req_full} =
+        skid_data_reg[skid_head_reg];
+
+    assign load_valid = load;
+    assign load_part  = pick_write ? wr_cand_part : rd_cand_part;
+    assign want       = want_reg;
+
+    assign idle = rd_idle && wr_idle && (skid_count_reg == 2'd0);
+
 
 endmodule

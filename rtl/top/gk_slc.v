@@ -270,7 +270,10 @@ module gk_slc (
     // ------------------------------------------------------------------------
     // Slave port to tracker
     // ------------------------------------------------------------------------
-    wire [NUM_PART-1:0]                 alloc_ok;
+    wire [NUM_SP*NUM_PART-1:0]          sp_want;
+    wire [NUM_SP-1:0]                   sp_load_valid;
+    wire [NUM_SP*`GK_PART_W-1:0]        sp_load_part;
+    wire [NUM_SP*NUM_PART-1:0]          sp_port_ok;
     wire [NUM_SP-1:0]                   sp_req_valid;
     wire [NUM_SP-1:0]                   sp_req_ready;
     wire [NUM_SP-1:0]                   sp_req_write;
@@ -507,7 +510,10 @@ module gk_slc (
                 .s_rlast        (s_rlast[port]),
                 .s_ruser        (s_ruser[port]),
                 .cfg_weight     (cfg_weight),
-                .alloc_ok       (alloc_ok),
+                .port_ok        (sp_port_ok[port*NUM_PART +: NUM_PART]),
+                .want           (sp_want[port*NUM_PART +: NUM_PART]),
+                .load_valid     (sp_load_valid[port]),
+                .load_part      (sp_load_part[port*`GK_PART_W +: `GK_PART_W]),
                 .req_valid      (sp_req_valid[port]),
                 .req_ready      (sp_req_ready[port]),
                 .req_write      (sp_req_write[port]),
@@ -578,7 +584,10 @@ module gk_slc (
         .rst_n             (rst_n),
         .init_busy         (init_busy),
         .cfg_reserve       (cfg_reserve),
-        .alloc_ok          (alloc_ok),
+        .sp_want           (sp_want),
+        .sp_load_valid     (sp_load_valid),
+        .sp_load_part      (sp_load_part),
+        .sp_port_ok        (sp_port_ok),
         .sp_req_valid      (sp_req_valid),
         .sp_req_ready      (sp_req_ready),
         .sp_req_write      (sp_req_write),

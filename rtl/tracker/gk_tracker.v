@@ -18,8 +18,15 @@ module gk_tracker #(
     // ------------------------------------------------------------------------
     // Configuration and partition status
     // ------------------------------------------------------------------------
-    input  wire [NUM_PART*`GK_RESERVE_W-1:0] cfg_reserve,
-    output wire [              NUM_PART-1:0] alloc_ok,
+    input wire [NUM_PART*`GK_RESERVE_W-1:0] cfg_reserve,
+
+    // ------------------------------------------------------------------------
+    // Entry tokens of the slave ports
+    // ------------------------------------------------------------------------
+    input  wire [  NUM_SP*NUM_PART-1:0] sp_want,
+    input  wire [           NUM_SP-1:0] sp_load_valid,
+    input  wire [NUM_SP*`GK_PART_W-1:0] sp_load_part,
+    output wire [  NUM_SP*NUM_PART-1:0] sp_port_ok,
 
     // ------------------------------------------------------------------------
     // Sub-requests from the slave ports
@@ -105,24 +112,24 @@ module gk_tracker #(
   // ==========================================================================
   // Entry status and payload, flattened
   // ==========================================================================
-  wire [         ENTRIES-1:0] entry_valid;
-  wire [         ENTRIES-1:0] entry_issue;
-  wire [         ENTRIES-1:0] entry_due;
-  wire [         ENTRIES-1:0] entry_head;
-  wire [         ENTRIES-1:0] entry_has_next;
-  wire [         ENTRIES-1:0] entry_srch_hit;
-  wire [         ENTRIES-1:0] entry_link_hit;
-  wire [         ENTRIES-1:0] entry_write;
-  wire [         ENTRIES-1:0] entry_full;
-  wire [ ENTRIES*ENTRY_W-1:0] entry_next;
-  wire [ ENTRIES*ENTRY_W-1:0] entry_rnext;
-  wire [  ENTRIES*BANK_W-1:0] entry_bank;
-  wire [ENTRIES*SSADDR_W-1:0] entry_ssaddr;
-  wire [  ENTRIES*PART_W-1:0] entry_part;
-  wire [       ENTRIES*2-1:0] entry_port;
-  wire [   ENTRIES*TAG_W-1:0] entry_tag;
-  wire [  ENTRIES*BEAT_W-1:0] entry_first;
-  wire [  ENTRIES*BEAT_W-1:0] entry_last;
+  wire [             ENTRIES-1:0] entry_valid;
+  wire [             ENTRIES-1:0] entry_issue;
+  wire [             ENTRIES-1:0] entry_due;
+  wire [             ENTRIES-1:0] entry_head;
+  wire [             ENTRIES-1:0] entry_has_next;
+  wire [             ENTRIES-1:0] entry_srch_hit;
+  wire [             ENTRIES-1:0] entry_link_hit;
+  wire [             ENTRIES-1:0] entry_write;
+  wire [             ENTRIES-1:0] entry_full;
+  wire [     ENTRIES*ENTRY_W-1:0] entry_next;
+  wire [     ENTRIES*ENTRY_W-1:0] entry_rnext;
+  wire [      ENTRIES*BANK_W-1:0] entry_bank;
+  wire [    ENTRIES*SSADDR_W-1:0] entry_ssaddr;
+  wire [      ENTRIES*PART_W-1:0] entry_part;
+  wire [           ENTRIES*2-1:0] entry_port;
+  wire [       ENTRIES*TAG_W-1:0] entry_tag;
+  wire [      ENTRIES*BEAT_W-1:0] entry_first;
+  wire [      ENTRIES*BEAT_W-1:0] entry_last;
 
   // Chain membership, states and held counts are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -132,34 +139,34 @@ module gk_tracker #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // bank_member[b*ENTRIES+e] is set when entry e belongs to bank b
-  wire [BANKS*ENTRIES-1:0] bank_member;
+  wire [       BANKS*ENTRIES-1:0] bank_member;
 
   // ==========================================================================
   // Per-bank buses shared by the entries
   // ==========================================================================
-  wire [         BANKS-1:0] issue_load;
-  wire [ BANKS*ENTRY_W-1:0] issue_entry;
-  wire [BANKS*SECTOR_W-1:0] dec_sector;
-  wire [         BANKS-1:0] dec_found;
-  wire [         BANKS-1:0] dec_recent;
-  wire [         BANKS-1:0] wake_valid;
-  wire [ BANKS*ENTRY_W-1:0] wake_entry;
-  wire [         BANKS-1:0] rlink_valid;
-  wire [ BANKS*ENTRY_W-1:0] rlink_tail;
-  wire [ BANKS*ENTRY_W-1:0] rlink_entry;
-  wire [         BANKS-1:0] stream_free;
-  wire [  BANKS*PART_W-1:0] stream_part;
-  wire [         BANKS-1:0] replay_push;
-  wire [  BANKS*NUM_SP-1:0] port_take;
+  wire [               BANKS-1:0] issue_load;
+  wire [       BANKS*ENTRY_W-1:0] issue_entry;
+  wire [      BANKS*SECTOR_W-1:0] dec_sector;
+  wire [               BANKS-1:0] dec_found;
+  wire [               BANKS-1:0] dec_recent;
+  wire [               BANKS-1:0] wake_valid;
+  wire [       BANKS*ENTRY_W-1:0] wake_entry;
+  wire [               BANKS-1:0] rlink_valid;
+  wire [       BANKS*ENTRY_W-1:0] rlink_tail;
+  wire [       BANKS*ENTRY_W-1:0] rlink_entry;
+  wire [               BANKS-1:0] stream_free;
+  wire [        BANKS*PART_W-1:0] stream_part;
+  wire [               BANKS-1:0] replay_push;
+  wire [        BANKS*NUM_SP-1:0] port_take;
 
   // ==========================================================================
   // Port requests
   // ==========================================================================
-  wire [        NUM_SP-1:0] port_valid = sp_req_valid & {NUM_SP{~init_busy}};
-  wire [        NUM_SP-1:0] eligible;
-  wire [NUM_SP*ENTRY_W-1:0] pick_entry;
-  reg  [        NUM_SP-1:0] accepted;
-  wire [ NUM_SP*BANK_W-1:0] port_bank;
+  wire [              NUM_SP-1:0] port_valid = sp_req_valid & {NUM_SP{~init_busy}};
+  wire [              NUM_SP-1:0] eligible;
+  wire [      NUM_SP*ENTRY_W-1:0] pick_entry;
+  reg  [              NUM_SP-1:0] accepted;
+  wire [       NUM_SP*BANK_W-1:0] port_bank;
 
   genvar sp;
   generate
@@ -274,14 +281,14 @@ module gk_tracker #(
   // ==========================================================================
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_dec
-      wire [ ENTRY_W-1:0] entry_sel = dec_entry[bank*ENTRY_W+:ENTRY_W];
-      wire [   DEC_W-1:0] kind = dec_kind[bank*DEC_W+:DEC_W];
-      wire [   RPL_W-1:0] reason = dec_reason[bank*RPL_W+:RPL_W];
+      wire [ENTRY_W-1:0] entry_sel = dec_entry[bank*ENTRY_W+:ENTRY_W];
+      wire [DEC_W-1:0] kind = dec_kind[bank*DEC_W+:DEC_W];
+      wire [RPL_W-1:0] reason = dec_reason[bank*RPL_W+:RPL_W];
       wire [SECTOR_W-1:0] sector = entry_ssaddr[entry_sel*SSADDR_W+SUB_W+:SECTOR_W];
-      wire [   SET_W-1:0] set = sector[SET_W-1:0];
-      wire                releases_owner = (kind == `GK_DEC_STREAM) || (kind == `GK_DEC_DISPATCH);
+      wire [SET_W-1:0] set = sector[SET_W-1:0];
+      wire releases_owner = (kind == `GK_DEC_STREAM) || (kind == `GK_DEC_DISPATCH);
 
-      reg     recent;
+      reg recent;
       integer age;
       always @(*) begin
         recent = rel_valid && (rel_set == set);
@@ -349,7 +356,7 @@ module gk_tracker #(
       // ----------------------------------------------------------------------
       // Replay list, oldest first
       // ----------------------------------------------------------------------
-      reg               list_busy_reg;
+      reg list_busy_reg;
       reg [ENTRY_W-1:0] list_head_reg;
       reg [ENTRY_W-1:0] list_tail_reg;
 
@@ -390,7 +397,7 @@ module gk_tracker #(
       // Requesters
       // ----------------------------------------------------------------------
       wire [ENTRIES-1:0] issue_req = entry_issue & member;
-      reg  [ NUM_SP-1:0] port_req;
+      reg [NUM_SP-1:0] port_req;
 
       integer req_port;
       always @(*) begin
@@ -544,6 +551,10 @@ module gk_tracker #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_reserve  (cfg_reserve),
+      .want         (sp_want),
+      .load_valid   (sp_load_valid),
+      .load_part    (sp_load_part),
+      .port_ok      (sp_port_ok),
       .req_valid    (port_valid),
       .req_part     (sp_req_part),
       .eligible     (eligible),
@@ -552,7 +563,6 @@ module gk_tracker #(
       .entry_free   (~entry_valid),
       .release_valid(release_valid),
       .release_part (release_part),
-      .alloc_ok     (alloc_ok),
       .held         (held)
   );
 

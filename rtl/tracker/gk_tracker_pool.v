@@ -1,5 +1,5 @@
 // ============================================================================
-// gk_tracker_pool.v : reserved and shared entry accounting per partition
+// gk_tracker_pool.v : entry tokens, reserves and shared pool per partition
 // ============================================================================
 `include "gk_defs.vh"
 
@@ -19,7 +19,15 @@ module gk_tracker_pool #(
     input wire [NUM_PART*`GK_RESERVE_W-1:0] cfg_reserve,
 
     // ------------------------------------------------------------------------
-    // Port requests and their outcome
+    // Tokens to the slave ports and their use
+    // ------------------------------------------------------------------------
+    input  wire [  NUM_SP*NUM_PART-1:0] want,
+    input  wire [           NUM_SP-1:0] load_valid,
+    input  wire [NUM_SP*`GK_PART_W-1:0] load_part,
+    output wire [  NUM_SP*NUM_PART-1:0] port_ok,
+
+    // ------------------------------------------------------------------------
+    // Presented requests and their acceptance
     // ------------------------------------------------------------------------
     input  wire [           NUM_SP-1:0] req_valid,
     input  wire [NUM_SP*`GK_PART_W-1:0] req_part,
@@ -37,7 +45,6 @@ module gk_tracker_pool #(
     // ------------------------------------------------------------------------
     // Partition status
     // ------------------------------------------------------------------------
-    output wire [            NUM_PART-1:0] alloc_ok,
     output wire [NUM_PART*(ENTRY_W+1)-1:0] held
 );
 
@@ -47,22 +54,25 @@ module gk_tracker_pool #(
   localparam PART_W = `GK_PART_W;
   localparam RES_W = `GK_RESERVE_W;
   localparam COUNT_W = ENTRY_W + 1;
-  localparam WIDE_W = (COUNT_W > RES_W) ? COUNT_W : RES_W;
+  localparam WIDE_W = (COUNT_W + 1 > RES_W) ? COUNT_W + 1 : RES_W;
   localparam SUM_W = WIDE_W + $clog2(NUM_PART) + 1;
   localparam SP_W = $clog2(NUM_SP + 1);
+  localparam LOAD_W = $clog2(2 * NUM_SP + 1);
+  localparam SP_IDX_W = (NUM_SP > 1) ? $clog2(NUM_SP) : 1;
 
-  // Room estimates saturate at two cycles of full allocation, so one cycle of
-  // allocations subtracted from a saturated value can never refuse a request.
-  localparam ROOM_MAX = 2 * NUM_SP;
-  localparam ROOM_W = $clog2(ROOM_MAX + 1);
-
-  localparam [ROOM_W-1:0] ROOM_SAT = ROOM_MAX;
   localparam integer ENTRIES_I = ENTRIES;
   localparam [SUM_W-1:0] ENTRIES_WIDE = ENTRIES_I[SUM_W-1:0];
+  localparam [SP_W-1:0] SP_SAT = NUM_SP;
   localparam [PART_W:0] PART_LIMIT = NUM_PART;
 
+  integer part_index;
+  integer port_index;
+  integer other_index;
+  genvar part_gen;
+  genvar port_gen;
+
   // ==========================================================================
-  // Free entry picks, one per eligible port in port order
+  // Free entry picks, one per presented port in port order
   // ==========================================================================
   wire [ENTRIES*NUM_SP-1:0] pick_avail;
   wire [        NUM_SP-1:0] pick_valid;
@@ -70,10 +80,9 @@ module gk_tracker_pool #(
 
   assign pick_avail[ENTRIES-1:0] = entry_free;
 
-  genvar pick;
   generate
-    for (pick = 0; pick < NUM_SP; pick = pick + 1) begin : g_pick
-      wire [ENTRIES-1:0] avail = pick_avail[pick*ENTRIES+:ENTRIES];
+    for (port_gen = 0; port_gen < NUM_SP; port_gen = port_gen + 1) begin : g_pick
+      wire [ENTRIES-1:0] avail = pick_avail[port_gen*ENTRIES+:ENTRIES];
       wire [ENTRY_W-1:0] index;
 
       gk_prio_enc #(
@@ -81,60 +90,117 @@ module gk_tracker_pool #(
           .IDX_W(ENTRY_W)
       ) u_pick_enc (
           .in   (avail),
-          .valid(pick_valid[pick]),
+          .valid(pick_valid[port_gen]),
           .idx  (index)
       );
 
-      assign pick_index[pick*ENTRY_W+:ENTRY_W] = index;
-      if (pick < NUM_SP - 1) begin : g_mask
-        assign pick_avail[(pick+1)*ENTRIES+:ENTRIES] =
-            avail & ~({{(ENTRIES - 1) {1'b0}}, pick_valid[pick]} << index);
+      assign pick_index[port_gen*ENTRY_W+:ENTRY_W] = index;
+      if (port_gen < NUM_SP - 1) begin : g_mask
+        assign pick_avail[(port_gen+1)*ENTRIES+:ENTRIES] =
+            avail & ~({{(ENTRIES - 1) {1'b0}}, pick_valid[port_gen]} << index);
       end
     end
   endgenerate
 
-  // ==========================================================================
-  // Held counts
-  // ==========================================================================
-  reg [COUNT_W-1:0] held_reg     [0:NUM_PART-1];
-  reg [   SP_W-1:0] alloc_count  [0:NUM_PART-1];
-  reg [COUNT_W-1:0] release_count[0:NUM_PART-1];
+  // A presented piece was loaded under a token, so only a free entry number
+  // is needed. One is missing only while a commit has raised the reserves
+  // above the free entries.
+  reg [   SP_W-1:0] prior_total;
+  reg               in_range;
+  reg               pick_ok;
+  reg [ENTRY_W-1:0] pick_sel;
 
-  integer count_part;
-  integer count_port;
-  integer count_release;
   always @(*) begin
-    for (count_part = 0; count_part < NUM_PART; count_part = count_part + 1) begin
-      alloc_count[count_part]   = {SP_W{1'b0}};
-      release_count[count_part] = {COUNT_W{1'b0}};
-      for (count_port = 0; count_port < NUM_SP; count_port = count_port + 1) begin
-        if (accepted[count_port] &&
-            (req_part[count_port*PART_W+:PART_W] == count_part[PART_W-1:0])) begin
-          alloc_count[count_part] = alloc_count[count_part] + 1'b1;
+    eligible    = {NUM_SP{1'b0}};
+    pick_entry  = {(NUM_SP * ENTRY_W) {1'b0}};
+    prior_total = {SP_W{1'b0}};
+    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+      in_range = ({1'b0, req_part[port_index*PART_W+:PART_W]} < PART_LIMIT);
+      pick_ok  = 1'b0;
+      pick_sel = {ENTRY_W{1'b0}};
+      for (other_index = 0; other_index < NUM_SP; other_index = other_index + 1) begin
+        if (prior_total == other_index[SP_W-1:0]) begin
+          pick_ok  = pick_valid[other_index];
+          pick_sel = pick_index[other_index*ENTRY_W+:ENTRY_W];
         end
       end
-      for (count_release = 0; count_release < RELEASES; count_release = count_release + 1) begin
-        if (release_valid[count_release] &&
-            (release_part[count_release*PART_W+:PART_W] == count_part[PART_W-1:0])) begin
-          release_count[count_part] = release_count[count_part] + 1'b1;
-        end
+      pick_entry[port_index*ENTRY_W+:ENTRY_W] = pick_sel;
+      if (req_valid[port_index] && in_range && pick_ok) begin
+        eligible[port_index] = 1'b1;
+        prior_total          = prior_total + 1'b1;
       end
     end
   end
 
-  integer held_part;
+  // ==========================================================================
+  // Event counts per partition
+  // ==========================================================================
+  reg     [           SP_W-1:0] accept_count  [0:NUM_PART-1];
+  reg     [           SP_W-1:0] load_count    [0:NUM_PART-1];
+  reg     [        COUNT_W-1:0] release_count [0:NUM_PART-1];
+  reg     [           SP_W-1:0] token_count   [0:NUM_PART-1];
+
+  reg     [NUM_SP*NUM_PART-1:0] rtok_reg;
+  reg     [         NUM_SP-1:0] stok_reg;
+  reg     [           SP_W-1:0] stok_count;
+
+  integer                       release_index;
+  always @(*) begin
+    for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
+      accept_count[part_index]  = {SP_W{1'b0}};
+      load_count[part_index]    = {SP_W{1'b0}};
+      release_count[part_index] = {COUNT_W{1'b0}};
+      token_count[part_index]   = {SP_W{1'b0}};
+      for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+        if (accepted[port_index] &&
+            (req_part[port_index*PART_W+:PART_W] == part_index[PART_W-1:0])) begin
+          accept_count[part_index] = accept_count[part_index] + 1'b1;
+        end
+        if (load_valid[port_index] &&
+            (load_part[port_index*PART_W+:PART_W] == part_index[PART_W-1:0])) begin
+          load_count[part_index] = load_count[part_index] + 1'b1;
+        end
+        if (rtok_reg[port_index*NUM_PART+part_index]) begin
+          token_count[part_index] = token_count[part_index] + 1'b1;
+        end
+      end
+      for (release_index = 0; release_index < RELEASES; release_index = release_index + 1) begin
+        if (release_valid[release_index] &&
+            (release_part[release_index*PART_W+:PART_W] == part_index[PART_W-1:0])) begin
+          release_count[part_index] = release_count[part_index] + 1'b1;
+        end
+      end
+    end
+    stok_count = {SP_W{1'b0}};
+    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+      if (stok_reg[port_index]) begin
+        stok_count = stok_count + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Held entries and loaded pieces not yet accepted
+  // ==========================================================================
+  reg [COUNT_W-1:0] held_reg  [0:NUM_PART-1];
+  reg [ LOAD_W-1:0] loaded_reg[0:NUM_PART-1];
+
   always @(posedge clk) begin
-    for (held_part = 0; held_part < NUM_PART; held_part = held_part + 1) begin
+    for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
       if (!rst_n) begin
-        held_reg[held_part] <= {COUNT_W{1'b0}};
+        held_reg[part_index]   <= {COUNT_W{1'b0}};
+        loaded_reg[part_index] <= {LOAD_W{1'b0}};
       end else begin
-        held_reg[held_part] <= held_reg[held_part] - release_count[held_part] +
-                                {{(COUNT_W - SP_W) {1'b0}}, alloc_count[held_part]};
+        held_reg[part_index] <= held_reg[part_index]
+                                - release_count[part_index]
+                                + {{(COUNT_W - SP_W) {1'b0}}, accept_count[part_index]};
+        loaded_reg[part_index] <= loaded_reg[part_index]
+                                  + {{(LOAD_W - SP_W) {1'b0}}, load_count[part_index]}
+                                  - {{(LOAD_W - SP_W) {1'b0}}, accept_count[part_index]};
       end
     end
   end
 
-  genvar part_gen;
   generate
     for (part_gen = 0; part_gen < NUM_PART; part_gen = part_gen + 1) begin : g_held
       assign held[part_gen*COUNT_W+:COUNT_W] = held_reg[part_gen];
@@ -142,170 +208,148 @@ module gk_tracker_pool #(
   endgenerate
 
   // ==========================================================================
-  // Stage A: room at the start of this cycle
+  // Room for new tokens
   // ==========================================================================
-  reg [ROOM_W-1:0] room_a_next   [0:NUM_PART-1];
-  reg [ROOM_W-1:0] room_a_reg    [0:NUM_PART-1];
-  reg [ROOM_W-1:0] shared_a_next;
-  reg [ROOM_W-1:0] shared_a_reg;
-  reg [ SUM_W-1:0] claimed;
-  reg [WIDE_W-1:0] held_wide;
+  // A partition claims its entries, its pieces loaded at the ports and its
+  // reserve tokens. Shared tokens are charged to the shared part until used.
+  reg [WIDE_W-1:0] claimed      [0:NUM_PART-1];
+  reg [  SP_W-1:0] reserve_room [0:NUM_PART-1];
+  reg [  SP_W-1:0] shared_room;
   reg [WIDE_W-1:0] reserve_wide;
-  reg [WIDE_W-1:0] unused;
-  reg [ SUM_W-1:0] shared_free;
+  reg [WIDE_W-1:0] left_wide;
+  reg [ SUM_W-1:0] taken;
+  reg [ SUM_W-1:0] shared_left;
 
-  integer room_part;
   always @(*) begin
-    claimed = {SUM_W{1'b0}};
-    for (room_part = 0; room_part < NUM_PART; room_part = room_part + 1) begin
-      held_wide = {{(WIDE_W - COUNT_W) {1'b0}}, held_reg[room_part]};
-      reserve_wide = {{(WIDE_W - RES_W) {1'b0}}, cfg_reserve[room_part*RES_W+:RES_W]};
-      unused = (reserve_wide > held_wide) ? (reserve_wide - held_wide) : {WIDE_W{1'b0}};
-      room_a_next[room_part] = (unused > ROOM_MAX) ? ROOM_SAT : unused[ROOM_W-1:0];
-      claimed = claimed + {{(SUM_W - WIDE_W) {1'b0}},
-                           ((reserve_wide > held_wide) ? reserve_wide : held_wide)};
+    taken = {{(SUM_W - SP_W) {1'b0}}, stok_count};
+    for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
+      claimed[part_index] = {{(WIDE_W - COUNT_W) {1'b0}}, held_reg[part_index]}
+                            + {{(WIDE_W - LOAD_W) {1'b0}}, loaded_reg[part_index]}
+                            + {{(WIDE_W - SP_W) {1'b0}}, token_count[part_index]};
+      reserve_wide = {{(WIDE_W - RES_W) {1'b0}}, cfg_reserve[part_index*RES_W+:RES_W]};
+      left_wide = (reserve_wide > claimed[part_index]) ? (reserve_wide - claimed[part_index])
+                                                       : {WIDE_W{1'b0}};
+      reserve_room[part_index] = (left_wide > {{(WIDE_W - SP_W) {1'b0}}, SP_SAT})
+                                 ? SP_SAT : left_wide[SP_W-1:0];
+      taken = taken + {{(SUM_W - WIDE_W) {1'b0}},
+                       ((reserve_wide > claimed[part_index]) ? reserve_wide : claimed[part_index])};
     end
-    shared_free   = (ENTRIES_WIDE > claimed) ? (ENTRIES_WIDE - claimed) : {SUM_W{1'b0}};
-    shared_a_next = (shared_free > ROOM_MAX) ? ROOM_SAT : shared_free[ROOM_W-1:0];
+    shared_left = (ENTRIES_WIDE > taken) ? (ENTRIES_WIDE - taken) : {SUM_W{1'b0}};
+    shared_room = (shared_left > {{(SUM_W - SP_W) {1'b0}}, SP_SAT}) ? SP_SAT : shared_left[SP_W-1:0];
   end
 
   // ==========================================================================
-  // Stage B: stage A less last cycle's allocations
+  // Token issue in rotating port order
   // ==========================================================================
-  reg [  SP_W-1:0] alloc_count_reg  [0:NUM_PART-1];
-  reg [  SP_W-1:0] shared_count_reg;
-  reg [  SP_W-1:0] shared_count;
-  reg [ROOM_W-1:0] room_eff         [0:NUM_PART-1];
-  reg [ROOM_W-1:0] shared_eff;
-  reg [ROOM_W-1:0] room_used;
-  reg [ROOM_W-1:0] shared_used;
-
-  integer eff_part;
-  always @(*) begin
-    for (eff_part = 0; eff_part < NUM_PART; eff_part = eff_part + 1) begin
-      room_used = {{(ROOM_W - SP_W) {1'b0}}, alloc_count_reg[eff_part]};
-      room_eff[eff_part] = (room_a_reg[eff_part] > room_used) ?
-                           (room_a_reg[eff_part] - room_used) : {ROOM_W{1'b0}};
-    end
-    shared_used = {{(ROOM_W - SP_W) {1'b0}}, shared_count_reg};
-    shared_eff  = (shared_a_reg > shared_used) ? (shared_a_reg - shared_used) : {ROOM_W{1'b0}};
-  end
-
-  // ==========================================================================
-  // Eligibility in port order
-  // ==========================================================================
-  // A port whose partition still has reserved room takes it, otherwise it
-  // takes the shared pool. Earlier eligible ports are counted against both.
-  reg     [ NUM_SP-1:0] reserved;
-  reg     [   SP_W-1:0] prior_total;
-  reg     [   SP_W-1:0] prior_shared;
-  reg     [   SP_W-1:0] prior_same;
-  reg     [ PART_W-1:0] part_sel;
-  reg     [ ROOM_W-1:0] room_sel;
-  reg                   room_left;
-  reg                   shared_left;
-  reg                   in_range;
-  reg                   pick_ok;
-  reg     [ENTRY_W-1:0] pick_sel;
-  integer               elig_port;
-  integer               elig_part;
-  integer               elig_earlier;
-
-  always @(*) begin
-    eligible     = {NUM_SP{1'b0}};
-    reserved     = {NUM_SP{1'b0}};
-    pick_entry   = {(NUM_SP * ENTRY_W) {1'b0}};
-    prior_total  = {SP_W{1'b0}};
-    prior_shared = {SP_W{1'b0}};
-    for (elig_port = 0; elig_port < NUM_SP; elig_port = elig_port + 1) begin
-      part_sel   = req_part[elig_port*PART_W+:PART_W];
-      in_range   = ({1'b0, part_sel} < PART_LIMIT);
-      room_sel   = {ROOM_W{1'b0}};
-      prior_same = {SP_W{1'b0}};
-      for (elig_part = 0; elig_part < NUM_PART; elig_part = elig_part + 1) begin
-        if (part_sel == elig_part[PART_W-1:0]) begin
-          room_sel = room_eff[elig_part];
-        end
-      end
-      for (elig_earlier = 0; elig_earlier < elig_port; elig_earlier = elig_earlier + 1) begin
-        if (eligible[elig_earlier] && (req_part[elig_earlier*PART_W+:PART_W] == part_sel)) begin
-          prior_same = prior_same + 1'b1;
-        end
-      end
-      room_left   = (room_sel > {{(ROOM_W - SP_W) {1'b0}}, prior_same});
-      shared_left = (shared_eff > {{(ROOM_W - SP_W) {1'b0}}, prior_shared});
-      pick_ok     = 1'b0;
-      pick_sel    = {ENTRY_W{1'b0}};
-      for (elig_earlier = 0; elig_earlier < NUM_SP; elig_earlier = elig_earlier + 1) begin
-        if (prior_total == elig_earlier[SP_W-1:0]) begin
-          pick_ok  = pick_valid[elig_earlier];
-          pick_sel = pick_index[elig_earlier*ENTRY_W+:ENTRY_W];
-        end
-      end
-      pick_entry[elig_port*ENTRY_W+:ENTRY_W] = pick_sel;
-      if (req_valid[elig_port] && in_range && pick_ok && (room_left || shared_left)) begin
-        eligible[elig_port] = 1'b1;
-        reserved[elig_port] = room_left;
-        prior_total         = prior_total + 1'b1;
-        if (!room_left) begin
-          prior_shared = prior_shared + 1'b1;
+  // Issue is decided from registers only. A port that uses a token in this
+  // cycle gets the new one at the same edge, so a port can load every cycle.
+  // Port counts are powers of two, so distances wrap in the index width.
+  function automatic [SP_W-1:0] rank_of;
+    input [NUM_SP-1:0] wanting;
+    input [SP_IDX_W-1:0] start;
+    input [SP_IDX_W-1:0] port;
+    integer other;
+    reg [SP_IDX_W-1:0] distance_port;
+    reg [SP_IDX_W-1:0] distance_other;
+    begin
+      rank_of = {SP_W{1'b0}};
+      distance_port = port - start;
+      for (other = 0; other < NUM_SP; other = other + 1) begin
+        distance_other = other[SP_IDX_W-1:0] - start;
+        if (wanting[other] && distance_other < distance_port) begin
+          rank_of = rank_of + 1'b1;
         end
       end
     end
-  end
+  endfunction
 
-  integer shared_port;
+  reg [       SP_IDX_W-1:0] rptr_reg       [0:NUM_PART-1];
+  reg [       SP_IDX_W-1:0] sptr_reg;
+  reg [NUM_SP*NUM_PART-1:0] rtok_issue;
+  reg [         NUM_SP-1:0] stok_issue;
+  reg [         NUM_SP-1:0] want_any;
+  reg [         NUM_SP-1:0] stok_need;
+  reg [         NUM_SP-1:0] want_part;
+  reg [       NUM_PART-1:0] rtok_issue_any;
+  reg [NUM_SP*NUM_PART-1:0] rtok_used;
+  reg [         NUM_SP-1:0] stok_used;
+  reg                       own_token;
+
   always @(*) begin
-    shared_count = {SP_W{1'b0}};
-    for (shared_port = 0; shared_port < NUM_SP; shared_port = shared_port + 1) begin
-      if (accepted[shared_port] && !reserved[shared_port]) begin
-        shared_count = shared_count + 1'b1;
+    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+      want_any[port_index] = |want[port_index*NUM_PART+:NUM_PART];
+    end
+    for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
+      for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+        want_part[port_index] = want[port_index*NUM_PART+part_index];
+      end
+      rtok_issue_any[part_index] = 1'b0;
+      for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+        rtok_issue[port_index*NUM_PART+part_index] = want_part[port_index] &&
+            (rank_of(want_part, rptr_reg[part_index], port_index[SP_IDX_W-1:0]) <
+             reserve_room[part_index]);
+        rtok_issue_any[part_index] = rtok_issue_any[part_index] ||
+                                     rtok_issue[port_index*NUM_PART+part_index];
       end
     end
+    stok_need = ~stok_reg | want_any;
+    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+      stok_issue[port_index] = stok_need[port_index] &&
+          (rank_of(stok_need, sptr_reg, port_index[SP_IDX_W-1:0]) < shared_room);
+    end
   end
 
-  // ==========================================================================
-  // Registered estimates and alloc_ok
-  // ==========================================================================
-  // alloc_ok looks one cycle further ahead, so it also subtracts this cycle's
-  // allocations from the stage B room.
-  reg [NUM_PART-1:0] alloc_ok_reg;
-  reg [NUM_PART-1:0] alloc_ok_next;
-
-  integer ok_part;
+  // A load spends the reserve token of its partition when the port holds
+  // one, and the shared token otherwise
   always @(*) begin
-    for (ok_part = 0; ok_part < NUM_PART; ok_part = ok_part + 1) begin
-      alloc_ok_next[ok_part] =
-          (room_eff[ok_part] > {{(ROOM_W - SP_W) {1'b0}}, alloc_count[ok_part]}) ||
-          (shared_eff > {{(ROOM_W - SP_W) {1'b0}}, shared_count});
-    end
-  end
-
-  integer reg_part;
-  always @(posedge clk) begin
-    for (reg_part = 0; reg_part < NUM_PART; reg_part = reg_part + 1) begin
-      if (!rst_n) begin
-        room_a_reg[reg_part]      <= {ROOM_W{1'b0}};
-        alloc_count_reg[reg_part] <= {SP_W{1'b0}};
-      end else begin
-        room_a_reg[reg_part]      <= room_a_next[reg_part];
-        alloc_count_reg[reg_part] <= alloc_count[reg_part];
+    rtok_used = {(NUM_SP * NUM_PART) {1'b0}};
+    stok_used = {NUM_SP{1'b0}};
+    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+      own_token = 1'b0;
+      for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
+        if (load_valid[port_index] &&
+            load_part[port_index*PART_W+:PART_W] == part_index[PART_W-1:0] &&
+            rtok_reg[port_index*NUM_PART+part_index]) begin
+          rtok_used[port_index*NUM_PART+part_index] = 1'b1;
+          own_token = 1'b1;
+        end
       end
+      stok_used[port_index] = load_valid[port_index] && !own_token;
     end
   end
 
+  // Reserve tokens of a partition that a port no longer wants are taken
+  // back. A shared token stays at an idle port, so the first piece of a
+  // burst loads without waiting for a token.
   always @(posedge clk) begin
     if (!rst_n) begin
-      shared_a_reg     <= {ROOM_W{1'b0}};
-      shared_count_reg <= {SP_W{1'b0}};
-      alloc_ok_reg     <= {NUM_PART{1'b0}};
+      rtok_reg <= {(NUM_SP * NUM_PART) {1'b0}};
+      stok_reg <= {NUM_SP{1'b0}};
+      sptr_reg <= {SP_IDX_W{1'b0}};
     end else begin
-      shared_a_reg     <= shared_a_next;
-      shared_count_reg <= shared_count;
-      alloc_ok_reg     <= alloc_ok_next;
+      rtok_reg <= (rtok_reg & ~rtok_used & want) | rtok_issue;
+      stok_reg <= (stok_reg & ~stok_used) | stok_issue;
+      if (|stok_issue) begin
+        sptr_reg <= sptr_reg + 1'b1;
+      end
     end
   end
 
-  assign alloc_ok = alloc_ok_reg;
+  always @(posedge clk) begin
+    for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
+      if (!rst_n) begin
+        rptr_reg[part_index] <= {SP_IDX_W{1'b0}};
+      end else if (rtok_issue_any[part_index]) begin
+        rptr_reg[part_index] <= rptr_reg[part_index] + 1'b1;
+      end
+    end
+  end
+
+  generate
+    for (port_gen = 0; port_gen < NUM_SP; port_gen = port_gen + 1) begin : g_ok
+      assign port_ok[port_gen*NUM_PART+:NUM_PART] =
+          rtok_reg[port_gen*NUM_PART+:NUM_PART] | {NUM_PART{stok_reg[port_gen]}};
+    end
+  endgenerate
 
 endmodule

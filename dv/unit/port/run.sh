@@ -22,6 +22,7 @@ large o2      6
 large wrr     7
 large errmap  8
 large rob_full 9
+large bound  10
 small random  11
 small random  12
 small stress  13
@@ -32,6 +33,7 @@ small wrr     17
 small badpart 18
 small errmap  19
 small rob_full 20
+small bound  21
 "
 
 # Checkers of the library and of the port itself, when present

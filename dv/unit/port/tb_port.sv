@@ -146,6 +146,9 @@ module tb_port;
 
   logic [NUM_PART*WEIGHT_W-1:0]       cfg_weight;
   logic [NUM_PART-1:0]                alloc_ok;
+  logic [NUM_PART-1:0]                want;
+  logic                               load_valid;
+  logic [`GK_PART_W-1:0]              load_part;
 
   logic                               req_valid;
   logic                               req_ready;
@@ -215,7 +218,10 @@ module tb_port;
       .s_rlast       (s_rlast),
       .s_ruser       (s_ruser),
       .cfg_weight    (cfg_weight),
-      .alloc_ok      (alloc_ok),
+      .port_ok       (alloc_ok),
+      .want          (want),
+      .load_valid    (load_valid),
+      .load_part     (load_part),
       .req_valid     (req_valid),
       .req_ready     (req_ready),
       .req_write     (req_write),
@@ -269,6 +275,7 @@ module tb_port;
   bit          use_decerr     = 1'b1;
   bit          trace          = 1'b0;
   bit          allow_swap     = 1'b0;
+  bit          bound_mode     = 1'b0;
   bit [15:0]   alloc_force    = '1;
 
   // ==========================================================================
@@ -912,7 +919,33 @@ module tb_port;
   longint                     req_shown[bit [7:0]];
   int                         stall_left;
 
-  assign req_ready = req_go && int'(req_part) < NUM_PART && alloc_ok[req_part];
+  assign req_ready = req_go;
+
+  // ==========================================================================
+  // Reserved-tracker bound at the port
+  // ==========================================================================
+  // In bound mode a partition's token follows its want bit one cycle later,
+  // as the pool gives it when the reserve has room for every wanting port,
+  // and the request is taken once every BANK_WAIT cycles. The wait runs
+  // from the cycle in which a piece of p is at the head of its queue (want
+  // is registered, so one cycle is added) to the acceptance of a piece of p.
+  localparam int BANK_WAIT = 3 * `GK_NUM_SP + 1;
+  int          bound_phase;
+  int unsigned bound_wait   [NUM_PART];
+  int unsigned bound_worst  [NUM_PART];
+
+  always @(posedge clk) begin
+    for (int part = 0; part < NUM_PART; part++) begin
+      if (!rst_n || !bound_mode || !want[part] ||
+          (req_valid && req_ready && int'(req_part) == part)) begin
+        bound_wait[part] <= 0;
+      end else begin
+        bound_wait[part] <= bound_wait[part] + 1;
+        if (bound_wait[part] + 2 > bound_worst[part]) bound_worst[part] <= bound_wait[part] + 2;
+      end
+    end
+  end
+
 
   function automatic void take_piece();
     piece_c     p;
@@ -1001,14 +1034,12 @@ module tb_port;
       alloc_q2   <= '1;
       stall_left = 0;
     end else begin
-      // a presented request stays until taken, unless its alloc_ok fell
+      // a presented request stays until taken
       req_same = req_ssaddr == req_hold_ssaddr && req_part == req_hold_part && req_write == req_hold_write &&
                  req_tag == req_hold_tag && {req_beat_first, req_beat_last} == req_hold_beats &&
                  req_full == req_hold_full;
       if (req_hold && !allow_swap) begin
-        if (!alloc_ok[req_hold_part] || !alloc_q[req_hold_part]) begin
-          // a request may be withdrawn while its partition may not allocate
-        end else if (!req_valid) begin
+        if (!req_valid) begin
           fail("sub-request withdrawn before req_ready");
         end else if (!req_same) begin
           fail({$sformatf("sub-request changed before req_ready: %s ssaddr %h part %0d tag %0d beats %0d..%0d",
@@ -1019,8 +1050,11 @@ module tb_port;
                           req_hold_beats[1:0])});
         end
       end
-      // alloc_ok only steers the port's choice; the tracker refuses a piece
-      // whose partition cannot allocate, so a request may wait on it
+      // a piece is loaded only under its partition's token
+      if (load_valid && (int'(load_part) >= NUM_PART || !alloc_ok[load_part]))
+        fail($sformatf("piece of partition %0d loaded without a token", load_part));
+      if (int'(req_part) >= NUM_PART && req_valid)
+        fail($sformatf("sub-request for partition %0d outside the build", req_part));
       req_key = {req_write, req_tag};
       if (req_valid && !req_shown.exists(req_key)) begin
         req_shown[req_key] = cycle;
@@ -1048,13 +1082,19 @@ module tb_port;
       if (stall_left > 0) stall_left--;
       else if (chance(stall_pct)) stall_left = 20 + int'(rnd(300));
       req_go <= !hold_req_ready && stall_left == 0 && chance(req_ready_pct);
+      // Worst-case bank: the port's request wins once every BANK_WAIT cycles
+      if (bound_mode) begin
+        bound_phase = (bound_phase + 1) % BANK_WAIT;
+        req_go <= (bound_phase == 0);
+      end
 
       // allocation permission per partition
       alloc_q  <= alloc_ok;
       alloc_q2 <= alloc_q;
       for (int i = 0; i < NUM_PART; i++) if (alloc_q[i] && !alloc_ok[i]) alloc_low_since[i] = cycle;
       for (int i = 0; i < NUM_PART; i++) begin
-        if (!alloc_random) alloc_ok[i] <= alloc_force[i];
+        if (bound_mode) alloc_ok[i] <= want[i];
+        else if (!alloc_random) alloc_ok[i] <= alloc_force[i];
         else if (alloc_ok[i] && rnd(alloc_off_rate) == 0) alloc_ok[i] <= 1'b0;
         else if (!alloc_ok[i] && rnd(alloc_on_rate) == 0) alloc_ok[i] <= 1'b1;
       end
@@ -1456,6 +1496,54 @@ module tb_port;
     end
   endtask
 
+  // Every partition keeps reads and writes waiting while the request is
+  // taken only once every BANK_WAIT cycles. The worst wait of each
+  // partition must stay within 2 * (G_p + 2) * BANK_WAIT + 2 cycles, where
+  // G_p is the sum of max(weight, 1) over the other partitions.
+  task automatic case_bound();
+    int weights[NUM_PART];
+    int limit;
+    int others;
+    rsp_lat_max  = 2;
+    rsp_pct      = 100;
+    rready_pct   = 100;
+    bready_pct   = 100;
+    w_pct        = 100;
+    err_pct      = 0;
+    poison_pct   = 0;
+    max_inflight = 64;
+    while (init_busy) @(posedge clk);
+    for (int v = 0; v < 3; v++) begin
+      for (int i = 0; i < NUM_PART; i++) begin
+        weights[i] = (v == 0) ? 15 : (v == 1) ? 1 : 1 + int'(rnd(15));
+        set_weight(i, weights[i]);
+        bound_worst[i] = 0;
+      end
+      bound_mode = 1'b1;
+      for (int round = 0; round < 6; round++) begin
+        for (int i = 0; i < NUM_PART; i++) begin
+          issue(make_burst(0, 8'(i), {16'h0D0D, 20'(v * 256 + round * 16 + i), 12'd0}, 7, 5,
+                           BURST_INCR, i, 0));
+          issue(make_burst(1, 8'(64 + i), {16'h0E0E, 20'(v * 256 + round * 16 + i), 12'd0}, 7, 5,
+                           BURST_INCR, i, 0));
+        end
+      end
+      drain(WATCHDOG);
+      bound_mode = 1'b0;
+      for (int i = 0; i < NUM_PART; i++) begin
+        others = 0;
+        for (int j = 0; j < NUM_PART; j++) if (j != i) others += (weights[j] > 0) ? weights[j] : 1;
+        limit = 2 * (others + 2) * BANK_WAIT + 2;
+        $display("bound: variant %0d partition %0d worst wait %0d cycles, bound %0d", v, i,
+                 bound_worst[i], limit);
+        if (bound_worst[i] > limit)
+          fail($sformatf("partition %0d waited %0d cycles against a bound of %0d", i,
+                         bound_worst[i], limit));
+        if (bound_worst[i] == 0) fail($sformatf("partition %0d never waited", i));
+      end
+    end
+  endtask
+
   // Reorder buffer full with bursts of different IDs. R data of different
   // IDs may interleave, so R must never wait on a burst whose next piece
   // needs space that only other IDs can free. The first variants fill the
@@ -1668,6 +1756,7 @@ module tb_port;
         case_o2();
       end
       "wrr": case_wrr();
+      "bound": case_bound();
       "rob_full": begin
         err_pct    = 0;
         poison_pct = 0;

@@ -37,7 +37,10 @@ module tb_gk_tracker;
   always #5 clk = ~clk;
 
   logic [NUM_PART*RES_W-1:0] cfg_reserve = '0;
-  logic [      NUM_PART-1:0] alloc_ok;
+  logic [NUM_SP*NUM_PART-1:0] sp_want = '0;
+  logic [         NUM_SP-1:0] sp_load_valid;
+  logic [  NUM_SP*PART_W-1:0] sp_load_part;
+  logic [NUM_SP*NUM_PART-1:0] sp_port_ok;
 
   logic [         NUM_SP-1:0] sp_req_valid = '0;
   logic [         NUM_SP-1:0] sp_req_ready;
@@ -90,7 +93,10 @@ module tb_gk_tracker;
       .rst_n            (rst_n),
       .init_busy        (init_busy),
       .cfg_reserve      (cfg_reserve),
-      .alloc_ok         (alloc_ok),
+      .sp_want          (sp_want),
+      .sp_load_valid    (sp_load_valid),
+      .sp_load_part     (sp_load_part),
+      .sp_port_ok       (sp_port_ok),
       .sp_req_valid     (sp_req_valid),
       .sp_req_ready     (sp_req_ready),
       .sp_req_write     (sp_req_write),
@@ -214,6 +220,7 @@ module tb_gk_tracker;
   int stat_woken = 0;
   int stat_timeout = 0;
   int stat_withdraw = 0;
+  int stat_loaded = 0;
   int stat_refused = 0;
   int max_wait = 0;
   int waited            [NUM_PART];
@@ -283,9 +290,22 @@ module tb_gk_tracker;
   // ==========================================================================
   // Slave port stand-in
   // ==========================================================================
-  // Each port keeps one queue per partition, rotates over partitions whose
-  // alloc_ok bit is set, holds a presented request until it is taken and
-  // withdraws it if the bit falls.
+  // Each port keeps one queue per partition and picks a candidate from a
+  // partition whose token it holds. The candidate is loaded in the next
+  // cycle if the token is still held and nothing is presented, and it is
+  // presented from the cycle after its load until it is taken. A candidate
+  // whose token was taken back returns to its queue.
+  int cand_id  [NUM_SP];
+  int cand_part[NUM_SP];
+
+  always_comb begin
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      sp_load_valid[sp] = running && cand_id[sp] >= 0 && port_current[sp] < 0 &&
+                          sp_port_ok[sp*NUM_PART+cand_part[sp]];
+      sp_load_part[sp*PART_W+:PART_W] = PART_W'(cand_part[sp]);
+    end
+  end
+
   task automatic drive_ports();
     logic [         NUM_SP-1:0] valid_v = '0;
     logic [         NUM_SP-1:0] write_v = '0;
@@ -295,31 +315,39 @@ module tb_gk_tracker;
     logic [  NUM_SP*BEAT_W-1:0] first_v = '0;
     logic [  NUM_SP*BEAT_W-1:0] last_v = '0;
     logic [         NUM_SP-1:0] full_v = '0;
+    logic [NUM_SP*NUM_PART-1:0] want_v = '0;
     for (int sp = 0; sp < NUM_SP; sp++) begin
       int id = port_current[sp];
-      if (id >= 0 && allow_withdraw && !alloc_ok[req[id].part]) begin
-        port_queue[sp][req[id].part].push_front(id);
-        tag_busy[sp][req[id].tag] = 1'b0;
-        port_current[sp]          = -1;
-        id                        = -1;
+      if (cand_id[sp] >= 0 && sp_load_valid[sp]) begin
+        id               = cand_id[sp];
+        port_current[sp] = id;
+        cand_id[sp]      = -1;
+        stat_loaded++;
+      end else if (cand_id[sp] >= 0 && !sp_port_ok[sp*NUM_PART+cand_part[sp]]) begin
+        port_queue[sp][cand_part[sp]].push_front(cand_id[sp]);
+        tag_busy[sp][req[cand_id[sp]].tag] = 1'b0;
+        cand_id[sp] = -1;
         stat_withdraw++;
       end
-      if (id < 0 && !init_busy && chance(present_pct)) begin
-        for (int step = 1; step <= NUM_PART && id < 0; step++) begin
+      if (cand_id[sp] < 0 && !init_busy && chance(present_pct)) begin
+        for (int step = 1; step <= NUM_PART && cand_id[sp] < 0; step++) begin
           int p = (port_last_part[sp] + step) % NUM_PART;
-          if (port_queue[sp][p].size() != 0 && alloc_ok[p]) begin
+          if (port_queue[sp][p].size() != 0 && sp_port_ok[sp*NUM_PART+p]) begin
             int tag = -1;
             for (int t = 0; t < TAGS && tag < 0; t++) if (!tag_busy[sp][t]) tag = t;
             if (tag >= 0) begin
-              id                 = port_queue[sp][p].pop_front();
-              req[id].tag        = tag;
+              cand_id[sp]        = port_queue[sp][p].pop_front();
+              cand_part[sp]      = p;
+              req[cand_id[sp]].tag = tag;
               tag_busy[sp][tag]  = 1'b1;
-              port_current[sp]   = id;
               port_last_part[sp] = p;
             end
           end
         end
       end
+      for (int p = 0; p < NUM_PART; p++)
+        want_v[sp*NUM_PART+p] = !init_busy &&
+                                (port_queue[sp][p].size() != 0 || (cand_id[sp] >= 0 && cand_part[sp] == p));
       if (id >= 0) begin
         valid_v[sp]                     = 1'b1;
         write_v[sp]                     = req[id].write;
@@ -339,6 +367,7 @@ module tb_gk_tracker;
     sp_req_beat_first <= first_v;
     sp_req_beat_last  <= last_v;
     sp_req_full       <= full_v;
+    sp_want           <= want_v;
   endtask
 
   // ==========================================================================
@@ -529,16 +558,8 @@ module tb_gk_tracker;
     int over = 0;
     for (int p = 0; p < NUM_PART; p++) new_count[p] = 0;
 
-    // alloc_ok never promises what the pool cannot give, and follows room
-    // that has been there for three quiet cycles
-    for (int p = 0; p < NUM_PART; p++) begin
-      if (alloc_ok[p] && !pool_allows(p)) fail($sformatf("alloc_ok[%0d] set with no room", p));
-      if (init_busy || !pool_allows(p) || (sp_req_valid & sp_req_ready) != '0) room_seen[p] = 0;
-      else room_seen[p]++;
-      if (room_seen[p] >= 3 && !alloc_ok[p] && !init_busy)
-        fail($sformatf("alloc_ok[%0d] clear with room for %0d cycles", p, room_seen[p]));
-    end
-
+    // A loaded piece is never refused for want of room: every presented
+    // request is taken within BOUND cycles in observe_bound
     for (int sp = 0; sp < NUM_SP; sp++) begin
       if (sp_req_valid[sp] && sp_req_ready[sp]) begin
         int id = port_current[sp];
@@ -824,6 +845,7 @@ module tb_gk_tracker;
     end
     for (int sp = 0; sp < NUM_SP; sp++) begin
       port_current[sp]   = -1;
+      cand_id[sp]        = -1;
       port_last_part[sp] = NUM_PART - 1;
       for (int p = 0; p < NUM_PART; p++) port_queue[sp][p].delete();
       for (int t = 0; t < TAGS; t++) begin
