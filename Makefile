@@ -26,7 +26,7 @@ endif
 # ----------------------------------------------------------------------------
 UNIT_TESTS  := lib regs port tracker tag fill model
 
-.PHONY: all ci lint test elab model formal mutants synth pnr area clean test-top unit-model
+.PHONY: all ci lint format-check test elab model formal mutants synth pnr area clean test-top unit-model
 
 all: lint test elab
 
@@ -38,7 +38,20 @@ ci:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) format-check
+
+# Every RTL file must already be in the Verible format. The include files
+# are left out, because the formatter drops the aligned columns of defines.
+VERIBLE_FORMAT ?= verible-verilog-format
+RTL_SOURCES    := $(sort $(wildcard rtl/*/*.v rtl/*/*.sv))
+
+format-check:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@status=0; \
+	for file in $(RTL_SOURCES); do \
+	    $(VERIBLE_FORMAT) --verify "$$file" > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	done; \
+	exit $$status
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
