@@ -110,6 +110,8 @@ module gk_tag_bank_chk #(
   a_row_from_forwarded :
   assert property (
       t5_valid |-> ((t5_row_next ^ t5_row) & ~way_field & {1'b0, {(DROW_W - 1) {1'b1}}}) == '0);
+  // A fix-up poisons one subsector of the way it names, as a maintenance
+  // visit changes its way, with no change of the sector held there
   a_way_change_flagged :
   assert property (
       t5_valid && !t5_way_change && !t5_maint |->
@@ -162,7 +164,7 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .t5_row_next  (u_resolve.decide_row),
     .t5_way       (u_resolve.decide_way),
     .t5_way_change(u_resolve.decide_way_change),
-    .t5_maint     (u_resolve.decide_maint),
+    .t5_maint     (u_resolve.decide_maint || u_resolve.u_decide.fixup),
     .t6_maint     (t6_valid_reg && u_resolve.t6_maint_reg),
     .queue_push   (u_front.queue_push),
     .queue_room   (u_front.u_queue.match_found || u_front.u_queue.free_found),

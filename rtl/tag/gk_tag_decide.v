@@ -357,11 +357,12 @@ module gk_tag_decide #(
       .plru_next(plru_next)
   );
 
-  assign plru_write = touch;
+  // A subsector miss fills its way without an access to the pseudo-LRU bits
+  assign plru_write = acted && !maint && !want_around && ((hit && sub_held) || install);
 
-  // The same touch with an install assumed granted, for victim choice in T4
+  // The same access with an install assumed granted, for victim choice in T4
   assign plru_touch_early = !maint &&
-      ((hit && (stream || (want_hit_dispatch && fe_credit_ok))) || cap_req_valid);
+      ((hit && sub_held && (stream || (want_hit_dispatch && fe_credit_ok))) || cap_req_valid);
 
   // ==========================================================================
   // Hint and monitor

@@ -740,10 +740,13 @@ module tb_gk_tag_bank;
         h.old_way = old;
         m_ways[row][way] = now;
       end
-      h.plru_changed = 1'b1;
-      h.early_touch = 1'b1;
-      h.early_way = way;
-      m_plru[row] = plru_touch(m_plru[row], way);
+      // A subsector miss makes no pseudo-LRU access
+      if (install || old.valid[l.sub] || old.dirty[l.sub]) begin
+        h.plru_changed = 1'b1;
+        h.early_touch = 1'b1;
+        h.early_way = way;
+        m_plru[row] = plru_touch(m_plru[row], way);
+      end
     end
     history.push_back(h);
     if (history.size() > 16) void'(history.pop_front());
