@@ -34,6 +34,11 @@ rtl/fill/gk_fill_reader.v
 rtl/fill/gk_fill_report.v
 rtl/fill/gk_fill_slots.v
 rtl/fill/gk_fill_store.v
+rtl/nt/gk_nt_lru.v
+rtl/nt/gk_nt_tags.v
+rtl/nt/gk_nt_store.v
+rtl/nt/gk_nt_route.v
+rtl/nt/gk_nt_buffer.v
 rtl/sched/gk_far_sched.v
 rtl/sched/gk_near_port.v
 rtl/sched/gk_near_sched.v

@@ -21,6 +21,9 @@ module gk_fill_engine_chk #(
     input logic [           BANKS-1:0] fe_credit,
     input logic                        done_valid,
     input logic [         ENTRY_W-1:0] done_entry,
+    input logic                        ntr_valid,
+    input logic                        ntr_ready,
+    input logic [         ENTRY_W-1:0] ntr_entry,
 
     // Buffer table
     input logic [            BUFS-1:0] busy_reg,
@@ -196,6 +199,10 @@ module gk_fill_engine_chk #(
         else $error("fill engine: done for entry %0d that is not open", done_entry);
         open_entry[done_entry] <= 1'b0;
       end
+      // An NT read hit is handed to the NT store, which reports it done
+      if (ntr_valid && ntr_ready) begin
+        open_entry[ntr_entry] <= 1'b0;
+      end
       maint_open <= maint_next;
     end
   end
@@ -255,6 +262,9 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .fe_credit   (fe_credit),
     .done_valid  (done_valid),
     .done_entry  (done_entry),
+    .ntr_valid   (ntr_valid),
+    .ntr_ready   (ntr_ready),
+    .ntr_entry   (ntr_entry),
     .busy_reg    (busy_reg),
     .wb_reg      (wb_reg),
     .frd_pend_reg(frd_pend_reg),

@@ -19,6 +19,7 @@ module gk_maint_chk #(
     input logic [      BANKS-1:0] mreq_ready,
     input logic [BANKS*SET_W-1:0] mreq_set,
     input logic [BANKS*WAY_W-1:0] mreq_way,
+    input logic                   mreq_nt,
     input logic [      BANKS-1:0] mrsp_valid,
     input logic [      BANKS-1:0] mrsp_retry,
     input logic [BANKS*SET_W-1:0] mrsp_set,
@@ -61,23 +62,32 @@ module gk_maint_chk #(
   // ==========================================================================
   bit visited [VISITS];
   int visit_count;
+  int nt_visits;
   int starts;
   int dones;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       visit_count <= 0;
+      nt_visits <= 0;
       starts <= 0;
       dones <= 0;
     end else begin
       automatic int count_next = visit_count;
+      automatic int nt_next = nt_visits;
       if (mt_start && !mt_busy) begin
         foreach (visited[index]) visited[index] <= 1'b0;
         count_next = 0;
+        nt_next = 0;
         starts <= starts + 1;
       end
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (mrsp_valid[bank] && !mrsp_retry[bank]) begin
+        // NT buffer entries are visited by bank 0 after the sets
+        if (mrsp_valid[bank] && !mrsp_retry[bank] && mreq_nt) begin
+          assert (bank == 0)
+          else $error("maintenance: NT buffer visit answered by bank %0d", bank);
+          nt_next++;
+        end else if (mrsp_valid[bank] && !mrsp_retry[bank]) begin
           automatic int unsigned index = (int'(mrsp_set[bank*SET_W+:SET_W]) << WAY_W) +
               int'(mrsp_way[bank*WAY_W+:WAY_W]);
           assert (mt_busy)
@@ -93,11 +103,14 @@ module gk_maint_chk #(
       if (mt_done) begin
         assert (count_next == VISITS)
         else $error("maintenance: done after %0d of %0d visits", count_next, VISITS);
+        assert (nt_next == `GK_NT_ENTRIES)
+        else $error("maintenance: done after %0d of %0d NT buffer visits", nt_next, `GK_NT_ENTRIES);
         assert (dones + 1 == starts)
         else $error("maintenance: done %0d for %0d starts", dones + 1, starts);
         dones <= dones + 1;
       end
       visit_count <= count_next;
+      nt_visits <= nt_next;
     end
   end
 
@@ -117,6 +130,7 @@ bind gk_maint gk_maint_chk #(
     .mreq_ready(mreq_ready),
     .mreq_set  (mreq_set),
     .mreq_way  (mreq_way),
+    .mreq_nt   (mreq_nt),
     .mrsp_valid(mrsp_valid),
     .mrsp_retry(mrsp_retry),
     .mrsp_set  (mrsp_set),

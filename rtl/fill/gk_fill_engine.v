@@ -34,6 +34,7 @@ module gk_fill_engine #(
     input  wire [      BANKS*`GK_SUBS-1:0] fe_wb_mask,
     input  wire [      BANKS*`GK_SUBS-1:0] fe_wb_poison,
     input  wire [    BANKS*`GK_PART_W-1:0] fe_wb_part,
+    input  wire [      BANKS*`GK_NT_W-1:0] fe_nt_slot,
     output wire [               BANKS-1:0] fe_credit,
 
     // ------------------------------------------------------------------------
@@ -85,6 +86,8 @@ module gk_fill_engine #(
     output wire [       `GK_FILL_BUF_W-1:0] nw_buf,
     output wire [           `GK_BEAT_W-1:0] nw_beat_first,
     output wire [           `GK_BEAT_W-1:0] nw_beat_last,
+    output wire                             nw_nt,
+    output wire [             `GK_NT_W-1:0] nw_slot,
     output wire [               NUM_NP-1:0] nwd_valid,
     input  wire [               NUM_NP-1:0] nwd_ready,
     output wire [ NUM_NP*`GK_MP_DATA_W-1:0] nwd_data,
@@ -93,16 +96,32 @@ module gk_fill_engine #(
     input  wire [               NUM_NP-1:0] nb_valid,
     input  wire [NUM_NP*`GK_FILL_BUF_W-1:0] nb_buf,
     input  wire [             NUM_NP*2-1:0] nb_resp,
+    input  wire                             ntb_valid,
+    input  wire [       `GK_FILL_BUF_W-1:0] ntb_buf,
     output wire                             nrd_valid,
     input  wire                             nrd_ready,
     output wire [              NEAR_AW-1:0] nrd_addr,
     output wire [       `GK_FILL_BUF_W-1:0] nrd_buf,
+    output wire                             nrd_nt,
+    output wire [             `GK_NT_W-1:0] nrd_slot,
     input  wire [               NUM_NP-1:0] nrr_valid,
     output wire [               NUM_NP-1:0] nrr_ready,
     input  wire [NUM_NP*`GK_FILL_BUF_W-1:0] nrr_buf,
     input  wire [    NUM_NP*`GK_BEAT_W-1:0] nrr_beat,
     input  wire [ NUM_NP*`GK_MP_DATA_W-1:0] nrr_data,
     input  wire [             NUM_NP*2-1:0] nrr_resp,
+
+    // ------------------------------------------------------------------------
+    // NT buffer read hits
+    // ------------------------------------------------------------------------
+    output wire                      ntr_valid,
+    input  wire                      ntr_ready,
+    output wire [      `GK_NT_W-1:0] ntr_slot,
+    output wire [               1:0] ntr_port,
+    output wire [`GK_PORT_TAG_W-1:0] ntr_tag,
+    output wire [    `GK_BEAT_W-1:0] ntr_beat_first,
+    output wire [    `GK_BEAT_W-1:0] ntr_beat_last,
+    output wire [       ENTRY_W-1:0] ntr_entry,
 
     // ------------------------------------------------------------------------
     // Far scheduler: fills, write-backs and their responses
@@ -182,25 +201,52 @@ module gk_fill_engine #(
     end
   endfunction
 
+  // An NT buffer op moves data as the main-array op in its low bits does
+  function automatic [OP_W-1:0] base_op;
+    input [OP_W-1:0] op;
+    begin
+      base_op = op;
+      base_op[`GK_FE_NT_BIT] = 1'b0;
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic is_nt;
+    input [OP_W-1:0] op;
+    begin
+      is_nt = op[`GK_FE_NT_BIT];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A write-back by maintenance, from near memory or from the NT buffer
+  function automatic is_none;
+    input [OP_W-1:0] op;
+    begin
+      is_none = (op == `GK_FE_NONE) || (op == `GK_FE_NT_CLEAN);
+    end
+  endfunction
+
   function automatic needs_buffer;
     input [OP_W-1:0] op;
     begin
-      needs_buffer = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_HIT) ||
-          (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL);
+      needs_buffer = (base_op(op) == `GK_FE_READ_FILL) || (base_op(op) == `GK_FE_WRITE_HIT) ||
+          (base_op(op) == `GK_FE_WRITE_FILL) || (base_op(op) == `GK_FE_WRITE_FULL);
     end
   endfunction
 
   function automatic needs_far;
     input [OP_W-1:0] op;
     begin
-      needs_far = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_FILL);
+      needs_far = (base_op(op) == `GK_FE_READ_FILL) || (base_op(op) == `GK_FE_WRITE_FILL);
     end
   endfunction
 
   function automatic is_write;
     input [OP_W-1:0] op;
     begin
-      is_write = (op == `GK_FE_WRITE_HIT) || (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL);
+      is_write = (base_op(op) == `GK_FE_WRITE_HIT) || (base_op(op) == `GK_FE_WRITE_FILL) ||
+          (base_op(op) == `GK_FE_WRITE_FULL);
     end
   endfunction
 
@@ -233,6 +279,7 @@ module gk_fill_engine #(
   wire    [BANKS*`GK_SUBS-1:0] head_wb_mask;
   wire    [BANKS*`GK_SUBS-1:0] head_wb_poison;
   wire    [  BANKS*PART_W-1:0] head_wb_part;
+  wire    [BANKS*`GK_NT_W-1:0] head_nt_slot;
   wire    [         BANKS-1:0] queue_empty;
   wire    [    BANKS*WAYS-1:0] queue_busy_ways;
   wire    [    BANKS*WAYS-1:0] queue_busy_sub;
@@ -266,6 +313,7 @@ module gk_fill_engine #(
           .in_wb_mask     (fe_wb_mask[gbank*`GK_SUBS+:`GK_SUBS]),
           .in_wb_poison   (fe_wb_poison[gbank*`GK_SUBS+:`GK_SUBS]),
           .in_wb_part     (fe_wb_part[gbank*PART_W+:PART_W]),
+          .in_nt_slot     (fe_nt_slot[gbank*`GK_NT_W+:`GK_NT_W]),
           .head_valid     (head_valid[gbank]),
           .head_entry     (head_entry[gbank*ENTRY_W+:ENTRY_W]),
           .head_op        (head_op[gbank*OP_W+:OP_W]),
@@ -281,6 +329,7 @@ module gk_fill_engine #(
           .head_wb_mask   (head_wb_mask[gbank*`GK_SUBS+:`GK_SUBS]),
           .head_wb_poison (head_wb_poison[gbank*`GK_SUBS+:`GK_SUBS]),
           .head_wb_part   (head_wb_part[gbank*PART_W+:PART_W]),
+          .head_nt_slot   (head_nt_slot[gbank*`GK_NT_W+:`GK_NT_W]),
           .pop            (pop_bank[gbank]),
           .credit         (fe_credit[gbank]),
           .srch_set       (fsrch_set[gbank*SET_W+:SET_W]),
@@ -317,6 +366,7 @@ module gk_fill_engine #(
   reg  [       WAY_W-1:0] way_mem        [0:BUFS-1];
   reg  [      PART_W-1:0] part_mem       [0:BUFS-1];
   reg  [      SLOT_W-1:0] slot_mem       [0:BUFS-1];
+  reg  [    `GK_NT_W-1:0] nt_slot_mem    [0:BUFS-1];
   reg  [       BEATS-1:0] need_mem       [0:BUFS-1];
   reg  [       BEATS-1:0] stored_reg     [0:BUFS-1];
   reg  [       BEATS-1:0] poison_reg     [0:BUFS-1];
@@ -333,7 +383,7 @@ module gk_fill_engine #(
   genvar gtable;
   generate
     for (gtable = 0; gtable < BUFS; gtable = gtable + 1) begin : g_flat
-      assign op_flat[gtable*OP_W+:OP_W]          = op_mem[gtable];
+      assign op_flat[gtable*OP_W+:OP_W]          = base_op(op_mem[gtable]);
       assign port_flat[gtable*2+:2]              = port_mem[gtable];
       assign tag_flat[gtable*TAG_W+:TAG_W]       = tag_mem[gtable];
       assign first_flat[gtable*BEAT_W+:BEAT_W]   = first_mem[gtable];
@@ -455,7 +505,7 @@ module gk_fill_engine #(
           (!needs_buffer(bank_op) || fill_buf_ok) && (!needs_far(bank_op) || !raw_reg[bank]) &&
           (!head_wb_valid[bank] || slot_free_valid) &&
           ((bank_op != `GK_FE_POISON_READ) || (!pz_active && !pz_finish && !poison_busy)) &&
-          ((bank_op != `GK_FE_NONE) || !none_busy);
+          (!is_none(bank_op) || !none_busy) && ((bank_op != `GK_FE_NT_READ_HIT) || ntr_ready);
     end
   end
 
@@ -485,8 +535,18 @@ module gk_fill_engine #(
   wire [         1:0] pop_port = head_port[pop_idx*2+:2];
   wire [   TAG_W-1:0] pop_tag = head_tag[pop_idx*TAG_W+:TAG_W];
   wire                pop_wb = head_wb_valid[pop_idx];
+  wire [`GK_NT_W-1:0] pop_nt_slot = head_nt_slot[pop_idx*`GK_NT_W+:`GK_NT_W];
   wire                pop_buffer = pop_any && needs_buffer(pop_op);
-  assign slot_alloc = pop_any && pop_wb;
+  assign slot_alloc     = pop_any && pop_wb;
+
+  // NT read hits are read out of the NT store, which reports them done
+  assign ntr_valid      = pop_any && (pop_op == `GK_FE_NT_READ_HIT);
+  assign ntr_slot       = pop_nt_slot;
+  assign ntr_port       = pop_port;
+  assign ntr_tag        = pop_tag;
+  assign ntr_beat_first = pop_first;
+  assign ntr_beat_last  = pop_last;
+  assign ntr_entry      = pop_entry;
 
   // ==========================================================================
   // Write-back record unit
@@ -514,6 +574,8 @@ module gk_fill_engine #(
       .alloc_mask    (head_wb_mask[pop_idx*`GK_SUBS+:`GK_SUBS]),
       .alloc_poison  (head_wb_poison[pop_idx*`GK_SUBS+:`GK_SUBS]),
       .alloc_part    (head_wb_part[pop_idx*PART_W+:PART_W]),
+      .alloc_nt      (is_nt(pop_op)),
+      .alloc_nt_slot (pop_nt_slot),
       .alloc_dep     (dep_reg[pop_idx*SLOTS+:SLOTS]),
       .alloc_idx     (slot_alloc_idx),
       .rdo_buf_valid (rdo_buf_valid),
@@ -525,6 +587,8 @@ module gk_fill_engine #(
       .nrd_ready     (nrd_ready),
       .nrd_addr      (nrd_addr),
       .nrd_buf       (nrd_buf),
+      .nrd_nt        (nrd_nt),
+      .nrd_nt_slot   (nrd_slot),
       .rdo_done_valid(rdo_done_valid),
       .rdo_done_slot (rdo_done_slot),
       .rdo_done_sub  (rdo_done_sub),
@@ -615,7 +679,7 @@ module gk_fill_engine #(
   wire [ENTRY_W-1:0] pz_finish_entry;
   wire               forward_idle;
   wire               pop_poison = pop_any && (pop_op == `GK_FE_POISON_READ);
-  wire               pop_none = pop_any && (pop_op == `GK_FE_NONE);
+  wire               pop_none = pop_any && is_none(pop_op);
 
   gk_fill_forward #(
       .NUM_SP (NUM_SP),
@@ -684,6 +748,8 @@ module gk_fill_engine #(
   reg  [          BEAT_W-1:0] nw_first_reg;
   reg  [          BEAT_W-1:0] nw_last_reg;
   reg                         nw_port_reg;
+  reg                         nw_nt_reg;
+  reg  [        `GK_NT_W-1:0] nw_slot_reg;
   wire [NUM_NP*(JOB_W+1)-1:0] nwd_jobs;
   reg  [          NUM_NP-1:0] nw_room;
   reg  [            BUFS-1:0] nw_ready_vec;
@@ -702,7 +768,7 @@ module gk_fill_engine #(
           ((stored_reg[buffer] & need_mem[buffer]) == need_mem[buffer]) &&
           !frd_pend_reg[buffer] && !copy_pend_reg[buffer] &&
           !(link_reg[buffer] && slot_rdo_busy[slot_mem[buffer]]) &&
-          nw_room[near_port_of(ssaddr_mem[buffer])];
+          nw_room[is_nt(op_mem[buffer])?1'b0 : near_port_of(ssaddr_mem[buffer])];
     end
   end
 
@@ -721,7 +787,12 @@ module gk_fill_engine #(
   assign nw_load = (|nw_grant) && (!nw_valid_reg || nw_ready);
 
   wire [SSADDR_W-1:0] nw_ssaddr = ssaddr_mem[nw_pick];
-  wire nw_partial = (op_mem[nw_pick] == `GK_FE_WRITE_HIT) || (op_mem[nw_pick] == `GK_FE_WRITE_FULL);
+  wire nw_partial = (base_op(
+      op_mem[nw_pick]
+  ) == `GK_FE_WRITE_HIT) || (base_op(
+      op_mem[nw_pick]
+  ) == `GK_FE_WRITE_FULL);
+  wire nw_to_nt = is_nt(op_mem[nw_pick]);
   wire [BEAT_W-1:0] nw_first = nw_partial ? first_mem[nw_pick] : {BEAT_W{1'b0}};
   wire [BEAT_W-1:0] nw_last = nw_partial ? last_mem[nw_pick] : BEAT_TOP;
 
@@ -733,6 +804,8 @@ module gk_fill_engine #(
       nw_first_reg <= {BEAT_W{1'b0}};
       nw_last_reg  <= {BEAT_W{1'b0}};
       nw_port_reg  <= 1'b0;
+      nw_nt_reg    <= 1'b0;
+      nw_slot_reg  <= {`GK_NT_W{1'b0}};
     end else if (nw_load) begin
       nw_valid_reg <= 1'b1;
       nw_addr_reg <= {
@@ -741,7 +814,9 @@ module gk_fill_engine #(
       nw_buf_reg <= nw_pick;
       nw_first_reg <= nw_first;
       nw_last_reg <= nw_last;
-      nw_port_reg <= near_port_of(nw_ssaddr);
+      nw_port_reg <= nw_to_nt ? 1'b0 : near_port_of(nw_ssaddr);
+      nw_nt_reg <= nw_to_nt;
+      nw_slot_reg <= nt_slot_mem[nw_pick];
     end else if (nw_ready) begin
       nw_valid_reg <= 1'b0;
     end
@@ -752,6 +827,8 @@ module gk_fill_engine #(
   assign nw_buf        = nw_buf_reg;
   assign nw_beat_first = nw_first_reg;
   assign nw_beat_last  = nw_last_reg;
+  assign nw_nt         = nw_nt_reg;
+  assign nw_slot       = nw_slot_reg;
 
   // ==========================================================================
   // Far writes
@@ -951,6 +1028,9 @@ module gk_fill_engine #(
         end
       end
     end
+    if (ntb_valid) begin
+      nb_hit[ntb_buf] = 1'b1;
+    end
 
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
       freeing[buffer] = busy_reg[buffer] && acked_reg[buffer] && !wdone_pend_reg[buffer] &&
@@ -1082,17 +1162,18 @@ module gk_fill_engine #(
 
   always @(posedge clk) begin
     if (pop_buffer) begin
-      op_mem[free_low]     <= pop_op;
-      entry_mem[free_low]  <= pop_entry;
-      port_mem[free_low]   <= pop_port;
-      tag_mem[free_low]    <= pop_tag;
-      first_mem[free_low]  <= pop_first;
-      last_mem[free_low]   <= pop_last;
-      ssaddr_mem[free_low] <= pop_ssaddr;
-      way_mem[free_low]    <= head_way[pop_idx*WAY_W+:WAY_W];
-      part_mem[free_low]   <= head_part[pop_idx*PART_W+:PART_W];
-      slot_mem[free_low]   <= slot_alloc_idx;
-      need_mem[free_low]   <= needs_far(pop_op) ? ALL_BEATS : beat_range(pop_first, pop_last);
+      op_mem[free_low]      <= pop_op;
+      entry_mem[free_low]   <= pop_entry;
+      port_mem[free_low]    <= pop_port;
+      tag_mem[free_low]     <= pop_tag;
+      first_mem[free_low]   <= pop_first;
+      last_mem[free_low]    <= pop_last;
+      ssaddr_mem[free_low]  <= pop_ssaddr;
+      way_mem[free_low]     <= head_way[pop_idx*WAY_W+:WAY_W];
+      part_mem[free_low]    <= head_part[pop_idx*PART_W+:PART_W];
+      slot_mem[free_low]    <= slot_alloc_idx;
+      nt_slot_mem[free_low] <= pop_nt_slot;
+      need_mem[free_low]    <= needs_far(pop_op) ? ALL_BEATS : beat_range(pop_first, pop_last);
     end
     if (rdo_take) begin
       op_mem[rdo_buf]     <= `GK_FE_NONE;
@@ -1117,8 +1198,9 @@ module gk_fill_engine #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
         buf_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_mem[buffer];
-        if (busy_reg[buffer] && !wb_reg[buffer] && !acked_reg[buffer] &&
-            (ssaddr_mem[buffer][SUB_W+:SET_W] == fsrch_set[bank*SET_W+:SET_W])) begin
+        if (busy_reg[buffer] && !wb_reg[buffer] && !acked_reg[buffer] && !is_nt(
+                op_mem[buffer]
+            ) && (ssaddr_mem[buffer][SUB_W+:SET_W] == fsrch_set[bank*SET_W+:SET_W])) begin
           buf_busy_ways[bank*WAYS+:WAYS] = buf_busy_ways[bank*WAYS+:WAYS] | buf_way_bit;
           if (ssaddr_mem[buffer][SUB_W-1:0] == fsrch_sub[bank*SUB_W+:SUB_W]) begin
             buf_busy_sub[bank*WAYS+:WAYS] = buf_busy_sub[bank*WAYS+:WAYS] | buf_way_bit;

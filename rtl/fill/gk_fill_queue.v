@@ -32,6 +32,7 @@ module gk_fill_queue #(
     input wire [      `GK_SUBS-1:0] in_wb_mask,
     input wire [      `GK_SUBS-1:0] in_wb_poison,
     input wire [    `GK_PART_W-1:0] in_wb_part,
+    input wire [      `GK_NT_W-1:0] in_nt_slot,
 
     // ------------------------------------------------------------------------
     // Head and pop
@@ -51,6 +52,7 @@ module gk_fill_queue #(
     output wire [      `GK_SUBS-1:0] head_wb_mask,
     output wire [      `GK_SUBS-1:0] head_wb_poison,
     output wire [    `GK_PART_W-1:0] head_wb_part,
+    output wire [      `GK_NT_W-1:0] head_nt_slot,
     input  wire                      pop,
     output wire                      credit,
 
@@ -87,6 +89,7 @@ module gk_fill_queue #(
   reg [      `GK_SUBS-1:0] wb_mask_mem  [0:DEPTH-1];
   reg [      `GK_SUBS-1:0] wb_poison_mem[0:DEPTH-1];
   reg [    `GK_PART_W-1:0] wb_part_mem  [0:DEPTH-1];
+  reg [      `GK_NT_W-1:0] nt_slot_mem  [0:DEPTH-1];
 
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam integer PTR_MAX = DEPTH - 1;
@@ -132,6 +135,7 @@ module gk_fill_queue #(
       wb_mask_mem[wr_ptr_reg]   <= in_wb_mask;
       wb_poison_mem[wr_ptr_reg] <= in_wb_poison;
       wb_part_mem[wr_ptr_reg]   <= in_wb_part;
+      nt_slot_mem[wr_ptr_reg]   <= in_nt_slot;
     end
   end
 
@@ -153,11 +157,13 @@ module gk_fill_queue #(
   assign head_wb_mask    = wb_mask_mem[rd_ptr_reg];
   assign head_wb_poison  = wb_poison_mem[rd_ptr_reg];
   assign head_wb_part    = wb_part_mem[rd_ptr_reg];
+  assign head_nt_slot    = nt_slot_mem[rd_ptr_reg];
 
   // ==========================================================================
   // Record search
   // ==========================================================================
-  // A queued poison read touches no near location and is not a record.
+  // A queued poison read or NT buffer op touches no near location and is not
+  // a record.
   integer            slot;
   reg                moves_data;
   reg     [WAYS-1:0] way_bit;
@@ -165,14 +171,15 @@ module gk_fill_queue #(
     busy_ways = {WAYS{1'b0}};
     busy_sub  = {WAYS{1'b0}};
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      moves_data = (op_mem[slot] != `GK_FE_NONE) && (op_mem[slot] != `GK_FE_POISON_READ);
-      way_bit    = {{(WAYS - 1) {1'b0}}, 1'b1} << way_mem[slot];
+      moves_data = (op_mem[slot] != `GK_FE_NONE) && (op_mem[slot] != `GK_FE_POISON_READ) &&
+          !op_mem[slot][`GK_FE_NT_BIT];
+      way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_mem[slot];
       if (valid_reg[slot] && (ssaddr_mem[slot][`GK_SUB_W+:SET_W] == srch_set)) begin
-        if (moves_data || wb_valid_mem[slot]) begin
+        if (moves_data || (wb_valid_mem[slot] && !op_mem[slot][`GK_FE_NT_BIT])) begin
           busy_ways = busy_ways | way_bit;
         end
         if ((moves_data && (ssaddr_mem[slot][`GK_SUB_W-1:0] == srch_sub)) ||
-            (wb_valid_mem[slot] && wb_mask_mem[slot][srch_sub])) begin
+            (wb_valid_mem[slot] && !op_mem[slot][`GK_FE_NT_BIT] && wb_mask_mem[slot][srch_sub])) begin
           busy_sub = busy_sub | way_bit;
         end
       end

@@ -34,6 +34,8 @@ module gk_fill_slots #(
     input  wire [    `GK_SUBS-1:0] alloc_mask,
     input  wire [    `GK_SUBS-1:0] alloc_poison,
     input  wire [  `GK_PART_W-1:0] alloc_part,
+    input  wire                    alloc_nt,
+    input  wire [    `GK_NT_W-1:0] alloc_nt_slot,
     input  wire [       SLOTS-1:0] alloc_dep,
     output wire [      SLOT_W-1:0] alloc_idx,
 
@@ -49,6 +51,8 @@ module gk_fill_slots #(
     input  wire                      nrd_ready,
     output wire [       NEAR_AW-1:0] nrd_addr,
     output wire [`GK_FILL_BUF_W-1:0] nrd_buf,
+    output wire                      nrd_nt,
+    output wire [      `GK_NT_W-1:0] nrd_nt_slot,
 
     // ------------------------------------------------------------------------
     // Read-out and far write completion
@@ -87,15 +91,17 @@ module gk_fill_slots #(
   // Slot state
   // ==========================================================================
   reg     [       SLOTS-1:0] live_reg;
+  reg     [       SLOTS-1:0] nt_reg;
+  reg     [    `GK_NT_W-1:0] nt_slot_reg[0:SLOTS-1];
   reg     [       SLOTS-1:0] rel_reg;
-  reg     [`GK_SECTOR_W-1:0] sector_reg[0:SLOTS-1];
-  reg     [       WAY_W-1:0] way_reg   [0:SLOTS-1];
-  reg     [  `GK_PART_W-1:0] part_reg  [0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] poison_reg[0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] todo_reg  [0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] out_reg   [0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] far_reg   [0:SLOTS-1];
-  reg     [       SLOTS-1:0] dep_reg   [0:SLOTS-1];
+  reg     [`GK_SECTOR_W-1:0] sector_reg [0:SLOTS-1];
+  reg     [       WAY_W-1:0] way_reg    [0:SLOTS-1];
+  reg     [  `GK_PART_W-1:0] part_reg   [0:SLOTS-1];
+  reg     [    `GK_SUBS-1:0] poison_reg [0:SLOTS-1];
+  reg     [    `GK_SUBS-1:0] todo_reg   [0:SLOTS-1];
+  reg     [    `GK_SUBS-1:0] out_reg    [0:SLOTS-1];
+  reg     [    `GK_SUBS-1:0] far_reg    [0:SLOTS-1];
+  reg     [       SLOTS-1:0] dep_reg    [0:SLOTS-1];
 
   reg     [       SLOTS-1:0] freeing;
   reg     [       SLOTS-1:0] has_todo;
@@ -142,6 +148,8 @@ module gk_fill_slots #(
   reg  [       NEAR_AW-1:0] nrd_addr_reg;
   reg  [`GK_FILL_BUF_W-1:0] nrd_buf_reg;
   reg  [        SLOT_W-1:0] nrd_slot_reg;
+  reg                       nrd_nt_reg;
+  reg  [      `GK_NT_W-1:0] nrd_nt_slot_reg;
 
   wire                      pick_valid;
   wire [        SLOT_W-1:0] pick_slot;
@@ -181,11 +189,13 @@ module gk_fill_slots #(
       nrd_addr_reg  <= {NEAR_AW{1'b0}};
       nrd_buf_reg   <= {`GK_FILL_BUF_W{1'b0}};
       nrd_slot_reg  <= {SLOT_W{1'b0}};
+      nrd_nt_reg    <= 1'b0;
     end else if (load_nrd) begin
       nrd_valid_reg <= 1'b1;
       nrd_addr_reg  <= {pick_set, way_reg[pick_slot], pick_sub, 8'd0};
       nrd_buf_reg   <= rdo_buf;
       nrd_slot_reg  <= pick_slot;
+      nrd_nt_reg    <= nt_reg[pick_slot];
     end else if (nrd_ready) begin
       nrd_valid_reg <= 1'b0;
     end
@@ -197,6 +207,14 @@ module gk_fill_slots #(
   assign nrd_valid = nrd_valid_reg;
   assign nrd_addr  = nrd_addr_reg;
   assign nrd_buf   = nrd_buf_reg;
+  assign nrd_nt    = nrd_nt_reg;
+  assign nrd_nt_slot = nrd_nt_slot_reg;
+
+  always @(posedge clk) begin
+    if (load_nrd) begin
+      nrd_nt_slot_reg <= nt_slot_reg[pick_slot];
+    end
+  end
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
@@ -248,6 +266,7 @@ module gk_fill_slots #(
   always @(posedge clk) begin
     if (!rst_n) begin
       live_reg <= {SLOTS{1'b0}};
+      nt_reg   <= {SLOTS{1'b0}};
       rel_reg  <= {SLOTS{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         todo_reg[slot] <= {`GK_SUBS{1'b0}};
@@ -267,6 +286,7 @@ module gk_fill_slots #(
         end
         if (alloc_valid && (alloc_idx == slot[SLOT_W-1:0])) begin
           live_reg[slot] <= 1'b1;
+          nt_reg[slot]   <= alloc_nt;
           dep_reg[slot]  <= alloc_dep & live_reg & ~freeing;
         end
       end
@@ -279,6 +299,7 @@ module gk_fill_slots #(
       way_reg[alloc_idx]    <= alloc_way;
       part_reg[alloc_idx]   <= alloc_part;
       poison_reg[alloc_idx] <= alloc_poison;
+      nt_slot_reg[alloc_idx] <= alloc_nt_slot;
     end
   end
 
@@ -309,6 +330,7 @@ module gk_fill_slots #(
   // ==========================================================================
   // Record search
   // ==========================================================================
+  // A read-out from the NT buffer holds no near location.
   reg [`GK_SUBS-1:0] near_busy;
   reg [    WAYS-1:0] way_bit;
   always @(*) begin
@@ -318,7 +340,7 @@ module gk_fill_slots #(
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         near_busy = todo_reg[slot] | out_reg[slot];
         way_bit   = {{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[slot];
-        if (live_reg[slot] && (near_busy != {`GK_SUBS{1'b0}}) &&
+        if (live_reg[slot] && !nt_reg[slot] && (near_busy != {`GK_SUBS{1'b0}}) &&
             (sector_reg[slot][SET_W-1:0] == srch_set[bank*SET_W+:SET_W])) begin
           busy_ways[bank*WAYS+:WAYS] = busy_ways[bank*WAYS+:WAYS] | way_bit;
           if (near_busy[srch_sub[bank*`GK_SUB_W+:`GK_SUB_W]]) begin

@@ -111,14 +111,23 @@
 // ----------------------------------------------------------------------------
 // Fill and eviction engine operations
 // ----------------------------------------------------------------------------
-`define GK_FE_OP_W          3
-`define GK_FE_NONE          3'd0
-`define GK_FE_READ_FILL     3'd1
-`define GK_FE_WRITE_HIT     3'd2
-`define GK_FE_WRITE_FILL    3'd3
-`define GK_FE_WRITE_FULL    3'd4
-`define GK_FE_POISON_READ   3'd5
-`define GK_FE_WRITE_AROUND  3'd6
+`define GK_FE_OP_W          4
+`define GK_FE_NONE          4'd0
+`define GK_FE_READ_FILL     4'd1
+`define GK_FE_WRITE_HIT     4'd2
+`define GK_FE_WRITE_FILL    4'd3
+`define GK_FE_WRITE_FULL    4'd4
+`define GK_FE_POISON_READ   4'd5
+`define GK_FE_WRITE_AROUND  4'd6
+
+// NT buffer ops: bit 3 set, low bits give the main-array op with the same data flow
+`define GK_FE_NT_BIT        3
+`define GK_FE_NT_READ_HIT   4'd8
+`define GK_FE_NT_READ_FILL  4'd9
+`define GK_FE_NT_WRITE_HIT  4'd10
+`define GK_FE_NT_WRITE_FILL 4'd11
+`define GK_FE_NT_WRITE_FULL 4'd12
+`define GK_FE_NT_CLEAN      4'd15
 
 // ----------------------------------------------------------------------------
 // Dispatch credits per bank

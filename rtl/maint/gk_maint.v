@@ -33,6 +33,7 @@ module gk_maint #(
     input  wire [       BANKS-1:0] mreq_ready,
     output wire [ BANKS*SET_W-1:0] mreq_set,
     output wire [ BANKS*WAY_W-1:0] mreq_way,
+    output wire                    mreq_nt,
     output wire [    `GK_OP_W-1:0] mreq_op,
     output wire [             1:0] mreq_scope,
     output wire [  `GK_PART_W-1:0] mreq_part,
@@ -60,6 +61,7 @@ module gk_maint #(
   localparam [ST_W-1:0] ST_DRAIN = 3'd2;
   localparam [ST_W-1:0] ST_SNAP = 3'd3;
   localparam [ST_W-1:0] ST_WAIT = 3'd4;
+  localparam [ST_W-1:0] ST_NT = 3'd5;
 
   localparam CREDIT_W = `GK_CREDIT_W;
 
@@ -102,6 +104,8 @@ module gk_maint #(
   // Bank walks
   // ==========================================================================
   wire [BANKS-1:0] walk_done;
+  wire [BANKS-1:0] walk_valid;
+  wire [BANKS*SET_W-1:0] walk_set;
 
   genvar bank;
   generate
@@ -114,11 +118,11 @@ module gk_maint #(
           .clk      (clk),
           .rst_n    (rst_n),
           .start    (start),
-          .req_valid(mreq_valid[bank]),
+          .req_valid(walk_valid[bank]),
           .req_ready(mreq_ready[bank]),
-          .req_set  (mreq_set[bank*SET_W+:SET_W]),
+          .req_set  (walk_set[bank*SET_W+:SET_W]),
           .req_way  (mreq_way[bank*WAY_W+:WAY_W]),
-          .rsp_valid(mrsp_valid[bank]),
+          .rsp_valid(mrsp_valid[bank] && (state_reg == ST_WALK)),
           .rsp_retry(mrsp_retry[bank]),
           .rsp_set  (mrsp_set[bank*SET_W+:SET_W]),
           .rsp_way  (mrsp_way[bank*WAY_W+:WAY_W]),
@@ -126,6 +130,49 @@ module gk_maint #(
       );
     end
   endgenerate
+
+  // ==========================================================================
+  // NT buffer walk
+  // ==========================================================================
+  // After the sets, bank 0 visits the 64 NT buffer entries one at a time. The
+  // entry number rides in the set field above the bank bits, and a visit to
+  // an entry in use is repeated until it is answered without a retry.
+  reg [`GK_NT_W-1:0] nt_slot_reg;
+  reg                nt_req_reg;
+  reg                nt_end_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nt_slot_reg <= {`GK_NT_W{1'b0}};
+      nt_req_reg  <= 1'b0;
+      nt_end_reg  <= 1'b0;
+    end else if (state_reg != ST_NT) begin
+      nt_slot_reg <= {`GK_NT_W{1'b0}};
+      nt_req_reg  <= (state_reg == ST_WALK) && (&walk_done);
+      nt_end_reg  <= 1'b0;
+    end else begin
+      if (nt_req_reg && mreq_ready[0]) begin
+        nt_req_reg <= 1'b0;
+      end
+      if (mrsp_valid[0]) begin
+        if (!mrsp_retry[0]) begin
+          nt_slot_reg <= nt_slot_reg + 1'b1;
+          nt_end_reg  <= &nt_slot_reg;
+        end
+        nt_req_reg <= mrsp_retry[0] || !(&nt_slot_reg);
+      end
+    end
+  end
+
+  reg [SET_W-1:0] nt_set;
+  always @(*) begin
+    nt_set = {SET_W{1'b0}};
+    nt_set[`GK_BANK_W+:`GK_NT_W] = nt_slot_reg;
+  end
+
+  assign mreq_nt = (state_reg == ST_NT);
+  assign mreq_valid = (state_reg == ST_NT) ? {{(BANKS - 1) {1'b0}}, nt_req_reg} : walk_valid;
+  assign mreq_set = (state_reg == ST_NT) ? {{((BANKS - 1) * SET_W) {1'b0}}, nt_set} : walk_set;
 
   // ==========================================================================
   // Dispatches still queued in the fill engine
@@ -144,7 +191,7 @@ module gk_maint #(
     for (index = 0; index < BANKS; index = index + 1) begin
       queued_next[index*CREDIT_W+:CREDIT_W] = queued_reg[index*CREDIT_W+:CREDIT_W] +
           {{(CREDIT_W - 1) {1'b0}}, fe_valid[index]} - {{(CREDIT_W - 1) {1'b0}}, fe_credit[index]};
-      if (state_reg == ST_WALK) begin
+      if ((state_reg == ST_WALK) || (state_reg == ST_NT)) begin
         drain_next[index*CREDIT_W+:CREDIT_W] = queued_next[index*CREDIT_W+:CREDIT_W];
       end else if (fe_credit[index] && (drain_reg[index*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}})) begin
         drain_next[index*CREDIT_W+:CREDIT_W] = drain_reg[index*CREDIT_W+:CREDIT_W] -
@@ -186,7 +233,6 @@ module gk_maint #(
   // ==========================================================================
   // Operation sequence
   // ==========================================================================
-  // The NT buffer is not built, so the walk has no NT buffer part.
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
@@ -199,6 +245,11 @@ module gk_maint #(
         end
         ST_WALK: begin
           if (&walk_done) begin
+            state_reg <= ST_NT;
+          end
+        end
+        ST_NT: begin
+          if (nt_end_reg) begin
             state_reg <= ST_DRAIN;
           end
         end

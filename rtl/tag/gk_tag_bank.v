@@ -113,6 +113,45 @@ module gk_tag_bank #(
     output wire [      `GK_SUBS-1:0] fe_wb_poison,
     output wire [    `GK_PART_W-1:0] fe_wb_part,
     input  wire                      fe_credit,
+    output wire [      `GK_NT_W-1:0] fe_nt_slot,
+
+    // ------------------------------------------------------------------------
+    // NT buffer probe (T4), state and decisions (T5)
+    // ------------------------------------------------------------------------
+    output wire [  `GK_SSADDR_W-1:0] ntp_ssaddr,
+    input  wire                      ntp_match,
+    input  wire [      `GK_NT_W-1:0] ntp_slot,
+    input  wire [`GK_NT_ENTRIES-1:0] nt_state_valid,
+    input  wire [`GK_NT_ENTRIES-1:0] nt_state_busy,
+    input  wire [`GK_NT_ENTRIES-1:0] nt_state_changed,
+    output wire                      nt_t5_match,
+    output wire [      `GK_NT_W-1:0] nt_t5_slot,
+    output wire [       ENTRY_W-1:0] nt_t5_entry,
+    output wire                      nt_take,
+    output wire                      nt_take_write,
+    output wire                      nt_take_full,
+    output wire                      nt_req,
+    output wire [  `GK_SSADDR_W-1:0] nt_req_ssaddr,
+    output wire [    `GK_PART_W-1:0] nt_req_part,
+    output wire                      nt_req_write,
+    input  wire                      nt_grant,
+    input  wire [      `GK_NT_W-1:0] nt_grant_slot,
+    input  wire                      nt_grant_wb,
+    input  wire [  `GK_SSADDR_W-1:0] nt_grant_wb_ssaddr,
+    input  wire                      nt_grant_wb_poison,
+    input  wire                      hint_displace_valid,
+    input  wire [  `GK_SECTOR_W-1:0] hint_displace_sector,
+    input  wire [    `GK_PART_W-1:0] hint_displace_part,
+    output wire [      `GK_NT_W-1:0] nt_maint_slot,
+    input  wire                      nt_maint_valid,
+    input  wire [  `GK_SSADDR_W-1:0] nt_maint_ssaddr,
+    input  wire [    `GK_PART_W-1:0] nt_maint_part,
+    input  wire                      nt_maint_dirty,
+    input  wire                      nt_maint_poison,
+    input  wire                      nt_maint_busy,
+    output wire                      nt_maint_take,
+    output wire                      nt_maint_clean,
+    output wire                      nt_maint_inval,
 
     // ------------------------------------------------------------------------
     // Monitor events (T6)
@@ -148,6 +187,7 @@ module gk_tag_bank #(
     input  wire [  `GK_PART_W-1:0] mreq_part,
     input  wire [`GK_SECTOR_W-1:0] mreq_lo,
     input  wire [`GK_SECTOR_W-1:0] mreq_hi,
+    input  wire                    mreq_nt,
     output wire                    mrsp_valid,
     output wire                    mrsp_retry,
     output wire [       SET_W-1:0] mrsp_set,
@@ -204,14 +244,14 @@ module gk_tag_bank #(
   localparam I_ROW = I_SECTOR + `GK_BANK_W;
   localparam I_SECTAG = I_SECTOR + SET_W;
 
-  localparam [`GK_FE_OP_W-1:0] FE_WRITE_AROUND = 3'd6;
-
   localparam integer MAINT_ENTRY_I = MAINT_ENTRY;
   localparam [ENTRY_W-1:0] MAINT_ENTRY_ID = MAINT_ENTRY_I[ENTRY_W-1:0];
 
   localparam [1:0] SCOPE_RANGE = 2'd0;
   localparam [1:0] SCOPE_PART = 2'd1;
   localparam [1:0] SCOPE_ALL = 2'd2;
+
+  localparam [`GK_BANK_W-1:0] BANK_ID = BANK;
 
   // ==========================================================================
   // Stage registers
@@ -221,6 +261,14 @@ module gk_tag_bank #(
   wire [DROW_W-1:0] t3_row_reg;
   wire [ERR_W-1:0] t3_err_reg;
   wire [PLRU_W-1:0] t3_plru_reg;
+  wire t3_hint_reg;
+  reg t4_hint_reg;
+  reg t5_hint_reg;
+  reg t5_nt_match_reg;
+  reg [`GK_NT_W-1:0] t5_nt_slot_reg;
+  reg [`GK_NT_W-1:0] t6_nt_slot_reg;
+  reg t6_nt_fill_reg;
+  reg [1:0] shadow_nt_fill_reg;
   reg t4_valid_reg;
   reg [INFO_W-1:0] t4_info_reg;
   reg [DROW_W-1:0] t4_row_reg;
@@ -234,6 +282,7 @@ module gk_tag_bank #(
   reg t5_hit_reg;
   reg [WAY_W-1:0] t5_hit_way_reg;
   reg t5_victim_found_reg;
+  reg t5_victim_any_reg;
   reg [WAY_W-1:0] t5_victim_way_reg;
   reg [WAYS-1:0] t5_busy_sub_reg;
   reg t5_chain_reg;
@@ -347,6 +396,7 @@ module gk_tag_bank #(
     mreq_info[I_PART+:`GK_PART_W] = mreq_part;
     mreq_info[I_PORT+:2] = mreq_scope;
     mreq_info[I_TAG+:WAY_W] = mreq_way;
+    mreq_info[I_HEAD] = mreq_nt;
   end
 
   gk_tag_front #(
@@ -361,36 +411,40 @@ module gk_tag_bank #(
       .I_PART    (I_PART),
       .I_INTERNAL(I_INTERNAL)
   ) u_front (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_busy   (init_busy),
-      .lk_valid    (lk_valid),
-      .lk_ready    (lk_ready),
-      .lk_info     (lk_info),
-      .spclr_valid (spclr_valid),
-      .spclr_set   (spclr_set),
-      .mreq_valid  (mreq_valid),
-      .mreq_ready  (mreq_ready),
-      .mreq_info   (mreq_info),
-      .retry_clear (decide_repend),
-      .retry_set   (t5_info_reg[I_SECTOR+:SET_W]),
-      .t4_valid    (t4_valid_reg),
-      .t5_valid    (t5_valid_reg),
-      .update_valid(t6_valid_reg),
-      .row_index   (t6_row),
-      .row_write   (t6_row_write_reg),
-      .row_data    (t6_row_reg),
-      .plru_write  (t6_plru_write_reg),
-      .plru_data   (t6_plru_reg),
-      .hint_write  (t6_hint_write_reg),
-      .hint_sector (t6_wb_sector_reg[`GK_SECTOR_W-1:2]),
-      .hint_part   (t6_hint_part_reg),
-      .hint_value  (t6_hint_nt_reg),
-      .t3_valid_reg(t3_valid_reg),
-      .t3_info_reg (t3_info_reg),
-      .t3_row_reg  (t3_row_reg),
-      .t3_err_reg  (t3_err_reg),
-      .t3_plru_reg (t3_plru_reg)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_busy      (init_busy),
+      .lk_valid       (lk_valid),
+      .lk_ready       (lk_ready),
+      .lk_info        (lk_info),
+      .spclr_valid    (spclr_valid),
+      .spclr_set      (spclr_set),
+      .mreq_valid     (mreq_valid),
+      .mreq_ready     (mreq_ready),
+      .mreq_info      (mreq_info),
+      .retry_clear    (decide_repend),
+      .retry_set      (t5_info_reg[I_SECTOR+:SET_W]),
+      .t4_valid       (t4_valid_reg),
+      .t5_valid       (t5_valid_reg),
+      .update_valid   (t6_valid_reg),
+      .row_index      (t6_row),
+      .row_write      (t6_row_write_reg),
+      .row_data       (t6_row_reg),
+      .plru_write     (t6_plru_write_reg),
+      .plru_data      (t6_plru_reg),
+      .hint_write     (t6_hint_write_reg),
+      .hint_sector    (t6_wb_sector_reg[`GK_SECTOR_W-1:2]),
+      .hint_part      (t6_hint_part_reg),
+      .hint_value     (t6_hint_nt_reg),
+      .displace_valid (hint_displace_valid && (hint_displace_sector[`GK_BANK_W-1:0] == BANK_ID)),
+      .displace_sector(hint_displace_sector[`GK_SECTOR_W-1:2]),
+      .displace_part  (hint_displace_part),
+      .t3_valid_reg   (t3_valid_reg),
+      .t3_info_reg    (t3_info_reg),
+      .t3_row_reg     (t3_row_reg),
+      .t3_err_reg     (t3_err_reg),
+      .t3_plru_reg    (t3_plru_reg),
+      .t3_hint_reg    (t3_hint_reg)
   );
 
   wire t6_plru_fwd = t6_valid_reg && t6_plru_write_reg;
@@ -419,6 +473,7 @@ module gk_tag_bank #(
     t4_row_reg  <= t3_snoop ? t6_row_reg : t3_row_reg;
     t4_err_reg  <= t3_snoop ? {ERR_W{1'b0}} : t3_err_reg;
     t4_plru_reg <= t3_plru_snoop ? t6_plru_reg : t3_plru_reg;
+    t4_hint_reg <= t3_hint_reg;
   end
 
   // ==========================================================================
@@ -516,6 +571,31 @@ module gk_tag_bank #(
       .way      (t4_victim_way)
   );
 
+  // The same choice with no way busy tells a miss that only waits for a busy
+  // way from one that has no candidate at all and goes to the NT buffer
+  wire t4_victim_any;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gk_tag_victim #(
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .NUM_PART(NUM_PART)
+  ) u_victim_any (
+      .present  (t4_present),
+      .owner    (t4_owner),
+      .busy     ({WAYS{1'b0}}),
+      .waymask  (cfg_waymask[t4_part*WAYS+:WAYS]),
+      .part     (t4_part),
+      .over_max (cap_over_max),
+      .at_max   (cap_at_max),
+      .above_min(cap_above_min),
+      .below_min(cap_below_min),
+      .plru     (t4_set_plru),
+      .found    (t4_victim_any),
+      .way      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   always @(posedge clk) begin
     if (!rst_n) begin
       t5_valid_reg <= 1'b0;
@@ -529,9 +609,13 @@ module gk_tag_bank #(
     t5_row_reg <= t4_set_row;
     t5_err_reg <= t4_set_err;
     t5_plru_reg <= t4_set_plru;
+    t5_hint_reg <= t4_hint_reg;
+    t5_nt_match_reg <= ntp_match;
+    t5_nt_slot_reg <= ntp_slot;
     t5_hit_reg <= t4_hit;
     t5_hit_way_reg <= t4_hit_way;
     t5_victim_found_reg <= t4_victim_found;
+    t5_victim_any_reg <= t4_victim_any;
     t5_victim_way_reg <= t4_victim_way;
     t5_busy_sub_reg <= fsrch_busy_sub;
     t5_chain_reg <= srch_chain;
@@ -566,8 +650,9 @@ module gk_tag_bank #(
 
   // Records on the hit subsector, including dispatches made since the search.
   // Poison reads and write-arounds touch no near location and leave none.
-  wire t6_record = t6_valid_reg && t6_dispatch_reg && (t6_wb_valid_reg ||
-      (!t6_internal && (t6_fe_op_reg != `GK_FE_POISON_READ) && (t6_fe_op_reg != FE_WRITE_AROUND)));
+  wire t6_record = t6_valid_reg && t6_dispatch_reg && !t6_fe_op_reg[`GK_FE_NT_BIT] && (t6_wb_valid_reg ||
+      (!t6_internal && (t6_fe_op_reg != `GK_FE_POISON_READ) && (t6_fe_op_reg != `GK_FE_WRITE_AROUND) &&
+       !t6_fe_op_reg[`GK_FE_NT_BIT]));
 
   function own_record;
     input dispatched;
@@ -611,6 +696,61 @@ module gk_tag_bank #(
       (t5_chain_reg || (t5_same_sector_reg[0] && t6_holds) ||
        (t5_same_sector_reg[1] && shadow_holds_reg[0]) ||
        (t5_same_sector_reg[2] && shadow_holds_reg[1]));
+
+  // ==========================================================================
+  // T5: NT buffer
+  // ==========================================================================
+  // The probe at T4 saw the entries as they were one cycle ago. An entry that
+  // changed address since is not this lookup's, and a fill of this subsector
+  // decided by an older lookup up to three cycles ahead is not yet in the
+  // tracker's chain, so the lookup waits for it.
+  wire t5_nt_recent = (t5_same_sector_reg[0] && t6_nt_fill_reg &&
+                       (t6_info_reg[I_SUB+:`GK_SUB_W] == t5_sub)) ||
+      (t5_same_sector_reg[1] && shadow_nt_fill_reg[0] &&
+       (shadow_sub_reg[0+:`GK_SUB_W] == t5_sub)) ||
+      (t5_same_sector_reg[2] && shadow_nt_fill_reg[1] &&
+       (shadow_sub_reg[`GK_SUB_W+:`GK_SUB_W] == t5_sub));
+  wire t5_nt_present = t5_nt_match_reg && nt_state_valid[t5_nt_slot_reg] &&
+      !nt_state_changed[t5_nt_slot_reg];
+  wire t5_nt_hit = t5_nt_present || t5_nt_recent;
+  wire t5_nt_busy = nt_state_busy[t5_nt_slot_reg] || t5_nt_recent;
+  wire decide_nt_take;
+  wire decide_nt_req;
+
+  assign nt_t5_match   = t5_valid_reg && !t5_internal && t5_nt_match_reg;
+  assign nt_t5_slot    = t5_nt_slot_reg;
+  assign nt_t5_entry   = t5_info_reg[I_ENTRY+:ENTRY_W];
+  assign nt_take       = decide_nt_take;
+  assign nt_take_write = t5_info_reg[I_OP+:`GK_OP_W] == `GK_OP_WRITE;
+  assign nt_take_full  = t5_info_reg[I_FULL];
+  assign nt_req        = decide_nt_req;
+  assign nt_req_ssaddr = t5_info_reg[I_SSADDR+:`GK_SSADDR_W];
+  assign nt_req_part   = t5_part;
+  assign nt_req_write  = nt_take_write;
+  assign ntp_ssaddr    = t4_info_reg[I_SSADDR+:`GK_SSADDR_W];
+
+  // Maintenance visit of an NT buffer entry, numbered in the set field
+  wire t5_mnt = t5_maint && t5_info_reg[I_HEAD];
+  wire [`GK_NT_W-1:0] t5_mslot = t5_info_reg[I_SECTOR+`GK_BANK_W+:`GK_NT_W];
+  wire [`GK_SECTOR_W-1:0] nt_maint_sector = nt_maint_ssaddr[`GK_SUB_W+:`GK_SECTOR_W];
+  reg t5_nt_mscope;
+  wire decide_nt_m_take;
+
+  always @(*) begin
+    case (t5_info_reg[I_PORT+:2])
+      SCOPE_RANGE: t5_nt_mscope = (nt_maint_sector >= mreq_lo) && (nt_maint_sector <= mreq_hi);
+      SCOPE_PART:  t5_nt_mscope = (nt_maint_part == t5_part);
+      SCOPE_ALL:   t5_nt_mscope = 1'b1;
+      default:     t5_nt_mscope = 1'b0;
+    endcase
+  end
+
+  assign nt_maint_slot = t5_mslot;
+  assign nt_maint_take = decide_nt_m_take;
+  assign nt_maint_clean = (t5_info_reg[I_OP+:`GK_OP_W] == `GK_OP_CLEAN) ||
+                          (t5_info_reg[I_OP+:`GK_OP_W] == `GK_OP_CLEAN_INVAL);
+  assign nt_maint_inval = (t5_info_reg[I_OP+:`GK_OP_W] == `GK_OP_INVAL) ||
+                          (t5_info_reg[I_OP+:`GK_OP_W] == `GK_OP_CLEAN_INVAL);
 
   // ==========================================================================
   // T5: credits and error reporting room
@@ -679,6 +819,7 @@ module gk_tag_bank #(
       .hit_way             (t5_hit_way),
       .victim_found        (t5_victim_found_reg),
       .victim_way          (t5_victim_way_reg),
+      .victim_any          (t5_victim_any_reg),
       .chain               (t5_chain),
       .busy_sub            (t5_busy_sub),
       .stale               (t5_stale),
@@ -687,10 +828,28 @@ module gk_tag_bank #(
       .err_block           (t5_err_block),
       .nr_credit_ok        (nr_credits_reg != {`GK_CREDIT_W{1'b0}}),
       .fe_credit_ok        (fe_credits_reg != {`GK_CREDIT_W{1'b0}}),
+      .nt_hit              (t5_nt_hit),
+      .nt_busy             (t5_nt_busy),
+      .miss_hint_nt        (t5_hint_reg),
+      .nt_take             (decide_nt_take),
+      .nt_req              (decide_nt_req),
+      .nt_grant            (nt_grant),
+      .nt_wb               (nt_grant_wb),
+      .nt_wb_ssaddr        (nt_grant_wb_ssaddr),
+      .nt_wb_poison        (nt_grant_wb_poison),
       .maint_way           (t5_mway),
       .maint_in_scope      (t5_mscope_reg),
       .maint_busy          (t5_mbusy_reg),
       .drop_busy           (err_busy || (t6_valid_reg && t6_err_load_reg)),
+      .maint_nt            (t5_info_reg[I_HEAD]),
+      .nt_m_valid          (nt_maint_valid),
+      .nt_m_in_scope       (t5_nt_mscope),
+      .nt_m_dirty          (nt_maint_dirty),
+      .nt_m_poison         (nt_maint_poison),
+      .nt_m_busy           (nt_maint_busy),
+      .nt_m_ssaddr         (nt_maint_ssaddr),
+      .nt_m_part           (nt_maint_part),
+      .nt_m_take           (decide_nt_m_take),
       .cap_req_valid       (cap_req_valid),
       .cap_req_victim_valid(cap_req_victim_valid),
       .cap_req_victim_part (cap_req_victim_part),
@@ -767,7 +926,10 @@ module gk_tag_bank #(
     t6_dispatch_reg <= decide_dispatch;
     t6_fe_op_reg <= decide_fe_op;
     t6_way_reg <= decide_way;
-    t6_claim_reg <= t5_maint ? (one << t5_mway) : t5_internal ? {WAYS{1'b0}} : t5_claim_final;
+    t6_claim_reg <= t5_maint ? (one << t5_mway) :
+        (t5_internal || decide_nt_take || decide_nt_req) ? {WAYS{1'b0}} : t5_claim_final;
+    t6_nt_slot_reg <= decide_nt_req ? nt_grant_slot : t5_mnt ? t5_mslot : t5_nt_slot_reg;
+    t6_nt_fill_reg <= decide_nt_req && nt_grant;
     t6_maint_reg <= decide_maint;
     t6_mretry_reg <= decide_maint_retry;
     t6_mdrop_reg <= decide_maint_drop;
@@ -801,10 +963,12 @@ module gk_tag_bank #(
       shadow_valid_reg    <= 1'b0;
       shadow_holds_reg    <= 2'b00;
       shadow_dispatch_reg <= 2'b00;
+      shadow_nt_fill_reg  <= 2'b00;
     end else begin
       shadow_valid_reg    <= t6_lookup || t6_record;
       shadow_holds_reg    <= {shadow_holds_reg[0], t6_holds};
       shadow_dispatch_reg <= {shadow_dispatch_reg[0], t6_record};
+      shadow_nt_fill_reg  <= {shadow_nt_fill_reg[0], t6_valid_reg && t6_nt_fill_reg};
     end
   end
 
@@ -850,6 +1014,7 @@ module gk_tag_bank #(
   assign fe_wb_mask      = t6_wb_mask_reg;
   assign fe_wb_poison    = t6_wb_poison_reg;
   assign fe_wb_part      = t6_wb_part_reg;
+  assign fe_nt_slot      = t6_nt_slot_reg;
 
   assign mrsp_valid      = t6_valid_reg && t6_maint_reg;
   assign mrsp_retry      = t6_mretry_reg;

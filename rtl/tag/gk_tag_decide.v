@@ -30,6 +30,7 @@ module gk_tag_decide #(
     input wire [                             WAY_W-1:0] hit_way,
     input wire                                          victim_found,
     input wire [                             WAY_W-1:0] victim_way,
+    input wire                                          victim_any,
 
     // ------------------------------------------------------------------------
     // Hazards and resources
@@ -44,12 +45,38 @@ module gk_tag_decide #(
     input wire fe_credit_ok,
 
     // ------------------------------------------------------------------------
+    // NT buffer and hint
+    // ------------------------------------------------------------------------
+    input  wire                    nt_hit,
+    input  wire                    nt_busy,
+    input  wire                    miss_hint_nt,
+    output wire                    nt_take,
+    output wire                    nt_req,
+    input  wire                    nt_grant,
+    input  wire                    nt_wb,
+    input  wire [`GK_SSADDR_W-1:0] nt_wb_ssaddr,
+    input  wire                    nt_wb_poison,
+
+    // ------------------------------------------------------------------------
     // Maintenance visit of one way
     // ------------------------------------------------------------------------
     input wire [WAY_W-1:0] maint_way,
     input wire             maint_in_scope,
     input wire             maint_busy,
     input wire             drop_busy,
+
+    // ------------------------------------------------------------------------
+    // Maintenance visit of one NT buffer entry
+    // ------------------------------------------------------------------------
+    input  wire                    maint_nt,
+    input  wire                    nt_m_valid,
+    input  wire                    nt_m_in_scope,
+    input  wire                    nt_m_dirty,
+    input  wire                    nt_m_poison,
+    input  wire                    nt_m_busy,
+    input  wire [`GK_SSADDR_W-1:0] nt_m_ssaddr,
+    input  wire [  `GK_PART_W-1:0] nt_m_part,
+    output wire                    nt_m_take,
 
     // ------------------------------------------------------------------------
     // Capacity approval
@@ -115,10 +142,6 @@ module gk_tag_decide #(
   localparam F_REUSE = ID_W + 2 * `GK_SUBS;
   localparam FLAG_AT = WAYS * WAY_BITS;
 
-  // Local fill engine op until the shared encodings carry one: a write that
-  // misses in a poisoned set goes to far memory without allocating.
-  localparam [`GK_FE_OP_W-1:0] FE_WRITE_AROUND = 3'd6;
-
   wire                  write = (op == `GK_OP_WRITE);
   wire                  port_op = (op == `GK_OP_READ) || write;
   wire [  `GK_SUBS-1:0] sub_bit = {{(`GK_SUBS - 1) {1'b0}}, 1'b1} << sub;
@@ -151,7 +174,7 @@ module gk_tag_decide #(
 
   assign maint = valid && internal && (op != `GK_OP_READ);
 
-  wire maint_act = maint && maint_present && maint_in_scope;
+  wire maint_act = maint && !maint_nt && maint_present && maint_in_scope;
   wire maint_wb = maint_clean && (|maint_dirty_subs);
   wire maint_gone = maint_inval || (maint_valid_subs == {`GK_SUBS{1'b0}});
 
@@ -162,7 +185,17 @@ module gk_tag_decide #(
   wire maint_do = maint_act && !maint_block;
   wire maint_dispatch = maint_do && maint_wb;
 
-  assign maint_retry     = maint_act && maint_block;
+  // An NT buffer entry in scope is treated as a way of one subsector
+  wire nt_visit = maint && maint_nt;
+  wire nt_m_wb = maint_clean && (nt_m_dirty || nt_m_poison);
+  wire nt_m_act = nt_visit && nt_m_valid && nt_m_in_scope && (maint_inval || nt_m_wb);
+  wire nt_m_block = nt_m_busy || (nt_m_wb && !fe_credit_ok);
+  wire [`GK_SUBS-1:0] nt_m_bit = {{(`GK_SUBS - 1) {1'b0}}, 1'b1} << nt_m_ssaddr[`GK_SUB_W-1:0];
+
+  assign nt_m_take = nt_m_act && !nt_m_block;
+  wire nt_m_dispatch = nt_m_take && nt_m_wb;
+
+  assign maint_retry     = (maint_act && maint_block) || (nt_m_act && nt_m_block);
   assign maint_drop      = maint_do && maint_gone;
   assign maint_drop_part = maint_owner;
 
@@ -180,11 +213,18 @@ module gk_tag_decide #(
   // ==========================================================================
   wire lookup = valid && !internal;
   wire open_path = lookup && !chain && !stale && port_op && !err_block;
-  wire hit_path = open_path && hit && !busy_sub;
+
+  // The subsector is never both in the main array and in the NT buffer. A
+  // buffered subsector of a present sector is absent in its way.
+  wire nt_here = nt_hit && !(hit && (sub_valid || sub_dirty));
+  wire hit_path = open_path && hit && !nt_here && !busy_sub;
   wire want_stream = hit_path && !write && sub_valid;
   wire want_hit_dispatch = hit_path && (write || !sub_valid);
-  wire want_around = open_path && !hit && set_poisoned;
-  wire want_install = open_path && !hit && !set_poisoned && victim_found;
+  wire want_nt_access = open_path && nt_here && !nt_busy;
+  wire want_around = open_path && !hit && !nt_here && set_poisoned;
+  wire sector_miss = open_path && !hit && !nt_here && !set_poisoned;
+  wire want_install = sector_miss && victim_found && !miss_hint_nt;
+  wire want_nt_fill = sector_miss && (miss_hint_nt || !victim_any);
 
   assign cap_req_valid        = want_install && fe_credit_ok;
   assign cap_req_victim_valid = victim_present;
@@ -192,8 +232,14 @@ module gk_tag_decide #(
 
   assign stream               = want_stream && nr_credit_ok;
   wire install = cap_req_valid && cap_grant;
+
+  assign nt_take = want_nt_access && fe_credit_ok;
+  assign nt_req  = want_nt_fill && fe_credit_ok;
+  wire nt_fill = nt_req && nt_grant;
+  wire nt_op = nt_take || nt_fill;
+
   assign dispatch = ((want_hit_dispatch || want_around) && fe_credit_ok) || install ||
-      maint_dispatch;
+      nt_op || maint_dispatch || nt_m_dispatch;
 
   // ==========================================================================
   // Decision kind
@@ -207,9 +253,13 @@ module gk_tag_decide #(
       dec_kind = `GK_DEC_STREAM;
     end else if (dispatch) begin
       dec_kind = `GK_DEC_DISPATCH;
+    end else if (open_path && nt_here) begin
+      dec_reason = `GK_RPL_RESOURCE;
     end else if (open_path && hit && busy_sub) begin
       dec_reason = `GK_RPL_INFLIGHT;
-    end else if (want_install || (open_path && !hit && !set_poisoned)) begin
+    end else if (want_nt_fill) begin
+      dec_reason = `GK_RPL_RESOURCE;
+    end else if (want_install || sector_miss) begin
       dec_reason = (want_install && !fe_credit_ok) ? `GK_RPL_RESOURCE : `GK_RPL_CAPACITY;
     end
   end
@@ -219,9 +269,13 @@ module gk_tag_decide #(
   // ==========================================================================
   always @(*) begin
     if (maint) begin
-      fe_op = `GK_FE_NONE;
+      fe_op = maint_nt ? `GK_FE_NT_CLEAN : `GK_FE_NONE;
+    end else if (nt_here) begin
+      fe_op = write ? `GK_FE_NT_WRITE_HIT : `GK_FE_NT_READ_HIT;
+    end else if (want_nt_fill) begin
+      fe_op = !write ? `GK_FE_NT_READ_FILL : full ? `GK_FE_NT_WRITE_FULL : `GK_FE_NT_WRITE_FILL;
     end else if (want_around) begin
-      fe_op = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
+      fe_op = write ? `GK_FE_WRITE_AROUND : `GK_FE_POISON_READ;
     end else if (!write) begin
       fe_op = (hit && sub_poisoned) ? `GK_FE_POISON_READ : `GK_FE_READ_FILL;
     end else if (hit && sub_valid) begin
@@ -245,21 +299,29 @@ module gk_tag_decide #(
   wire [`GK_SUBS-1:0] out_valid_subs = out_bits[F_VALID+:`GK_SUBS];
   wire [`GK_SUBS-1:0] out_dirty_subs = out_bits[F_DIRTY+:`GK_SUBS];
 
-  assign wb_valid  = (install && (|victim_dirty_subs)) || maint_dispatch;
-  assign wb_sector = {out_bits[0+:TAG_W], set};
-  assign wb_mask   = out_dirty_subs;
-  assign wb_poison = out_dirty_subs & ~out_valid_subs;
-  assign wb_part   = maint ? maint_owner : part;
+  // A displaced dirty or poisoned NT buffer entry is written back through a
+  // record of one subsector, charged to the requester.
+  wire [`GK_SUBS-1:0] nt_wb_bit = {{(`GK_SUBS - 1) {1'b0}}, 1'b1} << nt_wb_ssaddr[`GK_SUB_W-1:0];
+
+  assign wb_valid = (install && (|victim_dirty_subs)) || maint_dispatch || (nt_fill && nt_wb) ||
+      nt_m_dispatch;
+  assign wb_sector = nt_fill ? nt_wb_ssaddr[`GK_SUB_W+:`GK_SECTOR_W] :
+      nt_visit ? nt_m_ssaddr[`GK_SUB_W+:`GK_SECTOR_W] : {out_bits[0+:TAG_W], set};
+  assign wb_mask = nt_fill ? nt_wb_bit : nt_visit ? nt_m_bit : out_dirty_subs;
+  assign wb_poison = nt_fill ? (nt_wb_poison ? nt_wb_bit : {`GK_SUBS{1'b0}}) :
+      nt_visit ? (nt_m_poison ? nt_m_bit : {`GK_SUBS{1'b0}}) :
+      (out_dirty_subs & ~out_valid_subs);
+  assign wb_part = nt_visit ? nt_m_part : maint ? maint_owner : part;
 
   // ==========================================================================
   // Way update
   // ==========================================================================
   wire acted = stream || dispatch;
-  wire touch = acted && !maint && (hit || install);
+  wire touch = acted && !maint && !nt_op && (hit || install);
   wire sets_valid = dispatch && !want_around && ((fe_op == `GK_FE_READ_FILL) ||
                                                  (fe_op == `GK_FE_WRITE_FILL) ||
                                                  (fe_op == `GK_FE_WRITE_FULL));
-  wire sets_dirty = dispatch && !want_around && write;
+  wire sets_dirty = dispatch && !want_around && !nt_op && write;
 
   wire [WAY_BITS-1:0] old_bits = hit ? hit_bits : victim_bits;
   reg [WAY_BITS-1:0] new_bits;
@@ -346,7 +408,7 @@ module gk_tag_decide #(
     end
   end
 
-  assign mon_hit         = hit && sub_valid;
+  assign mon_hit         = (hit && sub_valid) || nt_here;
   assign mon_vsub_inc    = sets_valid && (install || !sub_valid);
   assign mon_evict       = evict;
   assign mon_evict_part  = victim_owner;

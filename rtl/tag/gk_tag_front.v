@@ -48,6 +48,9 @@ module gk_tag_front #(
     input wire [                      `GK_SECTOR_W-1:2] hint_sector,
     input wire [                        `GK_PART_W-1:0] hint_part,
     input wire                                          hint_value,
+    input wire                                          displace_valid,
+    input wire [                      `GK_SECTOR_W-1:2] displace_sector,
+    input wire [                        `GK_PART_W-1:0] displace_part,
 
     // ------------------------------------------------------------------------
     // T3 stage
@@ -56,7 +59,8 @@ module gk_tag_front #(
     output reg [                            INFO_W-1:0] t3_info_reg,
     output reg [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] t3_row_reg,
     output reg [                           10*WAYS+1:0] t3_err_reg,
-    output reg [                              WAYS-2:0] t3_plru_reg
+    output reg [                              WAYS-2:0] t3_plru_reg,
+    output reg                                          t3_hint_reg
 );
 
   // ==========================================================================
@@ -197,23 +201,24 @@ module gk_tag_front #(
       .wdata(init_busy_reg ? {PLRU_W{1'b0}} : plru_data)
   );
 
-  // The hint read feeds the NT buffer fill path, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire hint_nt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   gk_tag_hint u_hint (
-      .clk          (clk),
-      .clear_valid  (init_busy_reg),
-      .clear_index  (walk_reg[`GK_HINT_SLICE_W-1:0]),
-      .update_valid (update_valid && hint_write),
-      .update_sector(hint_sector),
-      .update_part  (hint_part),
-      .update_nt    (hint_value),
-      .probe_valid  (t1_load),
-      .probe_sector (t1_info[I_SECTOR+2+:`GK_SECTOR_W-2]),
-      .probe_part   (t1_info[I_PART+:`GK_PART_W]),
-      .probe_nt     (hint_nt)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .displace_valid (displace_valid),
+      .displace_sector(displace_sector),
+      .displace_part  (displace_part),
+      .clear_valid    (init_busy_reg),
+      .clear_index    (walk_reg[`GK_HINT_SLICE_W-1:0]),
+      .update_valid   (update_valid && hint_write),
+      .update_sector  (hint_sector),
+      .update_part    (hint_part),
+      .update_nt      (hint_value),
+      .probe_valid    (t1_load),
+      .probe_sector   (t1_info[I_SECTOR+2+:`GK_SECTOR_W-2]),
+      .probe_part     (t1_info[I_PART+:`GK_PART_W]),
+      .probe_nt       (hint_nt)
   );
 
   // ==========================================================================
@@ -335,6 +340,7 @@ module gk_tag_front #(
     t3_row_reg  <= t2_snoop ? row_data : queue_hit ? queue_data : ram_row;
     t3_err_reg  <= (t2_snoop || queue_hit) ? {ERR_W{1'b0}} : ram_errors;
     t3_plru_reg <= t2_plru_snoop ? plru_data : t2_plru_fwd_reg ? t2_plru_reg : plru_rdata;
+    t3_hint_reg <= hint_nt;
   end
 
 

@@ -5,6 +5,7 @@
 
 module gk_tag_hint (
     input wire clk,
+    input wire rst_n,
 
     // ------------------------------------------------------------------------
     // Initialization walk
@@ -19,6 +20,13 @@ module gk_tag_hint (
     input wire [`GK_SECTOR_W-1:2] update_sector,
     input wire [  `GK_PART_W-1:0] update_part,
     input wire                    update_nt,
+
+    // ------------------------------------------------------------------------
+    // Return to temporal when an NT buffer entry is displaced
+    // ------------------------------------------------------------------------
+    input wire                    displace_valid,
+    input wire [`GK_SECTOR_W-1:2] displace_sector,
+    input wire [  `GK_PART_W-1:0] displace_part,
 
     // ------------------------------------------------------------------------
     // Probe, answered the next cycle
@@ -46,11 +54,35 @@ module gk_tag_hint (
   // ==========================================================================
   // Table
   // ==========================================================================
-  wire write_enable = clear_valid || update_valid;
-  wire [`GK_HINT_SLICE_W-1:0] write_index = clear_valid ? clear_index : hint_index(
+  // A displacement write waits in a register for a cycle with no eviction
+  // update. A second one arriving meanwhile replaces it, which only loses a
+  // placement hint.
+  reg                         displace_pend_reg;
+  reg  [`GK_HINT_SLICE_W-1:0] displace_index_reg;
+
+  wire                        displace_write = displace_pend_reg && !clear_valid && !update_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      displace_pend_reg <= 1'b0;
+    end else if (displace_valid) begin
+      displace_pend_reg <= 1'b1;
+    end else if (displace_write) begin
+      displace_pend_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (displace_valid) begin
+      displace_index_reg <= hint_index(displace_sector, displace_part);
+    end
+  end
+
+  wire write_enable = clear_valid || update_valid || displace_write;
+  wire [`GK_HINT_SLICE_W-1:0] write_index = clear_valid ? clear_index : update_valid ? hint_index(
       update_sector, update_part
-  );
-  wire write_value = !clear_valid && update_nt;
+  ) : displace_index_reg;
+  wire write_value = !clear_valid && update_valid && update_nt;
 
   gk_ram_1r1w #(
       .WIDTH (1),

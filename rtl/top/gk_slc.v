@@ -187,6 +187,7 @@ module gk_slc (
     wire [NUM_SP-1:0]                   port_idle;
     wire                                tracker_idle;
     wire                                fill_idle;
+    wire                                nt_idle;
     wire                                near_idle;
     wire                                far_idle;
     wire                                block_idle;
@@ -265,7 +266,7 @@ module gk_slc (
     wire [BANKS*SET_W-1:0]              mrsp_set;
     wire [BANKS*WAY_W-1:0]              mrsp_way;
     wire [`GK_WB_RECORDS-1:0]           wb_live;
-    assign block_idle = (&port_idle) & tracker_idle & fill_idle & near_idle & far_idle;
+    assign block_idle = (&port_idle) & tracker_idle & fill_idle & near_idle & far_idle & nt_idle;
 
     // ------------------------------------------------------------------------
     // Slave port to tracker
@@ -463,6 +464,116 @@ module gk_slc (
     wire [1:0]                          fb_resp;
 
     // ------------------------------------------------------------------------
+    // NT buffer
+    // ------------------------------------------------------------------------
+    wire                                fe_done_valid;
+    wire [ENTRY_W-1:0]                  fe_done_entry;
+    wire [BANKS*`GK_NT_W-1:0]           fe_nt_slot;
+    wire [BANKS*`GK_SSADDR_W-1:0]       ntp_ssaddr;
+    wire [BANKS-1:0]                    ntp_match;
+    wire [BANKS*`GK_NT_W-1:0]           ntp_slot;
+    wire [`GK_NT_ENTRIES-1:0]           nt_state_valid;
+    wire [`GK_NT_ENTRIES-1:0]           nt_state_busy;
+    wire [`GK_NT_ENTRIES-1:0]           nt_state_changed;
+    wire [BANKS-1:0]                    nt_t5_match;
+    wire [BANKS*`GK_NT_W-1:0]           nt_t5_slot;
+    wire [BANKS*ENTRY_W-1:0]            nt_t5_entry;
+    wire [BANKS-1:0]                    nt_take;
+    wire [BANKS-1:0]                    nt_take_write;
+    wire [BANKS-1:0]                    nt_take_full;
+    wire [BANKS-1:0]                    nt_req;
+    wire [BANKS*`GK_SSADDR_W-1:0]       nt_req_ssaddr;
+    wire [BANKS*`GK_PART_W-1:0]         nt_req_part;
+    wire [BANKS-1:0]                    nt_req_write;
+    wire [BANKS-1:0]                    nt_grant;
+    wire [`GK_NT_W-1:0]                 nt_grant_slot;
+    wire                                nt_grant_wb;
+    wire [`GK_SSADDR_W-1:0]             nt_grant_wb_ssaddr;
+    wire                                nt_grant_wb_poison;
+    wire                                nt_hint_valid;
+    wire [`GK_SECTOR_W-1:0]             nt_hint_sector;
+    wire [`GK_PART_W-1:0]               nt_hint_part;
+    wire [`GK_NT_W-1:0]                 nt_maint_slot;
+    wire                                nt_maint_valid;
+    wire [`GK_SSADDR_W-1:0]             nt_maint_ssaddr;
+    wire [`GK_PART_W-1:0]               nt_maint_part;
+    wire                                nt_maint_dirty;
+    wire                                nt_maint_poison;
+    wire                                nt_maint_busy;
+    wire                                nt_maint_take;
+    // Banks other than 0 never visit the NT buffer
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [BANKS*`GK_NT_W-1:0]           nt_maint_slot_bank;
+    wire [BANKS-1:0]                    nt_maint_take_bank;
+    wire [BANKS-1:0]                    nt_maint_clean_bank;
+    wire [BANKS-1:0]                    nt_maint_inval_bank;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                                mreq_nt;
+    wire                                nt_maint_clean;
+    wire                                nt_maint_inval;
+    wire                                fe_nw_valid;
+    wire                                fe_nw_ready;
+    wire [`GK_NEAR_AW-1:0]              fe_nw_addr;
+    wire [`GK_FILL_BUF_W-1:0]           fe_nw_buf;
+    wire [`GK_BEAT_W-1:0]               fe_nw_first;
+    wire [`GK_BEAT_W-1:0]               fe_nw_last;
+    wire                                fe_nw_nt;
+    wire [`GK_NT_W-1:0]                 fe_nw_slot;
+    wire [NUM_NP-1:0]                   fe_nwd_valid;
+    wire [NUM_NP-1:0]                   fe_nwd_ready;
+    wire [NUM_NP*DATA_W-1:0]            fe_nwd_data;
+    wire [NUM_NP*STRB_W-1:0]            fe_nwd_strb;
+    wire [NUM_NP-1:0]                   fe_nwd_last;
+    wire                                fe_nrd_valid;
+    wire                                fe_nrd_ready;
+    wire [`GK_NEAR_AW-1:0]              fe_nrd_addr;
+    wire [`GK_FILL_BUF_W-1:0]           fe_nrd_buf;
+    wire                                fe_nrd_nt;
+    wire [`GK_NT_W-1:0]                 fe_nrd_slot;
+    wire [NUM_NP-1:0]                   fe_nrr_valid;
+    wire [NUM_NP-1:0]                   fe_nrr_ready;
+    wire [NUM_NP*`GK_FILL_BUF_W-1:0]    fe_nrr_buf;
+    wire [NUM_NP*`GK_BEAT_W-1:0]        fe_nrr_beat;
+    wire [NUM_NP*DATA_W-1:0]            fe_nrr_data;
+    wire [NUM_NP*2-1:0]                 fe_nrr_resp;
+    wire                                nt_wc_valid;
+    wire                                nt_wc_ready;
+    wire [`GK_FILL_BUF_W-1:0]           nt_wc_buf;
+    wire [`GK_NT_W-1:0]                 nt_wc_slot;
+    wire [`GK_BEAT_W-1:0]               nt_wc_first;
+    wire [`GK_BEAT_W-1:0]               nt_wc_last;
+    wire                                nt_wd_valid;
+    wire                                nt_wd_ready;
+    wire [DATA_W-1:0]                   nt_wd_data;
+    wire [STRB_W-1:0]                   nt_wd_strb;
+    wire                                nt_wb_valid;
+    wire [`GK_FILL_BUF_W-1:0]           nt_wb_buf;
+    wire                                nt_rc_valid;
+    wire                                nt_rc_ready;
+    wire [`GK_FILL_BUF_W-1:0]           nt_rc_buf;
+    wire [`GK_NT_W-1:0]                 nt_rc_slot;
+    wire                                nt_ro_valid;
+    wire                                nt_ro_ready;
+    wire [`GK_FILL_BUF_W-1:0]           nt_ro_buf;
+    wire [`GK_BEAT_W-1:0]               nt_ro_beat;
+    wire [DATA_W-1:0]                   nt_ro_data;
+    wire                                ntr_valid;
+    wire                                ntr_ready;
+    wire [`GK_NT_W-1:0]                 ntr_slot;
+    wire [1:0]                          ntr_port;
+    wire [TAG_W-1:0]                    ntr_tag;
+    wire [`GK_BEAT_W-1:0]               ntr_beat_first;
+    wire [`GK_BEAT_W-1:0]               ntr_beat_last;
+    wire [ENTRY_W-1:0]                  ntr_entry;
+    wire [NUM_SP-1:0]                   ntd_port_valid;
+    wire [NUM_SP-1:0]                   ntd_port_ready;
+    wire [NUM_SP*TAG_W-1:0]             ntd_port_tag;
+    wire [NUM_SP*`GK_BEAT_W-1:0]        ntd_port_beat;
+    wire [NUM_SP*DATA_W-1:0]            ntd_port_data;
+    wire [NUM_SP-1:0]                   ntd_port_poison;
+    wire [NUM_SP*2-1:0]                 ntd_port_resp;
+
+    // ------------------------------------------------------------------------
     // Slave ports
     // ------------------------------------------------------------------------
     genvar port;
@@ -535,23 +646,29 @@ module gk_slc (
                 .idle           (port_idle[port])
             );
 
-            // Near hits and fill forwarding share the reorder buffer's write port
+            // Near hits, fill forwarding and NT buffer hits share the reorder
+            // buffer's write port
             gk_rsp_mux #(
-                .SOURCES (2),
-                .SRC_W   (1)
+                .SOURCES (3),
+                .SRC_W   (2)
             ) u_rsp_mux (
                 .clk        (clk),
                 .rst_n      (rst_n),
-                .in_valid   ({frd_port_valid[port], nrd_port_valid[port]}),
-                .in_ready   ({frd_port_ready[port], nrd_port_ready[port]}),
-                .in_tag     ({frd_port_tag[port*TAG_W +: TAG_W],
+                .in_valid   ({ntd_port_valid[port], frd_port_valid[port], nrd_port_valid[port]}),
+                .in_ready   ({ntd_port_ready[port], frd_port_ready[port], nrd_port_ready[port]}),
+                .in_tag     ({ntd_port_tag[port*TAG_W +: TAG_W],
+                              frd_port_tag[port*TAG_W +: TAG_W],
                               nrd_port_tag[port*TAG_W +: TAG_W]}),
-                .in_beat    ({frd_port_beat[port*`GK_BEAT_W +: `GK_BEAT_W],
+                .in_beat    ({ntd_port_beat[port*`GK_BEAT_W +: `GK_BEAT_W],
+                              frd_port_beat[port*`GK_BEAT_W +: `GK_BEAT_W],
                               nrd_port_beat[port*`GK_BEAT_W +: `GK_BEAT_W]}),
-                .in_data    ({frd_port_data[port*DATA_W +: DATA_W],
+                .in_data    ({ntd_port_data[port*DATA_W +: DATA_W],
+                              frd_port_data[port*DATA_W +: DATA_W],
                               nrd_port_data[port*DATA_W +: DATA_W]}),
-                .in_poison  ({frd_port_poison[port], nrd_port_poison[port]}),
-                .in_resp    ({frd_port_resp[port*2 +: 2], nrd_port_resp[port*2 +: 2]}),
+                .in_poison  ({ntd_port_poison[port], frd_port_poison[port],
+                              nrd_port_poison[port]}),
+                .in_resp    ({ntd_port_resp[port*2 +: 2], frd_port_resp[port*2 +: 2],
+                              nrd_port_resp[port*2 +: 2]}),
                 .out_valid  (rsp_valid[port]),
                 .out_ready  (rsp_ready[port]),
                 .out_tag    (rsp_tag[port*TAG_W +: TAG_W]),
@@ -695,6 +812,41 @@ module gk_slc (
                 .fe_wb_poison         (fe_wb_poison[bank*`GK_SUBS +: `GK_SUBS]),
                 .fe_wb_part           (fe_wb_part[bank*`GK_PART_W +: `GK_PART_W]),
                 .fe_credit            (fe_credit[bank]),
+                .fe_nt_slot           (fe_nt_slot[bank*`GK_NT_W +: `GK_NT_W]),
+                .ntp_ssaddr           (ntp_ssaddr[bank*`GK_SSADDR_W +: `GK_SSADDR_W]),
+                .ntp_match            (ntp_match[bank]),
+                .ntp_slot             (ntp_slot[bank*`GK_NT_W +: `GK_NT_W]),
+                .nt_state_valid       (nt_state_valid),
+                .nt_state_busy        (nt_state_busy),
+                .nt_state_changed     (nt_state_changed),
+                .nt_t5_match          (nt_t5_match[bank]),
+                .nt_t5_slot           (nt_t5_slot[bank*`GK_NT_W +: `GK_NT_W]),
+                .nt_t5_entry          (nt_t5_entry[bank*ENTRY_W +: ENTRY_W]),
+                .nt_take              (nt_take[bank]),
+                .nt_take_write        (nt_take_write[bank]),
+                .nt_take_full         (nt_take_full[bank]),
+                .nt_req               (nt_req[bank]),
+                .nt_req_ssaddr        (nt_req_ssaddr[bank*`GK_SSADDR_W +: `GK_SSADDR_W]),
+                .nt_req_part          (nt_req_part[bank*`GK_PART_W +: `GK_PART_W]),
+                .nt_req_write         (nt_req_write[bank]),
+                .nt_grant             (nt_grant[bank]),
+                .nt_grant_slot        (nt_grant_slot),
+                .nt_grant_wb          (nt_grant_wb),
+                .nt_grant_wb_ssaddr   (nt_grant_wb_ssaddr),
+                .nt_grant_wb_poison   (nt_grant_wb_poison),
+                .hint_displace_valid  (nt_hint_valid),
+                .hint_displace_sector (nt_hint_sector),
+                .hint_displace_part   (nt_hint_part),
+                .nt_maint_slot        (nt_maint_slot_bank[bank*`GK_NT_W +: `GK_NT_W]),
+                .nt_maint_valid       (nt_maint_valid),
+                .nt_maint_ssaddr      (nt_maint_ssaddr),
+                .nt_maint_part        (nt_maint_part),
+                .nt_maint_dirty       (nt_maint_dirty),
+                .nt_maint_poison      (nt_maint_poison),
+                .nt_maint_busy        (nt_maint_busy),
+                .nt_maint_take        (nt_maint_take_bank[bank]),
+                .nt_maint_clean       (nt_maint_clean_bank[bank]),
+                .nt_maint_inval       (nt_maint_inval_bank[bank]),
                 .mon_valid            (mon_valid[bank]),
                 .mon_part             (mon_part[bank*`GK_PART_W +: `GK_PART_W]),
                 .mon_hit              (mon_hit[bank]),
@@ -718,6 +870,7 @@ module gk_slc (
                 .mreq_part            (mreq_part),
                 .mreq_lo              (mreq_lo),
                 .mreq_hi              (mreq_hi),
+                .mreq_nt              (mreq_nt),
                 .mrsp_valid           (mrsp_valid[bank]),
                 .mrsp_retry           (mrsp_retry[bank]),
                 .mrsp_set             (mrsp_set[bank*SET_W +: SET_W]),
@@ -782,14 +935,15 @@ module gk_slc (
         .fe_wb_mask      (fe_wb_mask),
         .fe_wb_poison    (fe_wb_poison),
         .fe_wb_part      (fe_wb_part),
+        .fe_nt_slot      (fe_nt_slot),
         .fe_credit       (fe_credit),
         .fsrch_valid     (fsrch_valid),
         .fsrch_set       (fsrch_set),
         .fsrch_sub       (fsrch_sub),
         .fsrch_busy_ways (fsrch_busy_ways),
         .fsrch_busy_sub  (fsrch_busy_sub),
-        .done_valid      (done_valid),
-        .done_entry      (done_entry),
+        .done_valid      (fe_done_valid),
+        .done_entry      (fe_done_entry),
         .rel_valid       (rel_valid),
         .rel_set         (rel_set),
         .wdb_rd_valid    (wdb_rd_valid),
@@ -807,30 +961,44 @@ module gk_slc (
         .rd_data         (frd_port_data),
         .rd_poison       (frd_port_poison),
         .rd_resp         (frd_port_resp),
-        .nw_valid        (nw_valid),
-        .nw_ready        (nw_ready),
-        .nw_addr         (nw_addr),
-        .nw_buf          (nw_buf),
-        .nw_beat_first   (nw_beat_first),
-        .nw_beat_last    (nw_beat_last),
-        .nwd_valid       (nwd_valid),
-        .nwd_ready       (nwd_ready),
-        .nwd_data        (nwd_data),
-        .nwd_strb        (nwd_strb),
-        .nwd_last        (nwd_last),
+        .nw_valid        (fe_nw_valid),
+        .nw_ready        (fe_nw_ready),
+        .nw_addr         (fe_nw_addr),
+        .nw_buf          (fe_nw_buf),
+        .nw_beat_first   (fe_nw_first),
+        .nw_beat_last    (fe_nw_last),
+        .nw_nt           (fe_nw_nt),
+        .nw_slot         (fe_nw_slot),
+        .nwd_valid       (fe_nwd_valid),
+        .nwd_ready       (fe_nwd_ready),
+        .nwd_data        (fe_nwd_data),
+        .nwd_strb        (fe_nwd_strb),
+        .nwd_last        (fe_nwd_last),
         .nb_valid        (nb_valid),
         .nb_buf          (nb_buf),
         .nb_resp         (nb_resp),
-        .nrd_valid       (nrd_valid),
-        .nrd_ready       (nrd_ready),
-        .nrd_addr        (nrd_addr),
-        .nrd_buf         (nrd_buf),
-        .nrr_valid       (nrr_valid),
-        .nrr_ready       (nrr_ready),
-        .nrr_buf         (nrr_buf),
-        .nrr_beat        (nrr_beat),
-        .nrr_data        (nrr_data),
-        .nrr_resp        (nrr_resp),
+        .ntb_valid       (nt_wb_valid),
+        .ntb_buf         (nt_wb_buf),
+        .nrd_valid       (fe_nrd_valid),
+        .nrd_ready       (fe_nrd_ready),
+        .nrd_addr        (fe_nrd_addr),
+        .nrd_buf         (fe_nrd_buf),
+        .nrd_nt          (fe_nrd_nt),
+        .nrd_slot        (fe_nrd_slot),
+        .nrr_valid       (fe_nrr_valid),
+        .nrr_ready       (fe_nrr_ready),
+        .nrr_buf         (fe_nrr_buf),
+        .nrr_beat        (fe_nrr_beat),
+        .nrr_data        (fe_nrr_data),
+        .nrr_resp        (fe_nrr_resp),
+        .ntr_valid       (ntr_valid),
+        .ntr_ready       (ntr_ready),
+        .ntr_slot        (ntr_slot),
+        .ntr_port        (ntr_port),
+        .ntr_tag         (ntr_tag),
+        .ntr_beat_first  (ntr_beat_first),
+        .ntr_beat_last   (ntr_beat_last),
+        .ntr_entry       (ntr_entry),
         .frd_valid       (frd_valid),
         .frd_ready       (frd_ready),
         .frd_buf         (frd_buf),
@@ -862,6 +1030,173 @@ module gk_slc (
     );
 
     // ------------------------------------------------------------------------
+    // NT buffer and the split of the fill engine's near channels
+    // ------------------------------------------------------------------------
+    gk_nt_route #(
+        .NUM_NP  (NUM_NP),
+        .NEAR_AW (`GK_NEAR_AW),
+        .WAY_W   (WAY_W)
+    ) u_nt_route (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .f_nw_valid  (fe_nw_valid),
+        .f_nw_ready  (fe_nw_ready),
+        .f_nw_addr   (fe_nw_addr),
+        .f_nw_buf    (fe_nw_buf),
+        .f_nw_first  (fe_nw_first),
+        .f_nw_last   (fe_nw_last),
+        .f_nw_nt     (fe_nw_nt),
+        .f_nw_slot   (fe_nw_slot),
+        .f_nwd_valid (fe_nwd_valid),
+        .f_nwd_ready (fe_nwd_ready),
+        .f_nwd_data  (fe_nwd_data),
+        .f_nwd_strb  (fe_nwd_strb),
+        .f_nwd_last  (fe_nwd_last),
+        .f_nrd_valid (fe_nrd_valid),
+        .f_nrd_ready (fe_nrd_ready),
+        .f_nrd_addr  (fe_nrd_addr),
+        .f_nrd_buf   (fe_nrd_buf),
+        .f_nrd_nt    (fe_nrd_nt),
+        .f_nrd_slot  (fe_nrd_slot),
+        .f_nrr_valid (fe_nrr_valid),
+        .f_nrr_ready (fe_nrr_ready),
+        .f_nrr_buf   (fe_nrr_buf),
+        .f_nrr_beat  (fe_nrr_beat),
+        .f_nrr_data  (fe_nrr_data),
+        .f_nrr_resp  (fe_nrr_resp),
+        .n_nw_valid  (nw_valid),
+        .n_nw_ready  (nw_ready),
+        .n_nw_addr   (nw_addr),
+        .n_nw_buf    (nw_buf),
+        .n_nw_first  (nw_beat_first),
+        .n_nw_last   (nw_beat_last),
+        .n_nwd_valid (nwd_valid),
+        .n_nwd_ready (nwd_ready),
+        .n_nwd_data  (nwd_data),
+        .n_nwd_strb  (nwd_strb),
+        .n_nwd_last  (nwd_last),
+        .n_nrd_valid (nrd_valid),
+        .n_nrd_ready (nrd_ready),
+        .n_nrd_addr  (nrd_addr),
+        .n_nrd_buf   (nrd_buf),
+        .n_nrr_valid (nrr_valid),
+        .n_nrr_ready (nrr_ready),
+        .n_nrr_buf   (nrr_buf),
+        .n_nrr_beat  (nrr_beat),
+        .n_nrr_data  (nrr_data),
+        .n_nrr_resp  (nrr_resp),
+        .s_wc_valid  (nt_wc_valid),
+        .s_wc_ready  (nt_wc_ready),
+        .s_wc_buf    (nt_wc_buf),
+        .s_wc_slot   (nt_wc_slot),
+        .s_wc_first  (nt_wc_first),
+        .s_wc_last   (nt_wc_last),
+        .s_wd_valid  (nt_wd_valid),
+        .s_wd_ready  (nt_wd_ready),
+        .s_wd_data   (nt_wd_data),
+        .s_wd_strb   (nt_wd_strb),
+        .s_rc_valid  (nt_rc_valid),
+        .s_rc_ready  (nt_rc_ready),
+        .s_rc_buf    (nt_rc_buf),
+        .s_rc_slot   (nt_rc_slot),
+        .s_ro_valid  (nt_ro_valid),
+        .s_ro_ready  (nt_ro_ready),
+        .s_ro_buf    (nt_ro_buf),
+        .s_ro_beat   (nt_ro_beat),
+        .s_ro_data   (nt_ro_data)
+    );
+
+    // Only bank 0 visits the NT buffer for maintenance
+    assign nt_maint_slot  = nt_maint_slot_bank[0 +: `GK_NT_W];
+    assign nt_maint_take  = nt_maint_take_bank[0];
+    assign nt_maint_clean = nt_maint_clean_bank[0];
+    assign nt_maint_inval = nt_maint_inval_bank[0];
+
+    gk_nt_buffer #(
+        .NUM_SP  (NUM_SP),
+        .BANKS   (BANKS),
+        .ENTRY_W (ENTRY_W)
+    ) u_nt (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .probe_ssaddr    (ntp_ssaddr),
+        .probe_match     (ntp_match),
+        .probe_slot      (ntp_slot),
+        .state_valid     (nt_state_valid),
+        .state_busy      (nt_state_busy),
+        .state_changed   (nt_state_changed),
+        .t5_match        (nt_t5_match),
+        .t5_slot         (nt_t5_slot),
+        .t5_entry        (nt_t5_entry),
+        .take_valid      (nt_take),
+        .take_write      (nt_take_write),
+        .take_full       (nt_take_full),
+        .fill_req        (nt_req),
+        .fill_ssaddr     (nt_req_ssaddr),
+        .fill_part       (nt_req_part),
+        .fill_write      (nt_req_write),
+        .fill_grant      (nt_grant),
+        .grant_slot      (nt_grant_slot),
+        .grant_wb        (nt_grant_wb),
+        .grant_wb_ssaddr (nt_grant_wb_ssaddr),
+        .grant_wb_poison (nt_grant_wb_poison),
+        .hint_valid      (nt_hint_valid),
+        .hint_sector     (nt_hint_sector),
+        .hint_part       (nt_hint_part),
+        .maint_slot      (nt_maint_slot),
+        .maint_valid     (nt_maint_valid),
+        .maint_ssaddr    (nt_maint_ssaddr),
+        .maint_part      (nt_maint_part),
+        .maint_dirty     (nt_maint_dirty),
+        .maint_poison    (nt_maint_poison),
+        .maint_busy      (nt_maint_busy),
+        .maint_take      (nt_maint_take),
+        .maint_clean     (nt_maint_clean),
+        .maint_inval     (nt_maint_inval),
+        .wc_valid        (nt_wc_valid),
+        .wc_ready        (nt_wc_ready),
+        .wc_buf          (nt_wc_buf),
+        .wc_slot         (nt_wc_slot),
+        .wc_first        (nt_wc_first),
+        .wc_last         (nt_wc_last),
+        .wd_valid        (nt_wd_valid),
+        .wd_ready        (nt_wd_ready),
+        .wd_data         (nt_wd_data),
+        .wd_strb         (nt_wd_strb),
+        .wb_valid        (nt_wb_valid),
+        .wb_buf          (nt_wb_buf),
+        .rc_valid        (nt_rc_valid),
+        .rc_ready        (nt_rc_ready),
+        .rc_buf          (nt_rc_buf),
+        .rc_slot         (nt_rc_slot),
+        .ro_valid        (nt_ro_valid),
+        .ro_ready        (nt_ro_ready),
+        .ro_buf          (nt_ro_buf),
+        .ro_beat         (nt_ro_beat),
+        .ro_data         (nt_ro_data),
+        .hc_valid        (ntr_valid),
+        .hc_ready        (ntr_ready),
+        .hc_slot         (ntr_slot),
+        .hc_port         (ntr_port),
+        .hc_tag          (ntr_tag),
+        .hc_first        (ntr_beat_first),
+        .hc_last         (ntr_beat_last),
+        .hc_entry        (ntr_entry),
+        .hr_valid        (ntd_port_valid),
+        .hr_ready        (ntd_port_ready),
+        .hr_tag          (ntd_port_tag),
+        .hr_beat         (ntd_port_beat),
+        .hr_data         (ntd_port_data),
+        .hr_poison       (ntd_port_poison),
+        .hr_resp         (ntd_port_resp),
+        .fe_done_valid   (fe_done_valid),
+        .fe_done_entry   (fe_done_entry),
+        .done_valid      (done_valid),
+        .done_entry      (done_entry),
+        .idle            (nt_idle)
+    );
+
+    // ------------------------------------------------------------------------
     // Maintenance engine
     // ------------------------------------------------------------------------
     gk_maint #(
@@ -883,6 +1218,7 @@ module gk_slc (
         .mreq_ready  (mreq_ready),
         .mreq_set    (mreq_set),
         .mreq_way    (mreq_way),
+        .mreq_nt     (mreq_nt),
         .mreq_op     (mreq_op),
         .mreq_scope  (mreq_scope),
         .mreq_part   (mreq_part),

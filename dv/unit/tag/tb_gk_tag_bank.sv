@@ -29,7 +29,7 @@ module tb_gk_tag_bank;
 
   localparam int NR_CREDITS = `GK_NR_CREDITS;
   localparam int FE_CREDITS = `GK_FE_CREDITS;
-  localparam logic [2:0] FE_WRITE_AROUND = 3'd6;
+  localparam logic [`GK_FE_OP_W-1:0] FE_WRITE_AROUND = `GK_FE_WRITE_AROUND;
 
   function automatic int check_bits(int data_bits);
     int r;
@@ -134,6 +134,10 @@ module tb_gk_tag_bank;
   logic [SET_W-1:0]              mrsp_set;
   logic [WAY_W-1:0]              mrsp_way;
 
+  // The bank's NT buffer is stood in for by a grant of every NT fill; no
+  // subsector is ever found in it
+  logic nt_req;
+
   gk_tag_bank #(
       .BANK    (BANK),
       .SET_W   (SET_W),
@@ -208,6 +212,41 @@ module tb_gk_tag_bank;
       .fe_wb_poison        (fe_wb_poison),
       .fe_wb_part          (fe_wb_part),
       .fe_credit           (fe_credit),
+      .fe_nt_slot          (),
+      .ntp_ssaddr          (),
+      .ntp_match           (1'b0),
+      .ntp_slot            ('0),
+      .nt_state_valid      ('0),
+      .nt_state_busy       ('0),
+      .nt_state_changed    ('0),
+      .nt_t5_match         (),
+      .nt_t5_slot          (),
+      .nt_t5_entry         (),
+      .nt_take             (),
+      .nt_take_write       (),
+      .nt_take_full        (),
+      .nt_req              (nt_req),
+      .nt_req_ssaddr       (),
+      .nt_req_part         (),
+      .nt_req_write        (),
+      .nt_grant            (nt_req),
+      .nt_grant_slot       ('0),
+      .nt_grant_wb         (1'b0),
+      .nt_grant_wb_ssaddr  ('0),
+      .nt_grant_wb_poison  (1'b0),
+      .hint_displace_valid (1'b0),
+      .hint_displace_sector('0),
+      .hint_displace_part  ('0),
+      .nt_maint_slot       (),
+      .nt_maint_valid      (1'b0),
+      .nt_maint_ssaddr     ('0),
+      .nt_maint_part       ('0),
+      .nt_maint_dirty      (1'b0),
+      .nt_maint_poison     (1'b0),
+      .nt_maint_busy       (1'b0),
+      .nt_maint_take       (),
+      .nt_maint_clean      (),
+      .nt_maint_inval      (),
       .mon_valid           (mon_valid),
       .mon_part            (mon_part),
       .mon_hit             (mon_hit),
@@ -231,6 +270,7 @@ module tb_gk_tag_bank;
       .mreq_part           ('0),
       .mreq_lo             ('0),
       .mreq_hi             ('0),
+      .mreq_nt             (1'b0),
       .mrsp_valid          (mrsp_valid),
       .mrsp_retry          (mrsp_retry),
       .mrsp_set            (mrsp_set),
@@ -255,6 +295,8 @@ module tb_gk_tag_bank;
   logic            m_flag [ROWS];
   int              m_occ  [NUM_PART];
   logic            m_hint [1024];
+  logic            m_hint_prev [1024];
+  int              m_hint_cyc [1024];
   int              cfg_min [NUM_PART];
   int              cfg_max [NUM_PART];
   logic [WAYS-1:0] cfg_mask[NUM_PART];
@@ -300,6 +342,8 @@ module tb_gk_tag_bank;
     int              victim_part;
     logic [WAYS-1:0] claim_early;
     logic [WAYS-1:0] claim_final;
+    int              sub;
+    logic            nt_fill;
   } history_t;
 
   lookup_t  waiting[$];
@@ -508,7 +552,7 @@ module tb_gk_tag_bank;
   typedef struct {
     logic [1:0]      kind;
     logic [1:0]      reason;
-    logic [2:0]      op;
+    logic [`GK_FE_OP_W-1:0] op;
     int              way;
     logic            wb_valid;
     logic [35:0]     wb_sector;
@@ -533,6 +577,10 @@ module tb_gk_tag_bank;
     int              hit;
     int              victim;
     logic            chain;
+    logic            nt_recent;
+    int              hint_at;
+    logic            hint_nt;
+    int              victim_any;
     logic            write = (l.op == `GK_OP_WRITE);
     logic            nr_ok;
     logic            fe_ok;
@@ -585,6 +633,7 @@ module tb_gk_tag_bank;
       h.claim_final[victim] = 1'b1;
     end
 
+    h.sub = l.sub;
     chain = !l.head && l.chain;
     foreach (history[i]) begin
       int d = l.issue - history[i].issue;
@@ -600,8 +649,23 @@ module tb_gk_tag_bank;
     e.reason = `GK_RPL_RESOURCE;
     e.hit    = (hit >= 0) && seq[hit >= 0 ? hit : 0].valid[l.sub];
 
+    // An NT fill of this subsector one to three lookups ahead is not yet in
+    // the chain, so the lookup replays. The hint was read at T1.
+    nt_recent = 1'b0;
+    foreach (history[i]) begin
+      int d = l.issue - history[i].issue;
+      if (d >= 1 && d <= 3 && history[i].row == row && history[i].tag == l.tag &&
+          history[i].sub == l.sub && history[i].nt_fill)
+        nt_recent = 1'b1;
+    end
+    hint_at = hint_index({l.tag, set_of(row)}, l.part);
+    hint_nt = (m_hint_cyc[hint_at] < n - 5) ? m_hint[hint_at] : m_hint_prev[hint_at];
+    victim_any = choose_victim(view, '0, l.part, view_occ, view_plru);
+
     if (chain) begin
       e.kind = `GK_DEC_CHAIN;
+    end else if (nt_recent && !(hit >= 0 && (seq[hit].valid[l.sub] || seq[hit].dirty[l.sub]))) begin
+      e.reason = `GK_RPL_RESOURCE;
     end else if (hit >= 0) begin
       way_t w = seq[hit];
       e.way = hit;
@@ -621,6 +685,14 @@ module tb_gk_tag_bank;
         e.kind = `GK_DEC_DISPATCH;
         e.op   = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
         e.way  = victim >= 0 ? victim : 0;
+      end
+    end else if (hint_nt || victim_any < 0) begin
+      if (fe_ok) begin
+        e.kind    = `GK_DEC_DISPATCH;
+        e.op      = !write ? `GK_FE_NT_READ_FILL : l.full ? `GK_FE_NT_WRITE_FULL : `GK_FE_NT_WRITE_FILL;
+        e.way     = victim >= 0 ? victim : 0;
+        h.nt_fill = 1'b1;
+        h.claim_final = '0;
       end
     end else if (victim < 0) begin
       e.reason = `GK_RPL_CAPACITY;
@@ -655,6 +727,9 @@ module tb_gk_tag_bank;
           e.wb_mask     = old.dirty;
           e.wb_poison   = old.dirty & ~old.valid;
           e.wb_sector   = {old.tag, set_of(row)};
+          m_hint_prev[hint_index({old.tag, set_of(row)}, int'(old.part))] =
+              m_hint[hint_index({old.tag, set_of(row)}, int'(old.part))];
+          m_hint_cyc[hint_index({old.tag, set_of(row)}, int'(old.part))] = n;
           m_hint[hint_index({old.tag, set_of(row)}, int'(old.part))] = !old.reuse;
           m_occ[int'(old.part)]--;
           h.victim_present = 1'b1;
@@ -803,7 +878,8 @@ module tb_gk_tag_bank;
       // Records from dispatches, visible the next cycle
       if (fe_valid) begin
         automatic record_t r;
-        automatic logic near_op = !(fe_op inside {`GK_FE_POISON_READ, FE_WRITE_AROUND});
+        automatic logic near_op = !(fe_op inside {`GK_FE_POISON_READ, FE_WRITE_AROUND}) &&
+            !fe_op[`GK_FE_NT_BIT];
         r.row    = int'(fe_ssaddr[4+:SET_W]) >> 2;
         r.way    = int'(fe_way);
         r.mask   = (near_op ? (16'h1 << fe_ssaddr[3:0]) : 16'h0) | (fe_wb_valid ? fe_wb_mask : 16'h0);
@@ -904,7 +980,11 @@ module tb_gk_tag_bank;
     nr_due.delete();
     fe_due.delete();
     last_issue = -100;
-    for (int i = 0; i < 1024; i++) m_hint[i] = 1'b0;
+    for (int i = 0; i < 1024; i++) begin
+      m_hint[i] = 1'b0;
+      m_hint_prev[i] = 1'b0;
+      m_hint_cyc[i] = -100;
+    end
     for (int r = 0; r < ROWS; r++) begin
       m_plru[r] = '0;
       m_flag[r] = 1'b0;

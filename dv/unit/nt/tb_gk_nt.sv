@@ -1,0 +1,549 @@
+// ============================================================================
+// tb_gk_nt.sv : NT buffer unit testbench with its own reference model
+// ============================================================================
+`include "gk_defs.vh"
+`timescale 1ns / 1ps
+
+module tb_gk_nt;
+
+  localparam int NUM_SP = `GK_NUM_SP;
+  localparam int BANKS = `GK_BANKS;
+  localparam int ENTRY_W = `GK_TRK_W;
+  localparam int ENTRIES = `GK_NT_ENTRIES;
+  localparam int SLOT_W = `GK_NT_W;
+  localparam int SSADDR_W = `GK_SSADDR_W;
+  localparam int BUF_W = `GK_FILL_BUF_W;
+  localparam int TAG_W = `GK_PORT_TAG_W;
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic [BANKS*SSADDR_W-1:0] probe_ssaddr;
+  logic [BANKS-1:0] probe_match;
+  logic [BANKS*SLOT_W-1:0] probe_slot;
+  logic [ENTRIES-1:0] state_valid, state_busy, state_changed;
+  logic [BANKS-1:0] t5_match;
+  logic [BANKS*SLOT_W-1:0] t5_slot;
+  logic [BANKS*ENTRY_W-1:0] t5_entry;
+  logic [BANKS-1:0] take_valid, take_write, take_full;
+  logic [BANKS-1:0] fill_req;
+  logic [BANKS*SSADDR_W-1:0] fill_ssaddr;
+  logic [BANKS*4-1:0] fill_part;
+  logic [BANKS-1:0] fill_write;
+  logic [BANKS-1:0] fill_grant;
+  logic [SLOT_W-1:0] grant_slot;
+  logic grant_wb;
+  logic [SSADDR_W-1:0] grant_wb_ssaddr;
+  logic grant_wb_poison;
+  logic hint_valid;
+  logic [`GK_SECTOR_W-1:0] hint_sector;
+  logic [3:0] hint_part;
+  logic [SLOT_W-1:0] maint_slot;
+  logic maint_valid;
+  logic [SSADDR_W-1:0] maint_ssaddr;
+  logic [3:0] maint_part;
+  logic maint_dirty, maint_poison, maint_busy;
+  logic maint_take, maint_clean, maint_inval;
+  logic wc_valid, wc_ready;
+  logic [BUF_W-1:0] wc_buf;
+  logic [SLOT_W-1:0] wc_slot;
+  logic [1:0] wc_first, wc_last;
+  logic wd_valid, wd_ready;
+  logic [511:0] wd_data;
+  logic [63:0] wd_strb;
+  logic wb_valid;
+  logic [BUF_W-1:0] wb_buf;
+  logic rc_valid, rc_ready;
+  logic [BUF_W-1:0] rc_buf;
+  logic [SLOT_W-1:0] rc_slot;
+  logic ro_valid, ro_ready;
+  logic [BUF_W-1:0] ro_buf;
+  logic [1:0] ro_beat;
+  logic [511:0] ro_data;
+  logic hc_valid, hc_ready;
+  logic [SLOT_W-1:0] hc_slot;
+  logic [1:0] hc_port;
+  logic [TAG_W-1:0] hc_tag;
+  logic [1:0] hc_first, hc_last;
+  logic [ENTRY_W-1:0] hc_entry;
+  logic [NUM_SP-1:0] hr_valid, hr_ready;
+  logic [NUM_SP*TAG_W-1:0] hr_tag;
+  logic [NUM_SP*2-1:0] hr_beat;
+  logic [NUM_SP*512-1:0] hr_data;
+  logic [NUM_SP-1:0] hr_poison;
+  logic [NUM_SP*2-1:0] hr_resp;
+  logic fe_done_valid;
+  logic [ENTRY_W-1:0] fe_done_entry;
+  logic done_valid;
+  logic [ENTRY_W-1:0] done_entry;
+  logic idle;
+
+  gk_nt_buffer #(
+      .NUM_SP (NUM_SP),
+      .BANKS  (BANKS),
+      .ENTRY_W(ENTRY_W)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .probe_ssaddr   (probe_ssaddr),
+      .probe_match    (probe_match),
+      .probe_slot     (probe_slot),
+      .state_valid    (state_valid),
+      .state_busy     (state_busy),
+      .state_changed  (state_changed),
+      .t5_match       (t5_match),
+      .t5_slot        (t5_slot),
+      .t5_entry       (t5_entry),
+      .take_valid     (take_valid),
+      .take_write     (take_write),
+      .take_full      (take_full),
+      .fill_req       (fill_req),
+      .fill_ssaddr    (fill_ssaddr),
+      .fill_part      (fill_part),
+      .fill_write     (fill_write),
+      .fill_grant     (fill_grant),
+      .grant_slot     (grant_slot),
+      .grant_wb       (grant_wb),
+      .grant_wb_ssaddr(grant_wb_ssaddr),
+      .grant_wb_poison(grant_wb_poison),
+      .hint_valid     (hint_valid),
+      .hint_sector    (hint_sector),
+      .hint_part      (hint_part),
+      .maint_slot     (maint_slot),
+      .maint_valid    (maint_valid),
+      .maint_ssaddr   (maint_ssaddr),
+      .maint_part     (maint_part),
+      .maint_dirty    (maint_dirty),
+      .maint_poison   (maint_poison),
+      .maint_busy     (maint_busy),
+      .maint_take     (maint_take),
+      .maint_clean    (maint_clean),
+      .maint_inval    (maint_inval),
+      .wc_valid       (wc_valid),
+      .wc_ready       (wc_ready),
+      .wc_buf         (wc_buf),
+      .wc_slot        (wc_slot),
+      .wc_first       (wc_first),
+      .wc_last        (wc_last),
+      .wd_valid       (wd_valid),
+      .wd_ready       (wd_ready),
+      .wd_data        (wd_data),
+      .wd_strb        (wd_strb),
+      .wb_valid       (wb_valid),
+      .wb_buf         (wb_buf),
+      .rc_valid       (rc_valid),
+      .rc_ready       (rc_ready),
+      .rc_buf         (rc_buf),
+      .rc_slot        (rc_slot),
+      .ro_valid       (ro_valid),
+      .ro_ready       (ro_ready),
+      .ro_buf         (ro_buf),
+      .ro_beat        (ro_beat),
+      .ro_data        (ro_data),
+      .hc_valid       (hc_valid),
+      .hc_ready       (hc_ready),
+      .hc_slot        (hc_slot),
+      .hc_port        (hc_port),
+      .hc_tag         (hc_tag),
+      .hc_first       (hc_first),
+      .hc_last        (hc_last),
+      .hc_entry       (hc_entry),
+      .hr_valid       (hr_valid),
+      .hr_ready       (hr_ready),
+      .hr_tag         (hr_tag),
+      .hr_beat        (hr_beat),
+      .hr_data        (hr_data),
+      .hr_poison      (hr_poison),
+      .hr_resp        (hr_resp),
+      .fe_done_valid  (fe_done_valid),
+      .fe_done_entry  (fe_done_entry),
+      .done_valid     (done_valid),
+      .done_entry     (done_entry),
+      .idle           (idle)
+  );
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  typedef struct {
+    bit                valid;
+    bit [SSADDR_W-1:0] addr;
+    bit [3:0]          part;
+    bit                dirty;
+    bit                poison;
+    bit                pin;
+    longint            stamp;
+    bit [511:0]        data[4];
+  } entry_t;
+
+  entry_t model[ENTRIES];
+  longint clock_count = 0;
+  int errors = 0;
+  int fills = 0, hits = 0, displaced = 0, written_back = 0, reads = 0, cleans = 0;
+  int seed;
+
+  function automatic void check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      if (errors <= 10) $display("ERROR [%0t] %s", $time, what);
+    end
+  endfunction
+
+  // Lowest invalid entry, otherwise the least recently used unpinned one
+  function automatic int model_victim();
+    int chosen = -1;
+    for (int slot = 0; slot < ENTRIES; slot++) if (!model[slot].valid && !model[slot].pin) return slot;
+    for (int slot = 0; slot < ENTRIES; slot++)
+      if (!model[slot].pin && (chosen < 0 || model[slot].stamp < model[chosen].stamp)) chosen = slot;
+    return chosen;
+  endfunction
+
+  function automatic int model_find(bit [SSADDR_W-1:0] addr);
+    for (int slot = 0; slot < ENTRIES; slot++)
+      if (model[slot].valid && model[slot].addr == addr) return slot;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Drivers
+  // ==========================================================================
+  task automatic idle_inputs();
+    probe_ssaddr = '0;
+    t5_match = '0;
+    t5_slot = '0;
+    t5_entry = '0;
+    take_valid = '0;
+    take_write = '0;
+    take_full = '0;
+    fill_req = '0;
+    fill_ssaddr = '0;
+    fill_part = '0;
+    fill_write = '0;
+    maint_slot = '0;
+    maint_take = 1'b0;
+    maint_clean = 1'b0;
+    maint_inval = 1'b0;
+    wc_valid = 1'b0;
+    wd_valid = 1'b0;
+    rc_valid = 1'b0;
+    hc_valid = 1'b0;
+    ro_ready = 1'b1;
+    hr_ready = '1;
+    fe_done_valid = 1'b0;
+    fe_done_entry = '0;
+  endtask
+
+  task automatic cycles(int count);
+    repeat (count) @(posedge clk);
+    #0.1;
+  endtask
+
+  // Whole-slot or strobed write through the store, acknowledged by buffer
+  task automatic store_write(int slot, int first, int last, bit full, bit [BUF_W-1:0] buffer);
+    bit [511:0] data;
+    bit [63:0] strobes;
+    wc_valid = 1'b1;
+    wc_buf = buffer;
+    wc_slot = SLOT_W'(slot);
+    wc_first = 2'(first);
+    wc_last = 2'(last);
+    do @(posedge clk); while (!wc_ready);
+    #0.1;
+    wc_valid = 1'b0;
+    for (int beat = first; beat <= last; beat++) begin
+      for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom();
+      strobes = full ? '1 : {$urandom(), $urandom()};
+      wd_valid = 1'b1;
+      wd_data = data;
+      wd_strb = strobes;
+      do @(posedge clk); while (!wd_ready);
+      #0.1;
+      for (int lane = 0; lane < 64; lane++)
+        if (strobes[lane]) model[slot].data[beat][lane*8+:8] = data[lane*8+:8];
+    end
+    wd_valid = 1'b0;
+    while (!wb_valid) cycles(1);
+    check(wb_buf == buffer, $sformatf("write of slot %0d acknowledged for buffer %0d", slot, wb_buf));
+    cycles(1);
+  endtask
+
+  // Read-out of a slot into buffer 40, compared with the model's data
+  task automatic store_read_out(int slot, bit [511:0] expected[4]);
+    int beats = 0;
+    rc_valid = 1'b1;
+    rc_buf = 6'd40;
+    rc_slot = SLOT_W'(slot);
+    do @(posedge clk); while (!rc_ready);
+    #0.1;
+    rc_valid = 1'b0;
+    while (beats < 4) begin
+      if (ro_valid) begin
+        check(ro_buf == 6'd40, "read-out buffer");
+        check(ro_data == expected[ro_beat], $sformatf("read-out of slot %0d beat %0d", slot, ro_beat));
+        beats++;
+      end
+      cycles(1);
+    end
+    written_back++;
+  endtask
+
+  // Read hit of beats first to last on a port, then its completion
+  task automatic store_read_hit(int slot, int port, int first, int last, int entry);
+    int beats = 0;
+    bit seen_done = 1'b0;
+    hc_valid = 1'b1;
+    hc_slot = SLOT_W'(slot);
+    hc_port = 2'(port);
+    hc_tag = 7'(entry);
+    hc_first = 2'(first);
+    hc_last = 2'(last);
+    hc_entry = ENTRY_W'(entry);
+    do @(posedge clk); while (!hc_ready);
+    #0.1;
+    hc_valid = 1'b0;
+    for (int wait_count = 0; wait_count < 100 && !seen_done; wait_count++) begin
+      if (hr_valid[port]) begin
+        automatic int beat = int'(hr_beat[port*2+:2]);
+        check(beat == first + beats, $sformatf("read hit beat order, %0d after %0d", beat, beats));
+        check(hr_data[port*512+:512] == model[slot].data[beat],
+              $sformatf("read hit of slot %0d beat %0d", slot, beat));
+        check(hr_poison[port] == model[slot].poison, "read hit poison");
+        check(hr_tag[port*TAG_W+:TAG_W] == 7'(entry), "read hit tag");
+        beats++;
+      end
+      if (done_valid) begin
+        check(done_entry == ENTRY_W'(entry), "read hit completion entry");
+        seen_done = 1'b1;
+      end
+      cycles(1);
+    end
+    check(seen_done && beats == last - first + 1, "read hit completed with every beat");
+    reads++;
+  endtask
+
+  task automatic done(int entry, int slot);
+    fe_done_valid = 1'b1;
+    fe_done_entry = ENTRY_W'(entry);
+    cycles(1);
+    fe_done_valid = 1'b0;
+    model[slot].pin = 1'b0;
+    cycles(2);
+  endtask
+
+  // ==========================================================================
+  // Operations
+  // ==========================================================================
+  task automatic fill(int bank, bit [SSADDR_W-1:0] addr, bit write, int entry);
+    int expected = model_victim();
+    int slot;
+    bit [511:0] old_data[4];
+    bit victim_dirty;
+    fill_req[bank] = 1'b1;
+    fill_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+    fill_part[bank*4+:4] = 4'(addr[3:0]);
+    fill_write[bank] = write;
+    t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(entry);
+    #0.1;
+    if (expected < 0) begin
+      check(fill_grant == '0, "fill granted with every entry pinned");
+      cycles(1);
+      fill_req = '0;
+      return;
+    end
+    check(fill_grant == BANKS'(1 << bank), $sformatf("fill of bank %0d not granted", bank));
+    slot = int'(grant_slot);
+    check(slot == expected, $sformatf("fill took slot %0d, model %0d", slot, expected));
+    victim_dirty = model[slot].valid && (model[slot].dirty || model[slot].poison);
+    check(grant_wb == victim_dirty, "victim write-back flag");
+    if (victim_dirty) check(grant_wb_ssaddr == model[slot].addr, "victim address");
+    cycles(1);
+    fill_req = '0;
+    check(hint_valid == model[slot].valid, "displaced hint");
+    if (model[slot].valid) begin
+      check(hint_sector == model[slot].addr[SSADDR_W-1:4], "displaced hint sector");
+      displaced++;
+    end
+    old_data = model[slot].data;
+    model[slot].pin = 1'b1;
+    model[slot].stamp = ++clock_count;
+
+    // A dirty victim keeps its address until its read-out
+    if (victim_dirty) begin
+      probe_ssaddr[0+:SSADDR_W] = model[slot].addr;
+      #0.1;
+      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(slot), "leaving entry still matched");
+      check(state_busy[slot], "leaving entry busy");
+      store_read_out(slot, old_data);
+      cycles(1);
+    end
+    model[slot].valid = 1'b1;
+    model[slot].addr = addr;
+    model[slot].dirty = write;
+    model[slot].poison = 1'b0;
+    store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
+    done(entry, slot);
+    fills++;
+  endtask
+
+  task automatic hit(int bank, int slot, bit write, bit full, int entry);
+    int first = $urandom_range(0, 3);
+    int last = $urandom_range(first, 3);
+    probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = model[slot].addr;
+    #0.1;
+    check(probe_match[bank] && probe_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(slot), "probe of a held subsector");
+    check(!state_busy[slot], "hit on a busy entry");
+    t5_match[bank] = 1'b1;
+    t5_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+    t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(entry);
+    take_valid[bank] = 1'b1;
+    take_write[bank] = write;
+    take_full[bank] = full;
+    cycles(1);
+    t5_match = '0;
+    take_valid = '0;
+    probe_ssaddr = '0;
+    model[slot].pin = 1'b1;
+    model[slot].stamp = ++clock_count;
+    check(state_busy[slot], "hit pins its entry");
+    if (write) begin
+      model[slot].dirty = 1'b1;
+      if (full) model[slot].poison = 1'b0;
+      store_write(slot, full ? 0 : first, full ? 3 : last, full, BUF_W'(entry % 40));
+      done(entry, slot);
+    end else begin
+      store_read_hit(slot, $urandom_range(0, NUM_SP - 1), first, last, entry);
+      model[slot].pin = 1'b0;
+      cycles(2);
+    end
+    hits++;
+  endtask
+
+  // Clean of one entry through a maintenance visit
+  task automatic clean(int slot, bit inval);
+    bit [511:0] old_data[4];
+    bit wb;
+    maint_slot = SLOT_W'(slot);
+    #0.1;
+    check(maint_valid == model[slot].valid, "maintenance view valid");
+    if (!model[slot].valid) return;
+    check(maint_ssaddr == model[slot].addr, "maintenance view address");
+    check(maint_dirty == model[slot].dirty, "maintenance view dirty");
+    wb = model[slot].dirty || model[slot].poison;
+    if (!wb && !inval) return;
+    maint_take = 1'b1;
+    maint_clean = 1'b1;
+    maint_inval = inval;
+    old_data = model[slot].data;
+    cycles(1);
+    maint_take = 1'b0;
+    if (wb) store_read_out(slot, old_data);
+    cycles(2);
+    model[slot].dirty = 1'b0;
+    if (inval || model[slot].poison) model[slot].valid = 1'b0;
+    model[slot].poison = 1'b0;
+    check(state_valid[slot] == model[slot].valid, "entry after clean");
+    cleans++;
+  endtask
+
+  // Two banks ask in one cycle: one grant, and the next cycle another slot
+  task automatic fill_pair(bit [SSADDR_W-1:0] first_addr, bit [SSADDR_W-1:0] second_addr);
+    int taken;
+    fill_req = BANKS'(3);
+    fill_ssaddr[0+:SSADDR_W] = first_addr;
+    fill_ssaddr[SSADDR_W+:SSADDR_W] = second_addr;
+    t5_entry[0+:ENTRY_W] = ENTRY_W'(90);
+    t5_entry[ENTRY_W+:ENTRY_W] = ENTRY_W'(91);
+    #0.1;
+    check($countones(fill_grant) == 1, "one fill granted per cycle");
+    taken = int'(grant_slot);
+    cycles(1);
+    fill_req = fill_req & ~fill_grant;
+    #0.1;
+    check(fill_grant != '0, "second fill granted in the next cycle");
+    check(int'(grant_slot) != taken, "the same slot granted twice");
+    fill_req = '0;
+    cycles(2);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  bit [SSADDR_W-1:0] pool[96];
+
+  initial begin
+    string test;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    void'($urandom(seed));
+    idle_inputs();
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      model[slot].valid = 1'b0;
+      model[slot].pin = 1'b0;
+      model[slot].stamp = 0;
+    end
+    foreach (pool[index]) pool[index] = {$urandom(), $urandom()};
+    cycles(3);
+    rst_n = 1'b1;
+    cycles(3);
+
+    if (test == "pair") begin
+      for (int round = 0; round < 8; round++) begin
+        fill_pair(pool[2*round], pool[2*round+1]);
+        for (int slot = 0; slot < ENTRIES; slot++) begin
+          if (state_busy[slot]) begin
+            fe_done_valid = 1'b1;
+            fe_done_entry = ENTRY_W'(90);
+            cycles(1);
+            fe_done_entry = ENTRY_W'(91);
+            cycles(1);
+            fe_done_valid = 1'b0;
+            cycles(2);
+            break;
+          end
+        end
+      end
+      check(state_busy == '0, "pins released");
+    end else begin
+      for (int step = 0; step < 1500; step++) begin
+        int choice;
+        int bank;
+        bit [SSADDR_W-1:0] addr;
+        int slot;
+        choice = $urandom_range(0, 99);
+        bank = $urandom_range(0, BANKS - 1);
+        addr = pool[$urandom_range(0, 95)];
+        slot = model_find(addr);
+        if (choice < 8) begin
+          clean($urandom_range(0, ENTRIES - 1), $urandom_range(0, 1));
+        end else if (slot >= 0) begin
+          hit(bank, slot, $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 100));
+        end else begin
+          probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+          #0.1;
+          check(!probe_match[bank], "probe of an absent subsector");
+          probe_ssaddr = '0;
+          fill(bank, addr, $urandom_range(0, 1), $urandom_range(0, 100));
+        end
+      end
+    end
+
+    cycles(4);
+    check(idle, "buffer idle at the end");
+    $display("%0d fills, %0d displaced, %0d hits, %0d read hits, %0d read-outs, %0d cleans",
+             fills, displaced, hits, reads, written_back, cleans);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL time-out");
+    $finish;
+  end
+
+endmodule

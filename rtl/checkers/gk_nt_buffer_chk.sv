@@ -1,0 +1,132 @@
+// ============================================================================
+// gk_nt_buffer_chk.sv : pin, replacement and slot write checks
+// ============================================================================
+module gk_nt_buffer_chk #(
+    parameter int BANKS   = 4,
+    parameter int ENTRIES = 64,
+    parameter int SLOT_W  = 6
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [        BANKS-1:0] fill_grant,
+    input logic [       SLOT_W-1:0] grant_slot,
+    input logic [        BANKS-1:0] take_valid,
+    input logic [ BANKS*SLOT_W-1:0] t5_slot,
+    input logic [      ENTRIES-1:0] valid_reg,
+    input logic [      ENTRIES-1:0] dirty_reg,
+    input logic [      ENTRIES-1:0] poison_reg,
+    input logic [      ENTRIES-1:0] pin_reg,
+    input logic [      ENTRIES-1:0] leave_reg,
+    input logic                     merge_valid,
+    input logic [     SLOT_W+1:0]   merge_row,
+    input logic                     read_out_start,
+    input logic [       SLOT_W-1:0] read_out_slot,
+    input logic                     read_hit_start,
+    input logic [       SLOT_W-1:0] read_hit_slot
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Replacement at one point
+  // ==========================================================================
+  assert property ($onehot0(fill_grant))
+  else $error("NT buffer: more than one fill granted in a cycle");
+
+  assert property ((|fill_grant) |-> !pin_reg[grant_slot] && !leave_reg[grant_slot])
+  else $error("NT buffer: fill granted a pinned or leaving entry %0d", grant_slot);
+
+  generate
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assert property (take_valid[bank] |->
+                       valid_reg[t5_slot[bank*SLOT_W+:SLOT_W]] &&
+                       !pin_reg[t5_slot[bank*SLOT_W+:SLOT_W]] &&
+                       !leave_reg[t5_slot[bank*SLOT_W+:SLOT_W]])
+      else $error("NT buffer: bank %0d took a hit on a busy or invalid entry", bank);
+
+      assert property (take_valid[bank] && (|fill_grant) |->
+                       (t5_slot[bank*SLOT_W+:SLOT_W] != grant_slot))
+      else $error("NT buffer: bank %0d hit the entry granted to a fill", bank);
+
+      for (genvar other = bank + 1; other < BANKS; other++) begin : g_other
+        assert property (take_valid[bank] && take_valid[other] |->
+                         (t5_slot[bank*SLOT_W+:SLOT_W] != t5_slot[other*SLOT_W+:SLOT_W]))
+        else $error("NT buffer: banks %0d and %0d hit one entry in a cycle", bank, other);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Slot data
+  // ==========================================================================
+  // A slot is written only by the access that pinned it, and never while a
+  // read-out of it is pending (design review L3)
+  assert property (merge_valid |-> pin_reg[merge_row[SLOT_W+1:2]] && !leave_reg[merge_row[SLOT_W+1:2]])
+  else $error("NT buffer: slot %0d written while unpinned or with a read-out pending",
+              merge_row[SLOT_W+1:2]);
+
+  assert property (read_out_start |-> leave_reg[read_out_slot])
+  else $error("NT buffer: read-out of slot %0d that is not leaving", read_out_slot);
+
+  assert property (read_hit_start |-> pin_reg[read_hit_slot])
+  else $error("NT buffer: read hit of unpinned slot %0d", read_hit_slot);
+
+  cover property (read_out_start);
+  cover property (|fill_grant && valid_reg[grant_slot]);
+
+  // ==========================================================================
+  // Event counts, printed with +GK_NT_FIGURES
+  // ==========================================================================
+  longint fills = 0;
+  longint displaced = 0;
+  longint written_back = 0;
+  longint hits = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (|fill_grant) begin
+        fills <= fills + 1;
+        if (valid_reg[grant_slot]) displaced <= displaced + 1;
+        if (valid_reg[grant_slot] && (dirty_reg[grant_slot] || poison_reg[grant_slot]))
+          written_back <= written_back + 1;
+      end
+      hits <= hits + longint'($countones(take_valid));
+    end
+  end
+
+  final begin
+    if ($test$plusargs("GK_NT_FIGURES")) begin
+      $display("GK_FIGURE %-28s %8d", "NT fills", fills);
+      $display("GK_FIGURE %-28s %8d", "NT hits", hits);
+      $display("GK_FIGURE %-28s %8d", "NT displacements", displaced);
+      $display("GK_FIGURE %-28s %8d", "NT dirty write-backs", written_back);
+    end
+  end
+
+endmodule
+
+bind gk_nt_buffer gk_nt_buffer_chk #(
+    .BANKS  (BANKS),
+    .ENTRIES(`GK_NT_ENTRIES),
+    .SLOT_W (`GK_NT_W)
+) u_nt_buffer_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fill_grant    (fill_grant),
+    .grant_slot    (grant_slot),
+    .take_valid    (take_valid),
+    .t5_slot       (t5_slot),
+    .valid_reg     (u_tags.valid_reg),
+    .dirty_reg     (u_tags.dirty_reg),
+    .poison_reg    (u_tags.poison_reg),
+    .pin_reg       (u_tags.pin_reg),
+    .leave_reg     (u_tags.leave_reg),
+    .merge_valid   (u_store.merge_valid_reg),
+    .merge_row     (u_store.merge_row_reg),
+    .read_out_start(u_store.rq_pop),
+    .read_out_slot (u_store.rq_slot),
+    .read_hit_start(u_store.hq_pop),
+    .read_hit_slot (u_store.hq_slot)
+);

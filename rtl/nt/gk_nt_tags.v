@@ -1,0 +1,402 @@
+// ============================================================================
+// gk_nt_tags.v : NT buffer entry state, probes and replacement
+// ============================================================================
+`include "gk_defs.vh"
+
+module gk_nt_tags #(
+    parameter ENTRIES = `GK_NT_ENTRIES,
+    parameter SLOT_W  = `GK_NT_W,
+    parameter BANKS   = `GK_BANKS,
+    parameter ENTRY_W = `GK_TRK_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ------------------------------------------------------------------------
+    // Probes at T4, answered in the same cycle
+    // ------------------------------------------------------------------------
+    input  wire [BANKS*`GK_SSADDR_W-1:0] probe_ssaddr,
+    output reg  [             BANKS-1:0] probe_match,
+    output wire [      BANKS*SLOT_W-1:0] probe_slot,
+
+    // ------------------------------------------------------------------------
+    // Entry state seen at T5
+    // ------------------------------------------------------------------------
+    output wire [ENTRIES-1:0] state_valid,
+    output wire [ENTRIES-1:0] state_busy,
+    output wire [ENTRIES-1:0] state_changed,
+    output wire [ENTRIES-1:0] state_poison,
+
+    // ------------------------------------------------------------------------
+    // Lookups at T5: matches, hits taken and fill requests
+    // ------------------------------------------------------------------------
+    input  wire [             BANKS-1:0] t5_match,
+    input  wire [      BANKS*SLOT_W-1:0] t5_slot,
+    input  wire [             BANKS-1:0] take_valid,
+    input  wire [             BANKS-1:0] take_write,
+    input  wire [             BANKS-1:0] take_full,
+    input  wire [     BANKS*ENTRY_W-1:0] take_entry,
+    input  wire [             BANKS-1:0] fill_req,
+    input  wire [BANKS*`GK_SSADDR_W-1:0] fill_ssaddr,
+    input  wire [  BANKS*`GK_PART_W-1:0] fill_part,
+    input  wire [             BANKS-1:0] fill_write,
+    output reg  [             BANKS-1:0] fill_grant,
+    output wire [            SLOT_W-1:0] grant_slot,
+    output wire                          grant_wb,
+    output wire [      `GK_SSADDR_W-1:0] grant_wb_ssaddr,
+    output wire                          grant_wb_poison,
+
+    // ------------------------------------------------------------------------
+    // Maintenance visit of one entry (bank 0, T5)
+    // ------------------------------------------------------------------------
+    input  wire [      SLOT_W-1:0] maint_slot,
+    output wire                    maint_valid,
+    output wire [`GK_SSADDR_W-1:0] maint_ssaddr,
+    output wire [  `GK_PART_W-1:0] maint_part,
+    output wire                    maint_dirty,
+    output wire                    maint_poison,
+    output wire                    maint_busy,
+    input  wire                    maint_take,
+    input  wire                    maint_clean,
+    input  wire                    maint_inval,
+
+    // ------------------------------------------------------------------------
+    // Completions
+    // ------------------------------------------------------------------------
+    input wire               done_valid,
+    input wire [ENTRY_W-1:0] done_entry,
+    input wire               rdo_done_valid,
+    input wire [ SLOT_W-1:0] rdo_done_slot,
+
+    // ------------------------------------------------------------------------
+    // Hint of a displaced sector, to the bank of its set
+    // ------------------------------------------------------------------------
+    output reg                    hint_valid,
+    output reg [`GK_SECTOR_W-1:0] hint_sector,
+    output reg [  `GK_PART_W-1:0] hint_part,
+
+    output wire idle
+);
+
+  localparam SSADDR_W = `GK_SSADDR_W;
+  localparam PART_W = `GK_PART_W;
+  localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b0}};
+
+  integer slot;
+  integer bank;
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+  // An entry displaced or cleaned with dirty or poisoned data keeps its old
+  // address while leave_reg is set, so lookups of that subsector see it busy
+  // until the read-out has taken the data and its write-back record guards
+  // far memory. The state it takes afterwards waits in the new_* fields.
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] dirty_reg;
+  reg [ENTRIES-1:0] poison_reg;
+  reg [ENTRIES-1:0] pin_reg;
+  reg [ENTRIES-1:0] leave_reg;
+  reg [ENTRIES-1:0] changed_reg;
+  reg [ENTRIES-1:0] new_valid_reg;
+  reg [ENTRIES-1:0] new_dirty_reg;
+  reg [SSADDR_W-1:0] addr_reg[0:ENTRIES-1];
+  reg [PART_W-1:0] part_reg[0:ENTRIES-1];
+  reg [SSADDR_W-1:0] new_addr_reg[0:ENTRIES-1];
+  reg [PART_W-1:0] new_part_reg[0:ENTRIES-1];
+  reg [ENTRY_W-1:0] owner_reg[0:ENTRIES-1];
+
+  assign state_valid   = valid_reg;
+  assign state_busy    = pin_reg | leave_reg;
+  assign state_changed = changed_reg;
+  assign state_poison  = poison_reg;
+  assign idle          = ~|(pin_reg | leave_reg);
+
+  // ==========================================================================
+  // Probes
+  // ==========================================================================
+  reg [BANKS*ENTRIES-1:0] probe_hits;
+
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+        probe_hits[bank*ENTRIES+slot] = valid_reg[slot] &&
+            (addr_reg[slot] == probe_ssaddr[bank*SSADDR_W+:SSADDR_W]);
+      end
+      probe_match[bank] = |probe_hits[bank*ENTRIES+:ENTRIES];
+    end
+  end
+
+  genvar gbank;
+  generate
+    for (gbank = 0; gbank < BANKS; gbank = gbank + 1) begin : g_probe
+      /* verilator lint_off PINCONNECTEMPTY */
+      gk_prio_enc #(
+          .N    (ENTRIES),
+          .IDX_W(SLOT_W)
+      ) u_probe_enc (
+          .in   (probe_hits[gbank*ENTRIES+:ENTRIES]),
+          .valid(),
+          .idx  (probe_slot[gbank*SLOT_W+:SLOT_W])
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Replacement candidate for the next cycle
+  // ==========================================================================
+  reg                cand_valid_reg;
+  reg  [ SLOT_W-1:0] cand_slot_reg;
+  reg  [ENTRIES-1:0] excluded;
+  wire [ENTRIES-1:0] one_hot = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+  wire               grant_any = |fill_grant;
+
+  always @(*) begin
+    excluded = {ENTRIES{1'b0}};
+    if (grant_any) begin
+      excluded = excluded | (one_hot << cand_slot_reg);
+    end
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (take_valid[bank] || t5_match[bank]) begin
+        excluded = excluded | (one_hot << t5_slot[bank*SLOT_W+:SLOT_W]);
+      end
+    end
+    if (maint_take) begin
+      excluded = excluded | (one_hot << maint_slot);
+    end
+  end
+
+  wire [ENTRIES-1:0] free_vec = ~valid_reg & ~pin_reg & ~leave_reg & ~excluded;
+  wire [ENTRIES-1:0] lru_vec = valid_reg & ~pin_reg & ~leave_reg & ~excluded;
+  wire               free_found;
+  wire [ SLOT_W-1:0] free_slot;
+  wire               lru_found;
+  wire [ SLOT_W-1:0] lru_slot;
+
+  gk_prio_enc #(
+      .N    (ENTRIES),
+      .IDX_W(SLOT_W)
+  ) u_free (
+      .in   (free_vec),
+      .valid(free_found),
+      .idx  (free_slot)
+  );
+
+  reg [       BANKS-1:0] touch_valid;
+  reg [BANKS*SLOT_W-1:0] touch_slot;
+
+  gk_nt_lru #(
+      .ENTRIES(ENTRIES),
+      .SLOT_W (SLOT_W),
+      .TOUCHES(BANKS)
+  ) u_lru (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .touch_valid (touch_valid),
+      .touch_slot  (touch_slot),
+      .candidates  (lru_vec),
+      .oldest_valid(lru_found),
+      .oldest_slot (lru_slot)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_reg <= 1'b0;
+      cand_slot_reg  <= SLOT_NONE;
+    end else begin
+      cand_valid_reg <= free_found || lru_found;
+      cand_slot_reg  <= free_found ? free_slot : lru_slot;
+    end
+  end
+
+  // ==========================================================================
+  // Grant
+  // ==========================================================================
+  // One fill per cycle is given the candidate, in rotating bank order. A
+  // candidate that a lookup in T5 has matched is kept for that lookup.
+  reg [`GK_BANK_W-1:0] rotate_reg;
+  reg                  cand_blocked;
+  reg                  granted;
+  reg [`GK_BANK_W-1:0] grant_bank;
+  reg [`GK_BANK_W-1:0] scan;
+
+  always @(*) begin
+    cand_blocked = pin_reg[cand_slot_reg] || leave_reg[cand_slot_reg] || maint_take;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (t5_match[bank] && (t5_slot[bank*SLOT_W+:SLOT_W] == cand_slot_reg)) begin
+        cand_blocked = 1'b1;
+      end
+    end
+    granted    = 1'b0;
+    grant_bank = rotate_reg;
+    fill_grant = {BANKS{1'b0}};
+    for (bank = BANKS - 1; bank >= 0; bank = bank - 1) begin
+      scan = rotate_reg + bank[`GK_BANK_W-1:0];
+      if (fill_req[scan] && cand_valid_reg && !cand_blocked) begin
+        granted    = 1'b1;
+        grant_bank = scan;
+      end
+    end
+    if (granted) begin
+      fill_grant[grant_bank] = 1'b1;
+    end
+  end
+
+  wire victim_dirty = valid_reg[cand_slot_reg] &&
+      (dirty_reg[cand_slot_reg] || poison_reg[cand_slot_reg]);
+
+  assign grant_slot      = cand_slot_reg;
+  assign grant_wb        = victim_dirty;
+  assign grant_wb_ssaddr = addr_reg[cand_slot_reg];
+  assign grant_wb_poison = poison_reg[cand_slot_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rotate_reg <= {`GK_BANK_W{1'b0}};
+    end else if (granted) begin
+      rotate_reg <= grant_bank + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // LRU uses
+  // ==========================================================================
+  // A bank either takes a hit or is granted a fill in one cycle, never both.
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      touch_valid[bank] = take_valid[bank] || fill_grant[bank];
+      touch_slot[bank*SLOT_W+:SLOT_W] = fill_grant[bank] ? cand_slot_reg :
+          t5_slot[bank*SLOT_W+:SLOT_W];
+    end
+  end
+
+  // ==========================================================================
+  // Maintenance view
+  // ==========================================================================
+  assign maint_valid  = valid_reg[maint_slot];
+  assign maint_ssaddr = addr_reg[maint_slot];
+  assign maint_part   = part_reg[maint_slot];
+  assign maint_dirty  = dirty_reg[maint_slot];
+  assign maint_poison = poison_reg[maint_slot];
+  assign maint_busy   = pin_reg[maint_slot] || leave_reg[maint_slot] || changed_reg[maint_slot];
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+  wire maint_wb = maint_dirty || maint_poison;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg     <= {ENTRIES{1'b0}};
+      dirty_reg     <= {ENTRIES{1'b0}};
+      poison_reg    <= {ENTRIES{1'b0}};
+      pin_reg       <= {ENTRIES{1'b0}};
+      leave_reg     <= {ENTRIES{1'b0}};
+      changed_reg   <= {ENTRIES{1'b0}};
+      new_valid_reg <= {ENTRIES{1'b0}};
+      new_dirty_reg <= {ENTRIES{1'b0}};
+    end else begin
+      changed_reg <= {ENTRIES{1'b0}};
+
+      // Accesses done
+      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+        if (done_valid && pin_reg[slot] && (owner_reg[slot] == done_entry)) begin
+          pin_reg[slot] <= 1'b0;
+        end
+      end
+
+      // Read-out of a leaving entry finished
+      if (rdo_done_valid && leave_reg[rdo_done_slot]) begin
+        leave_reg[rdo_done_slot]   <= 1'b0;
+        valid_reg[rdo_done_slot]   <= new_valid_reg[rdo_done_slot];
+        dirty_reg[rdo_done_slot]   <= new_dirty_reg[rdo_done_slot];
+        poison_reg[rdo_done_slot]  <= 1'b0;
+        changed_reg[rdo_done_slot] <= 1'b1;
+      end
+
+      // Hits
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (take_valid[bank]) begin
+          pin_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
+          if (take_write[bank]) begin
+            dirty_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
+          end
+          if (take_write[bank] && take_full[bank]) begin
+            poison_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= 1'b0;
+          end
+        end
+      end
+
+      // Fill
+      if (granted) begin
+        pin_reg[cand_slot_reg] <= 1'b1;
+        if (victim_dirty) begin
+          leave_reg[cand_slot_reg]     <= 1'b1;
+          new_valid_reg[cand_slot_reg] <= 1'b1;
+          new_dirty_reg[cand_slot_reg] <= fill_write[grant_bank];
+        end else begin
+          valid_reg[cand_slot_reg]   <= 1'b1;
+          dirty_reg[cand_slot_reg]   <= fill_write[grant_bank];
+          poison_reg[cand_slot_reg]  <= 1'b0;
+          changed_reg[cand_slot_reg] <= 1'b1;
+        end
+      end
+
+      // Maintenance
+      if (maint_take) begin
+        if (maint_clean && maint_wb) begin
+          leave_reg[maint_slot]     <= 1'b1;
+          new_valid_reg[maint_slot] <= !maint_inval && !maint_poison;
+          new_dirty_reg[maint_slot] <= 1'b0;
+        end else if (maint_inval) begin
+          valid_reg[maint_slot]   <= 1'b0;
+          changed_reg[maint_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdo_done_valid && leave_reg[rdo_done_slot]) begin
+      addr_reg[rdo_done_slot] <= new_addr_reg[rdo_done_slot];
+      part_reg[rdo_done_slot] <= new_part_reg[rdo_done_slot];
+    end
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (take_valid[bank]) begin
+        owner_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= take_entry[bank*ENTRY_W+:ENTRY_W];
+      end
+    end
+    if (granted) begin
+      owner_reg[cand_slot_reg] <= take_entry[grant_bank*ENTRY_W+:ENTRY_W];
+      if (victim_dirty) begin
+        new_addr_reg[cand_slot_reg] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
+        new_part_reg[cand_slot_reg] <= fill_part[grant_bank*PART_W+:PART_W];
+      end else begin
+        addr_reg[cand_slot_reg] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
+        part_reg[cand_slot_reg] <= fill_part[grant_bank*PART_W+:PART_W];
+      end
+    end
+    if (maint_take && maint_clean && maint_wb) begin
+      new_addr_reg[maint_slot] <= addr_reg[maint_slot];
+      new_part_reg[maint_slot] <= part_reg[maint_slot];
+    end
+  end
+
+  // ==========================================================================
+  // Displaced hint
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hint_valid <= 1'b0;
+    end else begin
+      hint_valid <= granted && valid_reg[cand_slot_reg];
+    end
+  end
+
+  always @(posedge clk) begin
+    hint_sector <= addr_reg[cand_slot_reg][`GK_SUB_W+:`GK_SECTOR_W];
+    hint_part   <= part_reg[cand_slot_reg];
+  end
+
+endmodule
