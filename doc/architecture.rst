@@ -18,10 +18,11 @@ Request tracker             gk_tracker                   Entries, reserves, sect
 Tag bank (four)             gk_tag_bank                  Six-stage lookup, decision, row update, pseudo-LRU, hints, SECDED
 Capacity unit               gk_capacity                  Occupancy counters, victim classes, approval across banks
 Fill and eviction engine    gk_fill_engine               48 buffers, records, fills, merges, read-outs and write-backs
+NT buffer                   gk_nt_buffer, gk_nt_route    64 subsector entries, probes, pins, replacement, data store
 Near scheduler              gk_near_sched, gk_near_port  Near AXI issue, read sequence numbers, response routing
 Far scheduler               gk_far_sched                 Far AXI issue, read and write batching
 Registers                   gk_regs                      APB4 register file, counters, error log and interrupt
-Response merge              gk_rsp_mux                   Near and fill data into each port's reorder buffer
+Response merge              gk_rsp_mux                   Near, fill and NT buffer data into each port's reorder buffer
 =========================== ============================ ==========================================================================
 
 The common library (rtl/lib) holds the RAM wrappers gk_ram_1rw and
@@ -153,7 +154,68 @@ are passed only after their AW has been issued. When one dispatch creates
 both a read-out and a near write of the same location, the fill and
 eviction engine presents the read-out first.
 
-4. Maintenance
+4. NT buffer
+============
+
+4.1 Entries and probes
+----------------------
+
+gk_nt_tags holds the 64 entries in flops: the subsector address, the
+partition, valid, dirty, poison and pin bits, the tracker entry that holds
+the pin, and a leave bit with the state the entry takes after its
+read-out. Every bank compares the address of its T4 lookup with all 64
+entries, and the match and entry number are registered into T5 beside the
+tag compare, so the read-hit path gains no stage. At T5 the bank drops a
+match on an entry that changed address at the last edge, and treats a
+pinned or leaving entry as busy. An NT fill of the same subsector decided
+by an older lookup of the bank in T6 or the two shadow stages also counts
+as busy, because the tracker's chain does not show it yet.
+
+4.2 Decisions and replacement
+-----------------------------
+
+The T5 decision adds three outcomes: an NT hit, which pins its entry, an
+NT fill and a replay while the entry is busy. A sector miss goes to the NT
+buffer when its hint is non-temporal or when a second copy of the victim
+choice, run with no way busy, finds no candidate. The hint is read from
+the bank's slice at T1 and carried to T5.
+
+A true LRU order is kept in a 64 by 64 age matrix. Each cycle the next
+replacement candidate is registered: the lowest invalid entry, otherwise
+the oldest entry that is neither pinned nor leaving, leaving out every
+entry hit, granted or matched by a T5 lookup in that cycle. One NT fill
+per cycle, chosen in rotating bank order, is granted the candidate unless
+a T5 lookup has matched it. The grant returns to the bank in the same
+cycle as the capacity approval does. A clean victim is replaced at once.
+A dirty or poisoned victim keeps its address with the leave bit set, so
+its own lookups replay, and the fill's dispatch carries a write-back
+record of one subsector that reads the slot out. When the read-out ends
+the entry takes the new address. The hint entry of the displaced sector is
+written temporal in the slice of its own bank, through a one-entry
+holding register that waits for a cycle with no eviction update.
+
+4.3 Data paths
+--------------
+
+NT hits and fills are owner dispatches to the fill and eviction engine
+with their own op codes, whose low bits name the main-array op with the
+same data flow. Fills and writes use fill buffers as usual, and their
+near write carries the slot number instead of a near address. gk_nt_route
+sends those writes and their data, which ride on near port 0's data
+stream, to the NT store, and sends record read-outs of NT slots there as
+well. Their data returns through near port 0's read-out path. An NT read
+hit takes no buffer. The engine hands it to the NT store, which returns
+its beats through a third input of the port's response merge and reports
+it done to the tracker beside the engine's completions.
+
+gk_nt_store keeps the data in a 256 x 512-bit gk_ram_1r1w (128 Kibit,
+macros in synthesis). One sequencer serves read-outs first, then writes,
+then read hits, one command at a time. A write beat is read, merged under
+its strobes and written back in the next cycle. A new subsector is written
+only after the record read-out of the old one, because the fill's buffer
+waits for its linked record as a main-array fill does.
+
+5. Maintenance
 ==============
 
 The maintenance engine runs one walker per bank. Each walker visits every
@@ -165,12 +227,16 @@ way through the normal T6 row update. A clean sends a write-back-only
 dispatch to the fill and eviction engine under a maintenance entry number,
 charged to the way's partition, and the tracker ignores completions of
 those numbers. The commit walk clean-invalidates a way outside its
-partition's way mask or of a partition above its maximum. When every
-walker has finished, the engine waits until the fill and eviction engine
+partition's way mask or of a partition above its maximum. After the
+walkers, the engine visits the 64 NT buffer entries one at a time through
+bank 0, with the entry number in the set field, and repeats a visit that
+is answered with a retry. A clean of a dirty entry sends a write-back
+dispatch whose record reads the slot, and the entry stays busy until that
+read-out ends. When the NT visits have finished, the engine waits until the fill and eviction engine
 has taken every queued dispatch, takes a snapshot of its live write-back
 records and completes the operation when all of them have ended.
 
-5. Far memory
+6. Far memory
 =============
 
 The far scheduler queues reads and writes from the fill and eviction
@@ -181,7 +247,7 @@ batch starts at six queued writes, when no read waits, or when the oldest
 write has waited 511 cycles, and ends when no write waits or when two or
 fewer wait and a read is queued.
 
-6. Sizes
+7. Sizes
 ========
 
 The sizes of the main queues and tables are listed below.
@@ -199,4 +265,6 @@ Near hit queue per bank           8        Credits of the bank
 Fill engine queue per bank        4        Credits of the bank
 Near read numbers per port        256      At most 192 outstanding
 Far read and write queues         8 each
+NT buffer entries                 64       One subsector each, 16 KiB of data
+NT store command queues           4 each  Writes, read-outs and read hits
 ================================= ======== ==========================================

@@ -342,10 +342,18 @@ Poisoned-set miss Set poison flag set, and the piece is none of the hits above N
 
 A sector miss is placed in the NT buffer when the hint of the sector for
 the requesting partition is non-temporal, or when the victim order finds no
-candidate way. Otherwise a victim way is chosen, its sector is evicted, and
-the new sector is installed in that way with every subsector absent except
-the one being filled. A subsector miss always fills the main array,
-whatever the hint.
+candidate way even with every way counted as free. A miss whose candidates
+are all busy replays until one is free. Otherwise a victim way is chosen,
+its sector is evicted, and the new sector is installed in that way with
+every subsector absent except the one being filled. A subsector miss always
+fills the main array, whatever the hint.
+
+A sector may be installed in the main array while one of its subsectors is
+held in the NT buffer. That subsector stays in the NT buffer, clean or
+dirty, and is absent in the new way, so its lookups are NT hits and no read
+can find two copies. When the entry is displaced, a dirty or poisoned
+subsector is written back, and its next lookup is a subsector miss whose
+far read waits for that write-back.
 
 A fill brings one subsector from far memory. For a read piece the
 subsector becomes clean and the piece is answered from the fill. For a
@@ -496,6 +504,8 @@ Same-ID reads in different partition queues               Leave the port in AR o
 Lookup refused for capacity, record, NT slot or credit    Replays and keeps its place at the head of its chain, so no younger piece to the sector passes it
 Piece whose subsector is still being moved                Replays until that fill, write or read-out has ended
 Victim choice against a sector in use                     A way owned by a chain head, chosen by an older lookup, or holding data in motion is never a victim
+Sector miss whose candidate ways are all busy             Replays until a way is free. It does not go to the NT buffer.
+Sector installed while one of its subsectors is buffered  The subsector stays in the NT buffer and absent in the way. Its lookups are NT hits.
 Eviction while another subsector of the sector is filling The way is busy until the fill ends, so it is not chosen as a victim
 Read hit, then an eviction of the same way                The near write of the new sector waits until the read has returned its data
 Refill of a sector whose write-back is pending            The far read waits until the far write of that subsector is acknowledged
@@ -737,9 +747,21 @@ invalid entry if there is one, and otherwise the least recently used entry
 that is not pinned. A hit (read or write) or a fill makes an entry the most
 recently used. An entry is pinned from the lookup that hits or fills it
 until that access is done. When every valid entry is pinned and none is
-invalid, the lookup is refused and replays. A displaced entry that is
-dirty or poisoned is written back to far memory, and a clean one is
-dropped.
+invalid, the lookup is refused and replays. At most one fill in the whole
+block is given an entry in a cycle, and a fill refused for that reason
+replays.
+
+A displaced entry that is dirty or poisoned is written back to far memory,
+charged to the partition whose fill displaced it, and a clean one is
+dropped with no far write. A dirty or poisoned entry keeps its subsector
+until its data has been read out for the write-back, and lookups of that
+subsector replay meanwhile. The new subsector is written into the entry
+only after that read-out.
+
+Every NT hit and NT fill takes ownership of its sector, so accesses to one
+buffered subsector are performed one at a time in the sector order. A
+write to an entry is therefore placed only after every earlier read hit of
+that entry has read its data.
 
 Worked sequences
 ----------------
@@ -787,8 +809,14 @@ that is in use (a fill, write or read-out still moving its data, or a
 lookup that has claimed it) is retried later, and the walk moves on
 meanwhile. A piece decided after the visit of its way is outside the
 operation. The order in which ways are visited and the time a walk takes
-are free. With no traffic a walk takes about SETS * WAYS / 4 cycles. The
-NT buffer is not built, so there is no NT buffer walk.
+are free. With no traffic a walk takes about SETS * WAYS / 4 cycles.
+
+After the sets, the walk visits the 64 NT buffer entries one at a time. A
+visit to an entry that is pinned or whose data is still being read out is
+repeated until the entry is free. A clean of a dirty or poisoned entry
+writes it back, and the entry is busy until its data has been read out.
+The NT buffer part of a walk is not counted in the cycles above and takes
+about 64 * 10 cycles with no traffic.
 
 Completion
 ----------

@@ -29,6 +29,8 @@
 `include "gk_test_o4_nt_pin.sv"
 `include "gk_test_o5_maint_busy_sector.sv"
 `include "gk_test_l3_nt_displace_write.sv"
+`include "gk_test_m1_nt_read_write.sv"
+`include "gk_test_nt_refill_displace.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -66,6 +68,8 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("o4_nt_pin", gk_test_o4_nt_pin)
     `GK_TEST_CASE("o5_maint_busy_sector", gk_test_o5_maint_busy_sector)
     `GK_TEST_CASE("l3_nt_displace_write", gk_test_l3_nt_displace_write)
+    `GK_TEST_CASE("m1_nt_read_write", gk_test_m1_nt_read_write)
+    `GK_TEST_CASE("nt_refill_displace", gk_test_nt_refill_displace)
     default: return null;
   endcase
 endfunction
