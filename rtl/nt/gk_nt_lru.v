@@ -35,7 +35,6 @@ module gk_nt_lru #(
   reg     [ENTRIES-1:0] older_next[0:ENTRIES-1];
 
   integer               row;
-  integer               col;
   integer               touch;
 
   always @(*) begin
@@ -58,9 +57,7 @@ module gk_nt_lru #(
   always @(posedge clk) begin
     for (row = 0; row < ENTRIES; row = row + 1) begin
       if (!rst_n) begin
-        for (col = 0; col < ENTRIES; col = col + 1) begin
-          older_reg[row][col] <= (row < col);
-        end
+        older_reg[row] <= {ENTRIES{1'b1}} << (row + 1);
       end else begin
         older_reg[row] <= older_next[row];
       end
