@@ -24,6 +24,7 @@ rtl/tag/gk_tag_err_drain.v
 rtl/tag/gk_tag_front.v
 rtl/tag/gk_tag_compare.v
 rtl/tag/gk_tag_resolve.v
+rtl/tag/gk_tag_nt_check.v
 rtl/tag/gk_tag_fixup.v
 rtl/tag/gk_tag_hint.v
 rtl/tag/gk_tag_plru_pick.v
@@ -46,6 +47,11 @@ rtl/fill/gk_fill_reader.v
 rtl/fill/gk_fill_report.v
 rtl/fill/gk_fill_slots.v
 rtl/fill/gk_fill_store.v
+rtl/nt/gk_nt_lru.v
+rtl/nt/gk_nt_tags.v
+rtl/nt/gk_nt_store.v
+rtl/nt/gk_nt_route.v
+rtl/nt/gk_nt_buffer.v
 rtl/sched/gk_far_sched.v
 rtl/sched/gk_near_port.v
 rtl/sched/gk_near_sched.v

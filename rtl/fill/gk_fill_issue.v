@@ -29,6 +29,8 @@ module gk_fill_issue #(
     input wire [             BUFS-1:0] nw_sent,
     input wire [             BUFS-1:0] fwr_sent,
     input wire [ BUFS*`GK_FE_OP_W-1:0] buf_op,
+    input wire [             BUFS-1:0] buf_nt,
+    input wire [    BUFS*`GK_NT_W-1:0] buf_nt_slot,
     input wire [  BUFS*`GK_BEAT_W-1:0] buf_first,
     input wire [  BUFS*`GK_BEAT_W-1:0] buf_last,
     input wire [BUFS*`GK_SSADDR_W-1:0] buf_ssaddr,
@@ -71,6 +73,8 @@ module gk_fill_issue #(
     output wire [     BUF_W-1:0] nw_buf,
     output wire [`GK_BEAT_W-1:0] nw_beat_first,
     output wire [`GK_BEAT_W-1:0] nw_beat_last,
+    output wire                  nw_nt,
+    output wire [  `GK_NT_W-1:0] nw_slot,
     output wire                  nw_port,
     output wire                  nw_accept,
     output wire                  nw_load,
@@ -198,15 +202,17 @@ module gk_fill_issue #(
   // ==========================================================================
   // Near writes
   // ==========================================================================
-  reg                nw_valid_reg;
-  reg  [NEAR_AW-1:0] nw_addr_reg;
-  reg  [  BUF_W-1:0] nw_buf_reg;
-  reg  [ BEAT_W-1:0] nw_first_reg;
-  reg  [ BEAT_W-1:0] nw_last_reg;
-  reg                nw_port_reg;
-  reg  [ NUM_NP-1:0] nw_room;
-  reg  [   BUFS-1:0] nw_ready_vec;
-  wire [   BUFS-1:0] nw_grant;
+  reg                 nw_valid_reg;
+  reg  [ NEAR_AW-1:0] nw_addr_reg;
+  reg  [   BUF_W-1:0] nw_buf_reg;
+  reg  [  BEAT_W-1:0] nw_first_reg;
+  reg  [  BEAT_W-1:0] nw_last_reg;
+  reg                 nw_port_reg;
+  reg                 nw_nt_reg;
+  reg  [`GK_NT_W-1:0] nw_slot_reg;
+  reg  [  NUM_NP-1:0] nw_room;
+  reg  [    BUFS-1:0] nw_ready_vec;
+  wire [    BUFS-1:0] nw_grant;
 
   always @(*) begin
     for (port = 0; port < NUM_NP; port = port + 1) begin
@@ -219,7 +225,7 @@ module gk_fill_issue #(
           ((stored_of[buffer] & need_of[buffer]) == need_of[buffer]) &&
           !frd_pend[buffer] && !copy_pend[buffer] &&
           !(link[buffer] && slot_rdo_busy[slot_of[buffer]]) &&
-          nw_room[near_port_of(ssaddr_of[buffer])];
+          nw_room[buf_nt[buffer]?1'b0 : near_port_of(ssaddr_of[buffer])];
     end
   end
 
@@ -239,6 +245,7 @@ module gk_fill_issue #(
 
   wire [SSADDR_W-1:0] nw_ssaddr = ssaddr_of[nw_pick];
   wire nw_partial = (op_of[nw_pick] == `GK_FE_WRITE_HIT) || (op_of[nw_pick] == `GK_FE_WRITE_FULL);
+  wire nw_to_nt = buf_nt[nw_pick];
   wire [BEAT_W-1:0] nw_first = nw_partial ? first_of[nw_pick] : {BEAT_W{1'b0}};
   wire [BEAT_W-1:0] nw_last = nw_partial ? last_of[nw_pick] : BEAT_TOP;
 
@@ -250,6 +257,8 @@ module gk_fill_issue #(
       nw_first_reg <= {BEAT_W{1'b0}};
       nw_last_reg  <= {BEAT_W{1'b0}};
       nw_port_reg  <= 1'b0;
+      nw_nt_reg    <= 1'b0;
+      nw_slot_reg  <= {`GK_NT_W{1'b0}};
     end else if (nw_load) begin
       nw_valid_reg <= 1'b1;
       nw_addr_reg <= {
@@ -258,7 +267,9 @@ module gk_fill_issue #(
       nw_buf_reg <= nw_pick;
       nw_first_reg <= nw_first;
       nw_last_reg <= nw_last;
-      nw_port_reg <= near_port_of(nw_ssaddr);
+      nw_port_reg <= nw_to_nt ? 1'b0 : near_port_of(nw_ssaddr);
+      nw_nt_reg <= nw_to_nt;
+      nw_slot_reg <= buf_nt_slot[nw_pick*`GK_NT_W+:`GK_NT_W];
     end else if (nw_ready) begin
       nw_valid_reg <= 1'b0;
     end
@@ -270,6 +281,8 @@ module gk_fill_issue #(
   assign nw_beat_first = nw_first_reg;
   assign nw_beat_last  = nw_last_reg;
   assign nw_port       = nw_port_reg;
+  assign nw_nt         = nw_nt_reg;
+  assign nw_slot       = nw_slot_reg;
   assign nw_accept     = nw_valid_reg && nw_ready;
 
   // ==========================================================================

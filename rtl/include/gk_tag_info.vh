@@ -54,8 +54,6 @@ localparam I_SECTOR = I_SSADDR + `GK_SUB_W;
 localparam I_ROW = I_SECTOR + `GK_BANK_W;
 localparam I_SECTAG = I_SECTOR + SET_W;
 
-localparam [`GK_FE_OP_W-1:0] FE_WRITE_AROUND = 3'd6;
-
 localparam [1:0] SCOPE_RANGE = 2'd0;
 localparam [1:0] SCOPE_PART = 2'd1;
 localparam [1:0] SCOPE_ALL = 2'd2;

@@ -17,24 +17,46 @@ module gk_tag_resolve #(
     // ------------------------------------------------------------------------
     // T5 stage
     // ------------------------------------------------------------------------
-    input wire               t5_valid_reg,
-    input wire [ INFO_W-1:0] t5_info_reg,
-    input wire [ DROW_W-1:0] t5_row_reg,
-    input wire [15*WAYS+1:0] t5_err_reg,
-    input wire [   WAYS-2:0] t5_plru_reg,
-    input wire               t5_hit_reg,
-    input wire [  WAY_W-1:0] t5_hit_way_reg,
-    input wire               t5_victim_found_reg,
-    input wire [  WAY_W-1:0] t5_victim_way_reg,
-    input wire [   WAYS-1:0] t5_busy_sub_reg,
-    input wire               t5_chain_reg,
-    input wire [        2:0] t5_same_row_reg,
-    input wire [        2:0] t5_same_sector_reg,
-    input wire               t5_mscope_reg,
-    input wire               t5_mbusy_reg,
+    input wire                  t5_valid_reg,
+    input wire [    INFO_W-1:0] t5_info_reg,
+    input wire [    DROW_W-1:0] t5_row_reg,
+    input wire [   15*WAYS+1:0] t5_err_reg,
+    input wire [      WAYS-2:0] t5_plru_reg,
+    input wire                  t5_hit_reg,
+    input wire [     WAY_W-1:0] t5_hit_way_reg,
+    input wire                  t5_victim_found_reg,
+    input wire [     WAY_W-1:0] t5_victim_way_reg,
+    input wire [      WAYS-1:0] t5_busy_sub_reg,
+    input wire                  t5_chain_reg,
+    input wire [           2:0] t5_same_row_reg,
+    input wire [           2:0] t5_same_sector_reg,
+    input wire                  t5_mscope_reg,
+    input wire                  t5_mbusy_reg,
     input wire                  t5_cap_req_reg,
     input wire                  t5_cap_victim_valid_reg,
     input wire [`GK_PART_W-1:0] t5_cap_victim_part_reg,
+    input wire                  t5_victim_any_reg,
+    input wire                  t5_hint_reg,
+
+    // ------------------------------------------------------------------------
+    // NT buffer access, placement and maintenance visit
+    // ------------------------------------------------------------------------
+    input  wire                    nt_hit,
+    input  wire                    nt_busy,
+    output wire                    nt_take,
+    output wire                    nt_req,
+    input  wire                    nt_grant,
+    input  wire                    nt_wb,
+    input  wire [`GK_SSADDR_W-1:0] nt_wb_ssaddr,
+    input  wire                    nt_wb_poison,
+    input  wire                    nt_m_valid,
+    input  wire                    nt_m_in_scope,
+    input  wire                    nt_m_dirty,
+    input  wire                    nt_m_poison,
+    input  wire                    nt_m_busy,
+    input  wire [`GK_SSADDR_W-1:0] nt_m_ssaddr,
+    input  wire [  `GK_PART_W-1:0] nt_m_part,
+    output wire                    nt_m_take,
 
     // ------------------------------------------------------------------------
     // Capacity approval, credits and error reporting room
@@ -202,9 +224,11 @@ module gk_tag_resolve #(
   wire t5_stale = t5_snoop && t6_lost_change_reg;
 
   // Records on the hit subsector, including dispatches made since the search.
-  // Poison reads and write-arounds touch no near location and leave none.
-  wire t6_record = t6_valid_reg && t6_dispatch_reg && (t6_wb_valid_reg ||
-      (!t6_internal && (t6_fe_op_reg != `GK_FE_POISON_READ) && (t6_fe_op_reg != FE_WRITE_AROUND)));
+  // Poison reads, write-arounds and NT buffer ops touch no near location and
+  // leave none.
+  wire t6_record = t6_valid_reg && t6_dispatch_reg && !t6_fe_op_reg[`GK_FE_NT_BIT] &&
+      (t6_wb_valid_reg || (!t6_internal && (t6_fe_op_reg != `GK_FE_POISON_READ) &&
+                           (t6_fe_op_reg != `GK_FE_WRITE_AROUND)));
 
   function own_record;
     input dispatched;
@@ -328,6 +352,7 @@ module gk_tag_resolve #(
       .hit_way             (t5_hit_way),
       .victim_found        (t5_victim_found_reg),
       .victim_way          (t5_victim_way_reg),
+      .victim_any          (t5_victim_any_reg),
       .chain               (t5_chain),
       .busy_sub            (t5_busy_sub),
       .stale               (t5_stale),
@@ -336,10 +361,28 @@ module gk_tag_resolve #(
       .err_block           (t5_err_block),
       .nr_credit_ok        (nr_credits_reg != {`GK_CREDIT_W{1'b0}}),
       .fe_credit_ok        (fe_credits_reg != {`GK_CREDIT_W{1'b0}}),
+      .nt_hit              (nt_hit),
+      .nt_busy             (nt_busy),
+      .miss_hint_nt        (t5_hint_reg),
+      .nt_take             (nt_take),
+      .nt_req              (nt_req),
+      .nt_grant            (nt_grant),
+      .nt_wb               (nt_wb),
+      .nt_wb_ssaddr        (nt_wb_ssaddr),
+      .nt_wb_poison        (nt_wb_poison),
       .maint_way           (t5_mway),
       .maint_in_scope      (t5_mscope_reg),
       .maint_busy          (t5_mbusy_reg),
       .drop_busy           (err_busy || (t6_valid_reg && t6_err_load_reg)),
+      .maint_nt            (t5_info_reg[I_HEAD]),
+      .nt_m_valid          (nt_m_valid),
+      .nt_m_in_scope       (nt_m_in_scope),
+      .nt_m_dirty          (nt_m_dirty),
+      .nt_m_poison         (nt_m_poison),
+      .nt_m_busy           (nt_m_busy),
+      .nt_m_ssaddr         (nt_m_ssaddr),
+      .nt_m_part           (nt_m_part),
+      .nt_m_take           (nt_m_take),
       .cap_req_valid       (decide_cap_want),
       .cap_req_victim_valid(decide_victim_valid),
       .cap_req_victim_part (decide_victim_part),
@@ -451,7 +494,8 @@ module gk_tag_resolve #(
     t6_dispatch_reg <= decide_dispatch;
     t6_fe_op_reg <= decide_fe_op;
     t6_way_reg <= decide_way;
-    t6_claim_reg <= t5_maint ? (one << t5_mway) : t5_internal ? {WAYS{1'b0}} : t5_claim_final;
+    t6_claim_reg <= t5_maint ? (one << t5_mway) :
+        (t5_internal || nt_take || nt_req) ? {WAYS{1'b0}} : t5_claim_final;
     t6_maint_reg <= decide_maint;
     t6_mretry_reg <= decide_maint_retry;
     t6_mdrop_reg <= decide_maint_drop;
