@@ -21,19 +21,19 @@ class gk_test_worked_sequences extends gk_test;
     int              misses_a = 0;
     int              misses_b = 0;
     longint unsigned misses;
-    longint unsigned before;
+    longint unsigned previous;
     count = (which == gk_model_pkg::GK_SEQ_AB) ? 2 * n : n * (n + 1);
-    read_misses(part, before);
+    read_misses(part, previous);
     for (int k = 0; k < count; k++) begin
       bit [47:0] target = 48'(gk_model_pkg::gk_model_sequence_addr(which, n, k, longint'(a),
                                                                   longint'(b)));
       env.read(k % env.num_sp, part, target, 0, 5);
       read_misses(part, misses);
-      if (misses != before) begin
-        if (target == a) misses_a += int'(misses - before);
-        else misses_b += int'(misses - before);
+      if (misses != previous) begin
+        if (target == a) misses_a += int'(misses - previous);
+        else misses_b += int'(misses - previous);
       end
-      before = misses;
+      previous = misses;
     end
     $display("GK_FIGURE %-28s %8d %-12s target %0d", what, misses, "misses", expected);
     $display("GK_FIGURE %-28s %8d %-12s target %0d", {what, " a"}, misses_a, "misses", expected_a);
