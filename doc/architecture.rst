@@ -376,6 +376,12 @@ fix-up decided at T6. Every later lookup of the sector therefore chains
 behind it and sees the poisoned state. A fix-up meets an unreported ECC
 event in the row the same way a poison clear does, and is entered again.
 
+An NT fill whose far data carries an error or poison sends no fix-up,
+because its subsector has no way. The fill engine marks the NT buffer
+entry poisoned instead. When the entry is still leaving, the mark goes to
+the state the entry takes after its read-out. Later NT hits then return
+poison, and a displacement or clean writes the subsector back with poison.
+
 A write that misses in a set with the poison flag set is dispatched as a
 write-around. It takes a fill buffer, copies its beats from the write
 buffer with their strobes, and is sent to the far scheduler as a write of

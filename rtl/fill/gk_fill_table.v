@@ -130,7 +130,13 @@ module gk_fill_table #(
     output reg  [   NUM_NP*SLOT_W-1:0] rdo_done_slot,
     output reg  [NUM_NP*`GK_SUB_W-1:0] rdo_done_sub,
     output wire [          SLOT_W-1:0] fb_slot,
-    output wire [       `GK_SUB_W-1:0] fb_sub
+    output wire [       `GK_SUB_W-1:0] fb_sub,
+
+    // ------------------------------------------------------------------------
+    // NT fill that lost its far data
+    // ------------------------------------------------------------------------
+    output wire                nt_poison_valid,
+    output wire [`GK_NT_W-1:0] nt_poison_slot
 );
 
   // ==========================================================================
@@ -256,8 +262,13 @@ module gk_fill_table #(
     end
   endgenerate
 
+  // An NT fill poisons its entry instead of sending a tag fix-up
+  assign nt_poison_valid = far_take && nt_reg[frr_buf] &&
+      ((frr_resp != `GK_RESP_OKAY) || frr_poison);
+  assign nt_poison_slot = nt_slot_mem[frr_buf];
+
   assign fb_slot = slot_mem[fb_buf];
-  assign fb_sub  = ssaddr_mem[fb_buf][SUB_W-1:0];
+  assign fb_sub = ssaddr_mem[fb_buf][SUB_W-1:0];
 
   // ==========================================================================
   // Read-out completion
@@ -364,7 +375,7 @@ module gk_fill_table #(
         if (far_take && (frr_buf == buffer[BUF_W-1:0]) && (frr_resp != `GK_RESP_OKAY)) begin
           err_reg[buffer] <= 1'b1;
         end
-        if (far_take && (frr_buf == buffer[BUF_W-1:0]) &&
+        if (far_take && (frr_buf == buffer[BUF_W-1:0]) && !nt_reg[buffer] &&
             ((frr_resp != `GK_RESP_OKAY) || frr_poison)) begin
           fix_pend_reg[buffer] <= 1'b1;
         end

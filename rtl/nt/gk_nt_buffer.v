@@ -100,10 +100,12 @@ module gk_nt_buffer #(
     // ------------------------------------------------------------------------
     // Completions, merged with the fill engine's for the tracker
     // ------------------------------------------------------------------------
-    input  wire               fe_done_valid,
-    input  wire [ENTRY_W-1:0] fe_done_entry,
-    output wire               done_valid,
-    output wire [ENTRY_W-1:0] done_entry,
+    input  wire                fe_done_valid,
+    input  wire                poison_valid,
+    input  wire [`GK_NT_W-1:0] poison_slot,
+    input  wire [ ENTRY_W-1:0] fe_done_entry,
+    output wire                done_valid,
+    output wire [ ENTRY_W-1:0] done_entry,
 
     output wire idle
 );
@@ -168,6 +170,8 @@ module gk_nt_buffer #(
       .done_entry     (done_entry),
       .rdo_done_valid (ro_done_valid),
       .rdo_done_slot  (ro_done_slot),
+      .poison_valid   (poison_valid),
+      .poison_slot    (poison_slot),
       .hint_valid     (hint_valid),
       .hint_sector    (hint_sector),
       .hint_part      (hint_part),

@@ -69,6 +69,12 @@ module gk_nt_tags #(
     input wire [ SLOT_W-1:0] rdo_done_slot,
 
     // ------------------------------------------------------------------------
+    // Far data of a fill that arrived with an error or poison
+    // ------------------------------------------------------------------------
+    input wire              poison_valid,
+    input wire [SLOT_W-1:0] poison_slot,
+
+    // ------------------------------------------------------------------------
     // Hint of a displaced sector, to the bank of its set
     // ------------------------------------------------------------------------
     output reg                    hint_valid,
@@ -100,6 +106,7 @@ module gk_nt_tags #(
   reg [ENTRIES-1:0] changed_reg;
   reg [ENTRIES-1:0] new_valid_reg;
   reg [ENTRIES-1:0] new_dirty_reg;
+  reg [ENTRIES-1:0] new_poison_reg;
   reg [SSADDR_W-1:0] addr_reg[0:ENTRIES-1];
   reg [PART_W-1:0] part_reg[0:ENTRIES-1];
   reg [SSADDR_W-1:0] new_addr_reg[0:ENTRIES-1];
@@ -288,14 +295,15 @@ module gk_nt_tags #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg     <= {ENTRIES{1'b0}};
-      dirty_reg     <= {ENTRIES{1'b0}};
-      poison_reg    <= {ENTRIES{1'b0}};
-      pin_reg       <= {ENTRIES{1'b0}};
-      leave_reg     <= {ENTRIES{1'b0}};
-      changed_reg   <= {ENTRIES{1'b0}};
-      new_valid_reg <= {ENTRIES{1'b0}};
-      new_dirty_reg <= {ENTRIES{1'b0}};
+      valid_reg      <= {ENTRIES{1'b0}};
+      dirty_reg      <= {ENTRIES{1'b0}};
+      poison_reg     <= {ENTRIES{1'b0}};
+      pin_reg        <= {ENTRIES{1'b0}};
+      leave_reg      <= {ENTRIES{1'b0}};
+      changed_reg    <= {ENTRIES{1'b0}};
+      new_valid_reg  <= {ENTRIES{1'b0}};
+      new_dirty_reg  <= {ENTRIES{1'b0}};
+      new_poison_reg <= {ENTRIES{1'b0}};
     end else begin
       changed_reg <= {ENTRIES{1'b0}};
 
@@ -311,7 +319,7 @@ module gk_nt_tags #(
         leave_reg[rdo_done_slot]   <= 1'b0;
         valid_reg[rdo_done_slot]   <= new_valid_reg[rdo_done_slot];
         dirty_reg[rdo_done_slot]   <= new_dirty_reg[rdo_done_slot];
-        poison_reg[rdo_done_slot]  <= 1'b0;
+        poison_reg[rdo_done_slot]  <= new_poison_reg[rdo_done_slot];
         changed_reg[rdo_done_slot] <= 1'b1;
       end
 
@@ -332,9 +340,10 @@ module gk_nt_tags #(
       if (granted) begin
         pin_reg[cand_slot_reg] <= 1'b1;
         if (victim_dirty) begin
-          leave_reg[cand_slot_reg]     <= 1'b1;
-          new_valid_reg[cand_slot_reg] <= 1'b1;
-          new_dirty_reg[cand_slot_reg] <= fill_write[grant_bank];
+          leave_reg[cand_slot_reg]      <= 1'b1;
+          new_valid_reg[cand_slot_reg]  <= 1'b1;
+          new_dirty_reg[cand_slot_reg]  <= fill_write[grant_bank];
+          new_poison_reg[cand_slot_reg] <= 1'b0;
         end else begin
           valid_reg[cand_slot_reg]   <= 1'b1;
           dirty_reg[cand_slot_reg]   <= fill_write[grant_bank];
@@ -346,12 +355,24 @@ module gk_nt_tags #(
       // Maintenance
       if (maint_take) begin
         if (maint_clean && maint_wb) begin
-          leave_reg[maint_slot]     <= 1'b1;
-          new_valid_reg[maint_slot] <= !maint_inval && !maint_poison;
-          new_dirty_reg[maint_slot] <= 1'b0;
+          leave_reg[maint_slot]      <= 1'b1;
+          new_valid_reg[maint_slot]  <= !maint_inval && !maint_poison;
+          new_dirty_reg[maint_slot]  <= 1'b0;
+          new_poison_reg[maint_slot] <= 1'b0;
         end else if (maint_inval) begin
           valid_reg[maint_slot]   <= 1'b0;
           changed_reg[maint_slot] <= 1'b1;
+        end
+      end
+
+      // A fill that lost its far data leaves its entry poisoned, as the tag
+      // fix-up does for a way. The fill pins the entry until it is done, so
+      // the slot cannot have been granted again.
+      if (poison_valid) begin
+        if (leave_reg[poison_slot] && !(rdo_done_valid && (rdo_done_slot == poison_slot))) begin
+          new_poison_reg[poison_slot] <= 1'b1;
+        end else begin
+          poison_reg[poison_slot] <= 1'b1;
         end
       end
     end

@@ -578,6 +578,8 @@ module gk_slc (
     wire [`GK_BEAT_W-1:0]               ntr_beat_first;
     wire [`GK_BEAT_W-1:0]               ntr_beat_last;
     wire [ENTRY_W-1:0]                  ntr_entry;
+    wire                                nt_poison_valid;
+    wire [`GK_NT_W-1:0]                 nt_poison_slot;
     wire [NUM_SP-1:0]                   ntd_port_valid;
     wire [NUM_SP-1:0]                   ntd_port_ready;
     wire [NUM_SP*TAG_W-1:0]             ntd_port_tag;
@@ -1034,6 +1036,8 @@ module gk_slc (
         .ntr_beat_first  (ntr_beat_first),
         .ntr_beat_last   (ntr_beat_last),
         .ntr_entry       (ntr_entry),
+        .nt_poison_valid (nt_poison_valid),
+        .nt_poison_slot  (nt_poison_slot),
         .frd_valid       (frd_valid),
         .frd_ready       (frd_ready),
         .frd_buf         (frd_buf),
@@ -1233,6 +1237,8 @@ module gk_slc (
         .hr_poison       (ntd_port_poison),
         .hr_resp         (ntd_port_resp),
         .fe_done_valid   (fe_done_valid),
+        .poison_valid    (nt_poison_valid),
+        .poison_slot     (nt_poison_slot),
         .fe_done_entry   (fe_done_entry),
         .done_valid      (done_valid),
         .done_entry      (done_entry),

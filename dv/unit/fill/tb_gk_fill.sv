@@ -247,6 +247,8 @@ module tb_gk_fill;
       .ntr_beat_first  (),
       .ntr_beat_last   (),
       .ntr_entry       (),
+      .nt_poison_valid (),
+      .nt_poison_slot  (),
       .frd_valid       (frd_valid),
       .frd_ready       (frd_ready),
       .frd_buf         (frd_buf),

@@ -160,6 +160,8 @@ module tb_gk_nt;
       .hr_poison      (hr_poison),
       .hr_resp        (hr_resp),
       .fe_done_valid  (fe_done_valid),
+      .poison_valid   (1'b0),
+      .poison_slot    ('0),
       .fe_done_entry  (fe_done_entry),
       .done_valid     (done_valid),
       .done_entry     (done_entry),
