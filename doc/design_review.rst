@@ -63,7 +63,9 @@ Each test named below is in the suite; its result is the one measured by make te
      - A hit pins its entry until the access is done. Replacements are
        chosen at one point, at most one per bank per cycle and never the
        same entry twice.
-     - dv/tests/gk_test_o4_nt_pin.sv (not yet run with the NT buffer),
+     - dv/tests/gk_test_o4_nt_pin.sv (passes in the small build. In the
+       large build every read is correct, but after the closing clean far
+       memory holds wrong data for four subsectors written by NT fills),
        NT buffer unit test (passes, one grant per cycle and no slot twice),
        NT buffer checker assertions
    * - O5
@@ -88,7 +90,7 @@ Each test named below is in the suite; its result is the one measured by make te
      - Hang
      - Fills hold at most 40 of the 48 buffers, and a forced write batch
        drains write-back data whatever the tokens and watermarks.
-     - dv/tests/gk_test_l2_fill_deadlock.sv (not yet run with the NT buffer), with the far port
+     - dv/tests/gk_test_l2_fill_deadlock.sv (passes), with the far port
        oversubscribed
    * - L3
      - A dirty NT entry holding Y.0 is displaced by a full write to Z.1,
@@ -97,7 +99,7 @@ Each test named below is in the suite; its result is the one measured by make te
      - Data corruption
      - No data is written into an NT slot or near location while its
        read-out is pending.
-     - dv/tests/gk_test_l3_nt_displace_write.sv (not yet run with the NT buffer), NT buffer
+     - dv/tests/gk_test_l3_nt_displace_write.sv (passes), NT buffer
        checker (no slot write while its entry is leaving)
    * - L4
      - The identity word of dirty X is uncorrectable and the set poison
@@ -179,7 +181,7 @@ Each test named below is in the suite; its result is the one measured by make te
      - Target miss
      - When an entry is displaced from the NT buffer, the hint of its
        sector and partition is written temporal.
-     - dv/tests/gk_test_rc2_hint_recover.sv (not yet run with the NT buffer)
+     - dv/tests/gk_test_rc2_hint_recover.sv (passes)
    * - S3
      - A partition below its minimum takes its own ways ahead of ways of a
        partition above its minimum, so it recycles its few sectors and
@@ -250,7 +252,7 @@ directed test made from it.
      - Data corruption
      - A write into an NT slot waits until every read hit that pinned the
        entry before it has read its data.
-     - dv/tests/gk_test_m1_nt_read_write.sv (not yet run with the NT buffer). Every NT
+     - dv/tests/gk_test_m1_nt_read_write.sv (passes). Every NT
        hit owns its sector, so the write waits in the chain until the read
        hit is done.
    * - M2

@@ -168,9 +168,11 @@ rule of the specification that it checks, and the builds it runs in.
        bank unit test injects double errors
    * - Corner case: a dirty buffered subsector evicted while its sector
        refills into the main array
-     - l3_nt_displace_write, rc2_hint_recover
+     - nt_refill_displace, l3_nt_displace_write, rc2_hint_recover
      - large, small
-     - The NT buffer is not built, so these tests cannot show the case yet
+     - A dirty NT entry is displaced while its sector refills into the main
+       array, and a full write displaces a dirty entry. Reads return the
+       written data and the final image matches the model
    * - Memory errors, poison, partition ID out of range, interrupt
      - errors
      - large, small
@@ -228,7 +230,8 @@ rule of the specification that it checks, and the builds it runs in.
    * - Review O4, M1: NT hit racing a displacement
      - o4_nt_pin
      - large, small
-     - Hits and displacements meet on one NT entry (no NT buffer yet)
+     - Hits and displacements meet on one NT entry, and the final image
+       matches the model
    * - Review O5: maintenance on a sector that is never idle
      - o5_maint_busy_sector
      - large
