@@ -43,6 +43,8 @@
 `include "gk_test_exact_random.sv"
 `include "gk_test_same_set_misses.sv"
 `include "gk_test_b2b_victims.sv"
+`include "gk_test_m1_nt_read_write.sv"
+`include "gk_test_nt_refill_displace.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -93,6 +95,8 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("exact_random", gk_test_exact_random)
     `GK_TEST_CASE("same_set_misses", gk_test_same_set_misses)
     `GK_TEST_CASE("b2b_victims", gk_test_b2b_victims)
+    `GK_TEST_CASE("m1_nt_read_write", gk_test_m1_nt_read_write)
+    `GK_TEST_CASE("nt_refill_displace", gk_test_nt_refill_displace)
     default: return null;
   endcase
 endfunction

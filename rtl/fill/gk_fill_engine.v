@@ -34,6 +34,7 @@ module gk_fill_engine #(
     input  wire [      BANKS*`GK_SUBS-1:0] fe_wb_mask,
     input  wire [      BANKS*`GK_SUBS-1:0] fe_wb_poison,
     input  wire [    BANKS*`GK_PART_W-1:0] fe_wb_part,
+    input  wire [      BANKS*`GK_NT_W-1:0] fe_nt_slot,
     output wire [               BANKS-1:0] fe_credit,
 
     // ------------------------------------------------------------------------
@@ -85,6 +86,8 @@ module gk_fill_engine #(
     output wire [       `GK_FILL_BUF_W-1:0] nw_buf,
     output wire [           `GK_BEAT_W-1:0] nw_beat_first,
     output wire [           `GK_BEAT_W-1:0] nw_beat_last,
+    output wire                             nw_nt,
+    output wire [             `GK_NT_W-1:0] nw_slot,
     output wire [               NUM_NP-1:0] nwd_valid,
     input  wire [               NUM_NP-1:0] nwd_ready,
     output wire [ NUM_NP*`GK_MP_DATA_W-1:0] nwd_data,
@@ -93,16 +96,34 @@ module gk_fill_engine #(
     input  wire [               NUM_NP-1:0] nb_valid,
     input  wire [NUM_NP*`GK_FILL_BUF_W-1:0] nb_buf,
     input  wire [             NUM_NP*2-1:0] nb_resp,
+    input  wire                             ntb_valid,
+    input  wire [       `GK_FILL_BUF_W-1:0] ntb_buf,
     output wire                             nrd_valid,
     input  wire                             nrd_ready,
     output wire [              NEAR_AW-1:0] nrd_addr,
     output wire [       `GK_FILL_BUF_W-1:0] nrd_buf,
+    output wire                             nrd_nt,
+    output wire [             `GK_NT_W-1:0] nrd_slot,
     input  wire [               NUM_NP-1:0] nrr_valid,
     output wire [               NUM_NP-1:0] nrr_ready,
     input  wire [NUM_NP*`GK_FILL_BUF_W-1:0] nrr_buf,
     input  wire [    NUM_NP*`GK_BEAT_W-1:0] nrr_beat,
     input  wire [ NUM_NP*`GK_MP_DATA_W-1:0] nrr_data,
     input  wire [             NUM_NP*2-1:0] nrr_resp,
+
+    // ------------------------------------------------------------------------
+    // NT buffer read hits
+    // ------------------------------------------------------------------------
+    output wire                      ntr_valid,
+    input  wire                      ntr_ready,
+    output wire [      `GK_NT_W-1:0] ntr_slot,
+    output wire [               1:0] ntr_port,
+    output wire [`GK_PORT_TAG_W-1:0] ntr_tag,
+    output wire [    `GK_BEAT_W-1:0] ntr_beat_first,
+    output wire [    `GK_BEAT_W-1:0] ntr_beat_last,
+    output wire [       ENTRY_W-1:0] ntr_entry,
+    output wire                      nt_poison_valid,
+    output wire [      `GK_NT_W-1:0] nt_poison_slot,
 
     // ------------------------------------------------------------------------
     // Far scheduler: fills, write-backs and their responses
@@ -193,6 +214,7 @@ module gk_fill_engine #(
   wire [BANKS*`GK_SUBS-1:0] head_wb_mask;
   wire [BANKS*`GK_SUBS-1:0] head_wb_poison;
   wire [  BANKS*PART_W-1:0] head_wb_part;
+  wire [BANKS*`GK_NT_W-1:0] head_nt_slot;
   wire [         BANKS-1:0] queue_empty;
   wire [    BANKS*WAYS-1:0] queue_busy_ways;
   wire [    BANKS*WAYS-1:0] queue_busy_sub;
@@ -226,6 +248,7 @@ module gk_fill_engine #(
           .in_wb_mask     (fe_wb_mask[gbank*`GK_SUBS+:`GK_SUBS]),
           .in_wb_poison   (fe_wb_poison[gbank*`GK_SUBS+:`GK_SUBS]),
           .in_wb_part     (fe_wb_part[gbank*PART_W+:PART_W]),
+          .in_nt_slot     (fe_nt_slot[gbank*`GK_NT_W+:`GK_NT_W]),
           .head_valid     (head_valid[gbank]),
           .head_entry     (head_entry[gbank*ENTRY_W+:ENTRY_W]),
           .head_op        (head_op[gbank*OP_W+:OP_W]),
@@ -241,6 +264,7 @@ module gk_fill_engine #(
           .head_wb_mask   (head_wb_mask[gbank*`GK_SUBS+:`GK_SUBS]),
           .head_wb_poison (head_wb_poison[gbank*`GK_SUBS+:`GK_SUBS]),
           .head_wb_part   (head_wb_part[gbank*PART_W+:PART_W]),
+          .head_nt_slot   (head_nt_slot[gbank*`GK_NT_W+:`GK_NT_W]),
           .pop            (pop_bank[gbank]),
           .credit         (fe_credit[gbank]),
           .srch_set       (fsrch_set[gbank*SET_W+:SET_W]),
@@ -275,6 +299,8 @@ module gk_fill_engine #(
   wire [          BUFS-1:0] freeing;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [     BUFS*OP_W-1:0] buf_op;
+  wire [          BUFS-1:0] buf_nt;
+  wire [ BUFS*`GK_NT_W-1:0] buf_nt_slot;
   wire [  BUFS*ENTRY_W-1:0] buf_entry;
   wire [        BUFS*2-1:0] buf_port;
   wire [    BUFS*TAG_W-1:0] buf_tag;
@@ -333,6 +359,8 @@ module gk_fill_engine #(
   wire [         WAY_W-1:0] pop_way;
   wire [        PART_W-1:0] pop_part;
   wire                      pop_wb;
+  wire                      pop_nt;
+  wire [      `GK_NT_W-1:0] pop_nt_slot;
   wire                      pop_buffer;
   wire [         SLOTS-1:0] pop_dep;
   wire [         BUF_W-1:0] free_low;
@@ -362,6 +390,7 @@ module gk_fill_engine #(
       .head_last      (head_last),
       .head_way       (head_way),
       .head_wb_valid  (head_wb_valid),
+      .head_nt_slot   (head_nt_slot),
       .slot_head_raw  (slot_head_raw),
       .slot_head_dep  (slot_head_dep),
       .busy           (buf_busy),
@@ -372,6 +401,7 @@ module gk_fill_engine #(
       .pz_finish      (pz_finish),
       .poison_busy    (poison_busy),
       .none_busy      (none_busy),
+      .ntr_ready      (ntr_ready),
       .pop_bank       (pop_bank),
       .pop_idx        (pop_idx),
       .pop_any        (pop_any),
@@ -385,6 +415,8 @@ module gk_fill_engine #(
       .pop_way        (pop_way),
       .pop_part       (pop_part),
       .pop_wb         (pop_wb),
+      .pop_nt         (pop_nt),
+      .pop_nt_slot    (pop_nt_slot),
       .pop_buffer     (pop_buffer),
       .pop_dep        (pop_dep),
       .slot_alloc     (slot_alloc),
@@ -392,6 +424,15 @@ module gk_fill_engine #(
       .rdo_buf_valid  (rdo_buf_valid),
       .rdo_buf        (rdo_buf)
   );
+
+  // NT read hits are read out of the NT store, which reports them done
+  assign ntr_valid      = pop_any && (pop_op == `GK_FE_NT_READ_HIT);
+  assign ntr_slot       = pop_nt_slot;
+  assign ntr_port       = pop_port;
+  assign ntr_tag        = pop_tag;
+  assign ntr_beat_first = pop_first;
+  assign ntr_beat_last  = pop_last;
+  assign ntr_entry      = pop_entry;
 
   // ==========================================================================
   // Write-back record unit
@@ -419,6 +460,8 @@ module gk_fill_engine #(
       .alloc_mask    (head_wb_mask[pop_idx*`GK_SUBS+:`GK_SUBS]),
       .alloc_poison  (head_wb_poison[pop_idx*`GK_SUBS+:`GK_SUBS]),
       .alloc_part    (head_wb_part[pop_idx*PART_W+:PART_W]),
+      .alloc_nt      (pop_nt),
+      .alloc_nt_slot (pop_nt_slot),
       .alloc_dep     (pop_dep),
       .alloc_idx     (slot_alloc_idx),
       .rdo_buf_valid (rdo_buf_valid),
@@ -430,6 +473,8 @@ module gk_fill_engine #(
       .nrd_ready     (nrd_ready),
       .nrd_addr      (nrd_addr),
       .nrd_buf       (nrd_buf),
+      .nrd_nt        (nrd_nt),
+      .nrd_nt_slot   (nrd_slot),
       .rdo_done_valid(rdo_done_valid),
       .rdo_done_slot (rdo_done_slot),
       .rdo_done_sub  (rdo_done_sub),
@@ -489,6 +534,8 @@ module gk_fill_engine #(
       .nw_sent       (buf_nw_sent),
       .fwr_sent      (buf_fwr_sent),
       .buf_op        (buf_op),
+      .buf_nt        (buf_nt),
+      .buf_nt_slot   (buf_nt_slot),
       .buf_first     (buf_first),
       .buf_last      (buf_last),
       .buf_ssaddr    (buf_ssaddr),
@@ -519,6 +566,8 @@ module gk_fill_engine #(
       .nw_buf        (nw_buf),
       .nw_beat_first (nw_beat_first),
       .nw_beat_last  (nw_beat_last),
+      .nw_nt         (nw_nt),
+      .nw_slot       (nw_slot),
       .nw_port       (nw_port),
       .nw_accept     (nw_accept),
       .nw_load       (nw_load),
@@ -555,7 +604,8 @@ module gk_fill_engine #(
   wire [ENTRY_W-1:0] pz_finish_entry;
   wire               forward_idle;
   wire               pop_poison = pop_any && (pop_op == `GK_FE_POISON_READ);
-  wire               pop_none = pop_any && (pop_op == `GK_FE_NONE);
+  // A write-back by maintenance, from near memory or from the NT buffer
+  wire               pop_none = pop_any && ((pop_op == `GK_FE_NONE) || (pop_op == `GK_FE_NT_CLEAN));
 
   gk_fill_forward #(
       .NUM_SP (NUM_SP),
@@ -730,95 +780,102 @@ module gk_fill_engine #(
       .SLOTS  (SLOTS),
       .SLOT_W (SLOT_W)
   ) u_table (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pop_buffer    (pop_buffer),
-      .free_low      (free_low),
-      .pop_op        (pop_op),
-      .pop_entry     (pop_entry),
-      .pop_port      (pop_port),
-      .pop_tag       (pop_tag),
-      .pop_first     (pop_first),
-      .pop_last      (pop_last),
-      .pop_ssaddr    (pop_ssaddr),
-      .pop_way       (pop_way),
-      .pop_part      (pop_part),
-      .pop_wb        (pop_wb),
-      .slot_alloc_idx(slot_alloc_idx),
-      .rdo_take      (rdo_take),
-      .rdo_buf       (rdo_buf),
-      .rdo_slot      (rdo_slot),
-      .rdo_sub       (rdo_sub),
-      .far_req_valid (far_req_valid),
-      .far_grant     (far_grant),
-      .far_req_buf   (far_req_buf),
-      .far_req_beat  (far_req_beat),
-      .copy_req_valid(copy_req_valid),
-      .copy_grant    (copy_grant),
-      .copy_req_buf  (copy_req_buf),
-      .copy_req_beat (copy_req_beat),
-      .nrr_valid     (nrr_valid),
-      .nrr_ready     (nrr_ready),
-      .nrr_buf       (nrr_buf),
-      .nrr_beat      (nrr_beat),
-      .nrr_resp      (nrr_resp),
-      .far_take      (far_take),
-      .frr_buf       (frr_buf),
-      .frr_resp      (frr_resp),
-      .frr_poison    (frr_poison),
-      .frd_load      (frd_load),
-      .frd_pick      (frd_pick),
-      .copy_load     (copy_load),
-      .copy_pick     (copy_pick),
-      .nw_load       (nw_load),
-      .nw_pick       (nw_pick),
-      .fwr_load      (fwr_load),
-      .fwr_pick      (fwr_pick),
-      .slot_rdo_busy (slot_rdo_busy),
-      .nb_valid      (nb_valid),
-      .nb_buf        (nb_buf),
-      .nb_resp       (nb_resp),
-      .fb_valid      (fb_valid),
-      .fb_buf        (fb_buf),
-      .fb_resp       (fb_resp),
-      .fix_clear     (fix_clear),
-      .fix_clear_buf (fix_clear_buf),
-      .wdone_sent    (wdone_sent),
-      .done_sent     (done_sent),
-      .rel_sent      (rel_sent),
-      .busy          (buf_busy),
-      .wb            (buf_wb),
-      .link          (buf_link),
-      .frd_pend      (buf_frd_pend),
-      .copy_pend     (buf_copy_pend),
-      .nw_sent       (buf_nw_sent),
-      .fwr_sent      (buf_fwr_sent),
-      .acked         (buf_acked),
-      .err           (buf_err),
-      .wdone_pend    (buf_wdone_pend),
-      .done_pend     (buf_done_pend),
-      .rel_pend      (buf_rel_pend),
-      .fix_pend      (buf_fix_pend),
-      .freeing       (freeing),
-      .buf_op        (buf_op),
-      .buf_entry     (buf_entry),
-      .buf_port      (buf_port),
-      .buf_tag       (buf_tag),
-      .buf_first     (buf_first),
-      .buf_last      (buf_last),
-      .buf_ssaddr    (buf_ssaddr),
-      .buf_set       (buf_set),
-      .buf_way       (buf_way),
-      .buf_part      (buf_part),
-      .buf_slot      (buf_slot),
-      .buf_need      (buf_need),
-      .buf_stored    (buf_stored),
-      .buf_poison    (buf_poison),
-      .rdo_done_valid(rdo_done_valid),
-      .rdo_done_slot (rdo_done_slot),
-      .rdo_done_sub  (rdo_done_sub),
-      .fb_slot       (fb_slot),
-      .fb_sub        (fb_sub)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pop_buffer     (pop_buffer),
+      .free_low       (free_low),
+      .pop_op         (pop_op),
+      .pop_entry      (pop_entry),
+      .pop_port       (pop_port),
+      .pop_tag        (pop_tag),
+      .pop_first      (pop_first),
+      .pop_last       (pop_last),
+      .pop_ssaddr     (pop_ssaddr),
+      .pop_way        (pop_way),
+      .pop_part       (pop_part),
+      .pop_wb         (pop_wb),
+      .pop_nt_slot    (pop_nt_slot),
+      .slot_alloc_idx (slot_alloc_idx),
+      .rdo_take       (rdo_take),
+      .rdo_buf        (rdo_buf),
+      .rdo_slot       (rdo_slot),
+      .rdo_sub        (rdo_sub),
+      .far_req_valid  (far_req_valid),
+      .far_grant      (far_grant),
+      .far_req_buf    (far_req_buf),
+      .far_req_beat   (far_req_beat),
+      .copy_req_valid (copy_req_valid),
+      .copy_grant     (copy_grant),
+      .copy_req_buf   (copy_req_buf),
+      .copy_req_beat  (copy_req_beat),
+      .nrr_valid      (nrr_valid),
+      .nrr_ready      (nrr_ready),
+      .nrr_buf        (nrr_buf),
+      .nrr_beat       (nrr_beat),
+      .nrr_resp       (nrr_resp),
+      .far_take       (far_take),
+      .frr_buf        (frr_buf),
+      .frr_resp       (frr_resp),
+      .frr_poison     (frr_poison),
+      .frd_load       (frd_load),
+      .frd_pick       (frd_pick),
+      .copy_load      (copy_load),
+      .copy_pick      (copy_pick),
+      .nw_load        (nw_load),
+      .nw_pick        (nw_pick),
+      .fwr_load       (fwr_load),
+      .fwr_pick       (fwr_pick),
+      .slot_rdo_busy  (slot_rdo_busy),
+      .nb_valid       (nb_valid),
+      .nb_buf         (nb_buf),
+      .nb_resp        (nb_resp),
+      .ntb_valid      (ntb_valid),
+      .ntb_buf        (ntb_buf),
+      .fb_valid       (fb_valid),
+      .fb_buf         (fb_buf),
+      .fb_resp        (fb_resp),
+      .fix_clear      (fix_clear),
+      .fix_clear_buf  (fix_clear_buf),
+      .wdone_sent     (wdone_sent),
+      .done_sent      (done_sent),
+      .rel_sent       (rel_sent),
+      .busy           (buf_busy),
+      .wb             (buf_wb),
+      .link           (buf_link),
+      .frd_pend       (buf_frd_pend),
+      .copy_pend      (buf_copy_pend),
+      .nw_sent        (buf_nw_sent),
+      .fwr_sent       (buf_fwr_sent),
+      .acked          (buf_acked),
+      .err            (buf_err),
+      .wdone_pend     (buf_wdone_pend),
+      .done_pend      (buf_done_pend),
+      .rel_pend       (buf_rel_pend),
+      .fix_pend       (buf_fix_pend),
+      .freeing        (freeing),
+      .buf_op         (buf_op),
+      .buf_nt         (buf_nt),
+      .buf_nt_slot    (buf_nt_slot),
+      .buf_entry      (buf_entry),
+      .buf_port       (buf_port),
+      .buf_tag        (buf_tag),
+      .buf_first      (buf_first),
+      .buf_last       (buf_last),
+      .buf_ssaddr     (buf_ssaddr),
+      .buf_set        (buf_set),
+      .buf_way        (buf_way),
+      .buf_part       (buf_part),
+      .buf_slot       (buf_slot),
+      .buf_need       (buf_need),
+      .buf_stored     (buf_stored),
+      .buf_poison     (buf_poison),
+      .rdo_done_valid (rdo_done_valid),
+      .rdo_done_slot  (rdo_done_slot),
+      .rdo_done_sub   (rdo_done_sub),
+      .fb_slot        (fb_slot),
+      .fb_sub         (fb_sub),
+      .nt_poison_valid(nt_poison_valid),
+      .nt_poison_slot (nt_poison_slot)
   );
 
   // ==========================================================================
@@ -838,6 +895,7 @@ module gk_fill_engine #(
       .acked          (buf_acked),
       .fix_pend       (buf_fix_pend),
       .buf_op         (buf_op),
+      .buf_nt         (buf_nt),
       .buf_way        (buf_way),
       .buf_ssaddr     (buf_ssaddr),
       .fsrch_valid    (fsrch_valid),

@@ -28,6 +28,7 @@ module gk_fill_pop #(
     input wire [    BANKS*`GK_BEAT_W-1:0] head_last,
     input wire [         BANKS*WAY_W-1:0] head_way,
     input wire [               BANKS-1:0] head_wb_valid,
+    input wire [      BANKS*`GK_NT_W-1:0] head_nt_slot,
     input wire [               BANKS-1:0] slot_head_raw,
     input wire [         BANKS*SLOTS-1:0] slot_head_dep,
 
@@ -42,6 +43,7 @@ module gk_fill_pop #(
     input wire            pz_finish,
     input wire            poison_busy,
     input wire            none_busy,
+    input wire            ntr_ready,
 
     // ------------------------------------------------------------------------
     // Pop
@@ -59,6 +61,8 @@ module gk_fill_pop #(
     output wire [         WAY_W-1:0] pop_way,
     output wire [    `GK_PART_W-1:0] pop_part,
     output wire                      pop_wb,
+    output wire                      pop_nt,
+    output wire [      `GK_NT_W-1:0] pop_nt_slot,
     output wire                      pop_buffer,
     output wire [         SLOTS-1:0] pop_dep,
     output wire                      slot_alloc,
@@ -77,11 +81,21 @@ module gk_fill_pop #(
   localparam OP_W = `GK_FE_OP_W;
   localparam [BUF_W:0] FILL_LIMIT = `GK_FILL_BUF_LIMIT;
 
+  // An NT buffer op moves data as the main-array op in its low bits does
+  function automatic [OP_W-1:0] base_op;
+    input [OP_W-1:0] op;
+    begin
+      base_op = op;
+      base_op[`GK_FE_NT_BIT] = 1'b0;
+    end
+  endfunction
+
   function automatic needs_buffer;
     input [OP_W-1:0] op;
     begin
-      needs_buffer = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_HIT) ||
-          (op == `GK_FE_WRITE_FILL) || (op == `GK_FE_WRITE_FULL) || (op == `GK_FE_WRITE_AROUND);
+      needs_buffer = (base_op(op) == `GK_FE_READ_FILL) || (base_op(op) == `GK_FE_WRITE_HIT) ||
+          (base_op(op) == `GK_FE_WRITE_FILL) || (base_op(op) == `GK_FE_WRITE_FULL) ||
+          (op == `GK_FE_WRITE_AROUND);
     end
   endfunction
 
@@ -89,8 +103,16 @@ module gk_fill_pop #(
   function automatic waits_raw;
     input [OP_W-1:0] op;
     begin
-      waits_raw = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_FILL) ||
+      waits_raw = (base_op(op) == `GK_FE_READ_FILL) || (base_op(op) == `GK_FE_WRITE_FILL) ||
           (op == `GK_FE_WRITE_AROUND);
+    end
+  endfunction
+
+  // A write-back by maintenance, from near memory or from the NT buffer
+  function automatic is_none;
+    input [OP_W-1:0] op;
+    begin
+      is_none = (op == `GK_FE_NONE) || (op == `GK_FE_NT_CLEAN);
     end
   endfunction
 
@@ -175,7 +197,7 @@ module gk_fill_pop #(
           (!needs_buffer(bank_op) || fill_buf_ok) && (!waits_raw(bank_op) || !raw_reg[bank]) &&
           (!head_wb_valid[bank] || slot_free_valid) &&
           ((bank_op != `GK_FE_POISON_READ) || (!pz_active && !pz_finish && !poison_busy)) &&
-          ((bank_op != `GK_FE_NONE) || !none_busy);
+          (!is_none(bank_op) || !none_busy) && ((bank_op != `GK_FE_NT_READ_HIT) || ntr_ready);
     end
   end
 
@@ -193,21 +215,23 @@ module gk_fill_pop #(
       .grant_idx(pop_idx)
   );
 
-  assign pop_bank   = pop_grant;
+  assign pop_bank    = pop_grant;
 
-  assign pop_any    = |pop_ready;
-  assign pop_op     = head_op[pop_idx*OP_W+:OP_W];
-  assign pop_entry  = head_entry[pop_idx*ENTRY_W+:ENTRY_W];
-  assign pop_ssaddr = head_ssaddr[pop_idx*SSADDR_W+:SSADDR_W];
-  assign pop_first  = head_first[pop_idx*BEAT_W+:BEAT_W];
-  assign pop_last   = head_last[pop_idx*BEAT_W+:BEAT_W];
-  assign pop_port   = head_port[pop_idx*2+:2];
-  assign pop_tag    = head_tag[pop_idx*TAG_W+:TAG_W];
-  assign pop_way    = head_way[pop_idx*WAY_W+:WAY_W];
-  assign pop_part   = head_part[pop_idx*PART_W+:PART_W];
-  assign pop_wb     = head_wb_valid[pop_idx];
-  assign pop_buffer = pop_any && needs_buffer(pop_op);
-  assign pop_dep    = dep_reg[pop_idx*SLOTS+:SLOTS];
-  assign slot_alloc = pop_any && pop_wb;
+  assign pop_any     = |pop_ready;
+  assign pop_op      = head_op[pop_idx*OP_W+:OP_W];
+  assign pop_entry   = head_entry[pop_idx*ENTRY_W+:ENTRY_W];
+  assign pop_ssaddr  = head_ssaddr[pop_idx*SSADDR_W+:SSADDR_W];
+  assign pop_first   = head_first[pop_idx*BEAT_W+:BEAT_W];
+  assign pop_last    = head_last[pop_idx*BEAT_W+:BEAT_W];
+  assign pop_port    = head_port[pop_idx*2+:2];
+  assign pop_tag     = head_tag[pop_idx*TAG_W+:TAG_W];
+  assign pop_way     = head_way[pop_idx*WAY_W+:WAY_W];
+  assign pop_part    = head_part[pop_idx*PART_W+:PART_W];
+  assign pop_wb      = head_wb_valid[pop_idx];
+  assign pop_nt      = pop_op[`GK_FE_NT_BIT];
+  assign pop_nt_slot = head_nt_slot[pop_idx*`GK_NT_W+:`GK_NT_W];
+  assign pop_buffer  = pop_any && needs_buffer(pop_op);
+  assign pop_dep     = dep_reg[pop_idx*SLOTS+:SLOTS];
+  assign slot_alloc  = pop_any && pop_wb;
 
 endmodule

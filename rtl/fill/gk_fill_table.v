@@ -31,6 +31,7 @@ module gk_fill_table #(
     input wire [         WAY_W-1:0] pop_way,
     input wire [    `GK_PART_W-1:0] pop_part,
     input wire                      pop_wb,
+    input wire [      `GK_NT_W-1:0] pop_nt_slot,
     input wire [        SLOT_W-1:0] slot_alloc_idx,
     input wire                      rdo_take,
     input wire [         BUF_W-1:0] rdo_buf,
@@ -73,6 +74,8 @@ module gk_fill_table #(
     input wire [      NUM_NP-1:0] nb_valid,
     input wire [NUM_NP*BUF_W-1:0] nb_buf,
     input wire [    NUM_NP*2-1:0] nb_resp,
+    input wire                    ntb_valid,
+    input wire [       BUF_W-1:0] ntb_buf,
     input wire                    fb_valid,
     input wire [       BUF_W-1:0] fb_buf,
     input wire [             1:0] fb_resp,
@@ -104,6 +107,8 @@ module gk_fill_table #(
     // Buffer fields, flat
     // ------------------------------------------------------------------------
     output wire [   BUFS*`GK_FE_OP_W-1:0] buf_op,
+    output wire [               BUFS-1:0] buf_nt,
+    output wire [      BUFS*`GK_NT_W-1:0] buf_nt_slot,
     output wire [       BUFS*ENTRY_W-1:0] buf_entry,
     output wire [             BUFS*2-1:0] buf_port,
     output wire [BUFS*`GK_PORT_TAG_W-1:0] buf_tag,
@@ -125,7 +130,13 @@ module gk_fill_table #(
     output reg  [   NUM_NP*SLOT_W-1:0] rdo_done_slot,
     output reg  [NUM_NP*`GK_SUB_W-1:0] rdo_done_sub,
     output wire [          SLOT_W-1:0] fb_slot,
-    output wire [       `GK_SUB_W-1:0] fb_sub
+    output wire [       `GK_SUB_W-1:0] fb_sub,
+
+    // ------------------------------------------------------------------------
+    // NT fill that lost its far data
+    // ------------------------------------------------------------------------
+    output wire                nt_poison_valid,
+    output wire [`GK_NT_W-1:0] nt_poison_slot
 );
 
   // ==========================================================================
@@ -168,6 +179,17 @@ module gk_fill_table #(
     end
   endfunction
 
+  // The op is kept as its main-array op, with the NT buffer bit apart
+  function automatic [OP_W-1:0] base_op;
+    input [OP_W-1:0] op;
+    begin
+      base_op = op;
+      base_op[`GK_FE_NT_BIT] = 1'b0;
+    end
+  endfunction
+
+  wire    [    OP_W-1:0] pop_base = base_op(pop_op);
+
   integer                buffer;
   integer                port;
 
@@ -187,19 +209,21 @@ module gk_fill_table #(
   reg     [    BUFS-1:0] done_pend_reg;
   reg     [    BUFS-1:0] rel_pend_reg;
   reg     [    BUFS-1:0] fix_pend_reg;
-  reg     [    OP_W-1:0] op_mem         [0:BUFS-1];
-  reg     [ ENTRY_W-1:0] entry_mem      [0:BUFS-1];
-  reg     [         1:0] port_mem       [0:BUFS-1];
-  reg     [   TAG_W-1:0] tag_mem        [0:BUFS-1];
-  reg     [  BEAT_W-1:0] first_mem      [0:BUFS-1];
-  reg     [  BEAT_W-1:0] last_mem       [0:BUFS-1];
-  reg     [SSADDR_W-1:0] ssaddr_mem     [0:BUFS-1];
-  reg     [   WAY_W-1:0] way_mem        [0:BUFS-1];
-  reg     [  PART_W-1:0] part_mem       [0:BUFS-1];
-  reg     [  SLOT_W-1:0] slot_mem       [0:BUFS-1];
-  reg     [   BEATS-1:0] need_mem       [0:BUFS-1];
-  reg     [   BEATS-1:0] stored_reg     [0:BUFS-1];
-  reg     [   BEATS-1:0] poison_reg     [0:BUFS-1];
+  reg     [    OP_W-1:0] op_mem                     [0:BUFS-1];
+  reg     [    BUFS-1:0] nt_reg;
+  reg     [`GK_NT_W-1:0] nt_slot_mem                [0:BUFS-1];
+  reg     [ ENTRY_W-1:0] entry_mem                  [0:BUFS-1];
+  reg     [         1:0] port_mem                   [0:BUFS-1];
+  reg     [   TAG_W-1:0] tag_mem                    [0:BUFS-1];
+  reg     [  BEAT_W-1:0] first_mem                  [0:BUFS-1];
+  reg     [  BEAT_W-1:0] last_mem                   [0:BUFS-1];
+  reg     [SSADDR_W-1:0] ssaddr_mem                 [0:BUFS-1];
+  reg     [   WAY_W-1:0] way_mem                    [0:BUFS-1];
+  reg     [  PART_W-1:0] part_mem                   [0:BUFS-1];
+  reg     [  SLOT_W-1:0] slot_mem                   [0:BUFS-1];
+  reg     [   BEATS-1:0] need_mem                   [0:BUFS-1];
+  reg     [   BEATS-1:0] stored_reg                 [0:BUFS-1];
+  reg     [   BEATS-1:0] poison_reg                 [0:BUFS-1];
 
 
   assign busy       = busy_reg;
@@ -215,29 +239,36 @@ module gk_fill_table #(
   assign done_pend  = done_pend_reg;
   assign rel_pend   = rel_pend_reg;
   assign fix_pend   = fix_pend_reg;
+  assign buf_nt     = nt_reg;
 
   genvar gtable;
   generate
     for (gtable = 0; gtable < BUFS; gtable = gtable + 1) begin : g_flat
-      assign buf_op[gtable*OP_W+:OP_W]             = op_mem[gtable];
-      assign buf_entry[gtable*ENTRY_W+:ENTRY_W]    = entry_mem[gtable];
-      assign buf_port[gtable*2+:2]                 = port_mem[gtable];
-      assign buf_tag[gtable*TAG_W+:TAG_W]          = tag_mem[gtable];
-      assign buf_first[gtable*BEAT_W+:BEAT_W]      = first_mem[gtable];
-      assign buf_last[gtable*BEAT_W+:BEAT_W]       = last_mem[gtable];
-      assign buf_ssaddr[gtable*SSADDR_W+:SSADDR_W] = ssaddr_mem[gtable];
-      assign buf_set[gtable*SET_W+:SET_W]          = ssaddr_mem[gtable][SUB_W+:SET_W];
-      assign buf_way[gtable*WAY_W+:WAY_W]          = way_mem[gtable];
-      assign buf_part[gtable*PART_W+:PART_W]       = part_mem[gtable];
-      assign buf_slot[gtable*SLOT_W+:SLOT_W]       = slot_mem[gtable];
-      assign buf_need[gtable*BEATS+:BEATS]         = need_mem[gtable];
-      assign buf_stored[gtable*BEATS+:BEATS]       = stored_reg[gtable];
-      assign buf_poison[gtable*BEATS+:BEATS]       = poison_reg[gtable];
+      assign buf_op[gtable*OP_W+:OP_W]              = op_mem[gtable];
+      assign buf_nt_slot[gtable*`GK_NT_W+:`GK_NT_W] = nt_slot_mem[gtable];
+      assign buf_entry[gtable*ENTRY_W+:ENTRY_W]     = entry_mem[gtable];
+      assign buf_port[gtable*2+:2]                  = port_mem[gtable];
+      assign buf_tag[gtable*TAG_W+:TAG_W]           = tag_mem[gtable];
+      assign buf_first[gtable*BEAT_W+:BEAT_W]       = first_mem[gtable];
+      assign buf_last[gtable*BEAT_W+:BEAT_W]        = last_mem[gtable];
+      assign buf_ssaddr[gtable*SSADDR_W+:SSADDR_W]  = ssaddr_mem[gtable];
+      assign buf_set[gtable*SET_W+:SET_W]           = ssaddr_mem[gtable][SUB_W+:SET_W];
+      assign buf_way[gtable*WAY_W+:WAY_W]           = way_mem[gtable];
+      assign buf_part[gtable*PART_W+:PART_W]        = part_mem[gtable];
+      assign buf_slot[gtable*SLOT_W+:SLOT_W]        = slot_mem[gtable];
+      assign buf_need[gtable*BEATS+:BEATS]          = need_mem[gtable];
+      assign buf_stored[gtable*BEATS+:BEATS]        = stored_reg[gtable];
+      assign buf_poison[gtable*BEATS+:BEATS]        = poison_reg[gtable];
     end
   endgenerate
 
+  // An NT fill poisons its entry instead of sending a tag fix-up
+  assign nt_poison_valid = far_take && nt_reg[frr_buf] &&
+      ((frr_resp != `GK_RESP_OKAY) || frr_poison);
+  assign nt_poison_slot = nt_slot_mem[frr_buf];
+
   assign fb_slot = slot_mem[fb_buf];
-  assign fb_sub  = ssaddr_mem[fb_buf][SUB_W-1:0];
+  assign fb_sub = ssaddr_mem[fb_buf][SUB_W-1:0];
 
   // ==========================================================================
   // Read-out completion
@@ -272,6 +303,9 @@ module gk_fill_table #(
           nb_err[nb_buf[port*BUF_W+:BUF_W]] = 1'b1;
         end
       end
+    end
+    if (ntb_valid) begin
+      nb_hit[ntb_buf] = 1'b1;
     end
 
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
@@ -312,6 +346,7 @@ module gk_fill_table #(
       done_pend_reg  <= {BUFS{1'b0}};
       rel_pend_reg   <= {BUFS{1'b0}};
       fix_pend_reg   <= {BUFS{1'b0}};
+      nt_reg         <= {BUFS{1'b0}};
       for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
         stored_reg[buffer] <= {BEATS{1'b0}};
         poison_reg[buffer] <= {BEATS{1'b0}};
@@ -340,7 +375,7 @@ module gk_fill_table #(
         if (far_take && (frr_buf == buffer[BUF_W-1:0]) && (frr_resp != `GK_RESP_OKAY)) begin
           err_reg[buffer] <= 1'b1;
         end
-        if (far_take && (frr_buf == buffer[BUF_W-1:0]) &&
+        if (far_take && (frr_buf == buffer[BUF_W-1:0]) && !nt_reg[buffer] &&
             ((frr_resp != `GK_RESP_OKAY) || frr_poison)) begin
           fix_pend_reg[buffer] <= 1'b1;
         end
@@ -393,8 +428,9 @@ module gk_fill_table #(
           busy_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b0;
           link_reg[buffer]      <= pop_wb;
-          frd_pend_reg[buffer]  <= needs_far(pop_op);
-          copy_pend_reg[buffer] <= !needs_far(pop_op);
+          nt_reg[buffer]        <= pop_op[`GK_FE_NT_BIT];
+          frd_pend_reg[buffer]  <= needs_far(pop_base);
+          copy_pend_reg[buffer] <= !needs_far(pop_base);
           nw_sent_reg[buffer]   <= 1'b0;
           fwr_sent_reg[buffer]  <= 1'b0;
           acked_reg[buffer]     <= 1'b0;
@@ -408,6 +444,7 @@ module gk_fill_table #(
           busy_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b1;
           link_reg[buffer]      <= 1'b0;
+          nt_reg[buffer]        <= 1'b0;
           frd_pend_reg[buffer]  <= 1'b0;
           copy_pend_reg[buffer] <= 1'b0;
           nw_sent_reg[buffer]   <= 1'b0;
@@ -423,17 +460,18 @@ module gk_fill_table #(
 
   always @(posedge clk) begin
     if (pop_buffer) begin
-      op_mem[free_low]     <= pop_op;
-      entry_mem[free_low]  <= pop_entry;
-      port_mem[free_low]   <= pop_port;
-      tag_mem[free_low]    <= pop_tag;
-      first_mem[free_low]  <= pop_first;
-      last_mem[free_low]   <= pop_last;
-      ssaddr_mem[free_low] <= pop_ssaddr;
-      way_mem[free_low]    <= pop_way;
-      part_mem[free_low]   <= pop_part;
-      slot_mem[free_low]   <= slot_alloc_idx;
-      need_mem[free_low]   <= needs_far(pop_op) ? ALL_BEATS : beat_range(pop_first, pop_last);
+      op_mem[free_low]      <= pop_base;
+      nt_slot_mem[free_low] <= pop_nt_slot;
+      entry_mem[free_low]   <= pop_entry;
+      port_mem[free_low]    <= pop_port;
+      tag_mem[free_low]     <= pop_tag;
+      first_mem[free_low]   <= pop_first;
+      last_mem[free_low]    <= pop_last;
+      ssaddr_mem[free_low]  <= pop_ssaddr;
+      way_mem[free_low]     <= pop_way;
+      part_mem[free_low]    <= pop_part;
+      slot_mem[free_low]    <= slot_alloc_idx;
+      need_mem[free_low]    <= needs_far(pop_base) ? ALL_BEATS : beat_range(pop_first, pop_last);
     end
     if (rdo_take) begin
       op_mem[rdo_buf]     <= `GK_FE_NONE;

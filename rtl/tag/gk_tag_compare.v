@@ -28,14 +28,17 @@ module gk_tag_compare #(
     // ------------------------------------------------------------------------
     // T3 stage and search answers
     // ------------------------------------------------------------------------
-    input wire               t3_valid,
-    input wire [ INFO_W-1:0] t3_info,
-    input wire [ DROW_W-1:0] t3_row_data,
-    input wire [15*WAYS+1:0] t3_err,
-    input wire [   WAYS-2:0] t3_plru,
-    input wire [   WAYS-1:0] fsrch_busy_ways,
-    input wire [   WAYS-1:0] fsrch_busy_sub,
-    input wire               srch_chain,
+    input wire                t3_valid,
+    input wire [  INFO_W-1:0] t3_info,
+    input wire [  DROW_W-1:0] t3_row_data,
+    input wire [ 15*WAYS+1:0] t3_err,
+    input wire [    WAYS-2:0] t3_plru,
+    input wire                t3_hint,
+    input wire [    WAYS-1:0] fsrch_busy_ways,
+    input wire [    WAYS-1:0] fsrch_busy_sub,
+    input wire                srch_chain,
+    input wire                ntp_match,
+    input wire [`GK_NT_W-1:0] ntp_slot,
 
     // ------------------------------------------------------------------------
     // Lookups ahead: T5, T6 and the first shadow
@@ -62,25 +65,30 @@ module gk_tag_compare #(
     // ------------------------------------------------------------------------
     // T5 stage
     // ------------------------------------------------------------------------
-    output wire               t4_valid,
-    output reg                t5_valid_reg,
-    output reg  [ INFO_W-1:0] t5_info_reg,
-    output reg  [ DROW_W-1:0] t5_row_reg,
-    output reg  [15*WAYS+1:0] t5_err_reg,
-    output reg  [   WAYS-2:0] t5_plru_reg,
-    output reg                t5_hit_reg,
-    output reg  [  WAY_W-1:0] t5_hit_way_reg,
-    output reg                t5_victim_found_reg,
-    output reg  [  WAY_W-1:0] t5_victim_way_reg,
-    output reg  [   WAYS-1:0] t5_busy_sub_reg,
-    output reg                t5_chain_reg,
-    output reg  [        2:0] t5_same_row_reg,
-    output reg  [        2:0] t5_same_sector_reg,
-    output reg                t5_mscope_reg,
-    output reg                t5_mbusy_reg,
-    output reg                   t5_cap_req_reg,
-    output reg                   t5_cap_victim_valid_reg,
-    output reg  [`GK_PART_W-1:0] t5_cap_victim_part_reg
+    output wire                    t4_valid,
+    output wire [`GK_SSADDR_W-1:0] t4_ssaddr,
+    output reg                     t5_valid_reg,
+    output reg  [      INFO_W-1:0] t5_info_reg,
+    output reg  [      DROW_W-1:0] t5_row_reg,
+    output reg  [     15*WAYS+1:0] t5_err_reg,
+    output reg  [        WAYS-2:0] t5_plru_reg,
+    output reg                     t5_hit_reg,
+    output reg  [       WAY_W-1:0] t5_hit_way_reg,
+    output reg                     t5_victim_found_reg,
+    output reg  [       WAY_W-1:0] t5_victim_way_reg,
+    output reg  [        WAYS-1:0] t5_busy_sub_reg,
+    output reg                     t5_chain_reg,
+    output reg  [             2:0] t5_same_row_reg,
+    output reg  [             2:0] t5_same_sector_reg,
+    output reg                     t5_mscope_reg,
+    output reg                     t5_mbusy_reg,
+    output reg                     t5_cap_req_reg,
+    output reg                     t5_cap_victim_valid_reg,
+    output reg  [  `GK_PART_W-1:0] t5_cap_victim_part_reg,
+    output reg                     t5_victim_any_reg,
+    output reg                     t5_hint_reg,
+    output reg                     t5_nt_match_reg,
+    output reg  [    `GK_NT_W-1:0] t5_nt_slot_reg
 );
 
   `include "gk_tag_info.vh"
@@ -93,6 +101,7 @@ module gk_tag_compare #(
   reg  [      DROW_W-1:0] t4_row_reg;
   reg  [       ERR_W-1:0] t4_err_reg;
   reg  [      PLRU_W-1:0] t4_plru_reg;
+  reg                     t4_hint_reg;
 
   wire [       ROW_W-1:0] t3_row = t3_info[I_ROW+:ROW_W];
   wire [       ROW_W-1:0] t4_row = t4_info_reg[I_ROW+:ROW_W];
@@ -111,7 +120,8 @@ module gk_tag_compare #(
   wire [             1:0] t4_mkind = t4_info_reg[I_PORT+:2];
   wire                    t5_maint = t5_internal && (t5_info_reg[I_OP+:`GK_OP_W] != `GK_OP_READ);
 
-  assign t4_valid = t4_valid_reg;
+  assign t4_valid  = t4_valid_reg;
+  assign t4_ssaddr = t4_info_reg[I_SSADDR+:`GK_SSADDR_W];
 
   // ==========================================================================
   // T4 registers
@@ -132,6 +142,7 @@ module gk_tag_compare #(
     t4_row_reg  <= t3_snoop ? t6_row_data : t3_row_data;
     t4_err_reg  <= t3_snoop ? {ERR_W{1'b0}} : t3_err;
     t4_plru_reg <= t3_plru_snoop ? t6_plru_data : t3_plru;
+    t4_hint_reg <= t3_hint;
   end
 
   // ==========================================================================
@@ -288,15 +299,40 @@ module gk_tag_compare #(
       .way      (t4_victim_way)
   );
 
+  // The same choice with no way busy tells a miss that only waits for a busy
+  // way from one that has no candidate at all and goes to the NT buffer
+  wire t4_victim_any;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gk_tag_victim #(
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .NUM_PART(NUM_PART)
+  ) u_victim_any (
+      .present  (t4_present),
+      .owner    (t4_owner),
+      .busy     ({WAYS{1'b0}}),
+      .waymask  (cfg_waymask[t4_part*WAYS+:WAYS]),
+      .part     (t4_part),
+      .over_max (t4_over_max),
+      .at_max   (t4_at_max),
+      .above_min(t4_above_min),
+      .below_min(t4_below_min),
+      .plru     (t4_pick_plru),
+      .found    (t4_victim_any),
+      .way      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // ==========================================================================
   // T4: capacity request for T5
   // ==========================================================================
   // Every lookup that may install at T5 asks, so that the approval at T5
-  // depends on registers only
+  // depends on registers only. A miss hinted non-temporal never installs.
   wire t4_port_op = (t4_info_reg[I_OP+:`GK_OP_W] == `GK_OP_READ) ||
                     (t4_info_reg[I_OP+:`GK_OP_W] == `GK_OP_WRITE);
   wire t4_cap_req = t4_valid_reg && !t4_info_reg[I_INTERNAL] && t4_port_op && !t4_hit &&
-                    t4_victim_found && !t4_set_row[DROW_W-1] &&
+                    t4_victim_found && !t4_set_row[DROW_W-1] && !t4_hint_reg &&
                     (t4_info_reg[I_HEAD] || !srch_chain);
 
   always @(posedge clk) begin
@@ -329,6 +365,10 @@ module gk_tag_compare #(
     t5_cap_req_reg <= t4_cap_req;
     t5_cap_victim_valid_reg <= t4_present[t4_victim_way];
     t5_cap_victim_part_reg <= t4_owner[t4_victim_way*`GK_PART_W+:`GK_PART_W];
+    t5_victim_any_reg <= t4_victim_any;
+    t5_hint_reg <= t4_hint_reg;
+    t5_nt_match_reg <= ntp_match;
+    t5_nt_slot_reg <= ntp_slot;
   end
 
 endmodule

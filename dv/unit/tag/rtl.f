@@ -18,6 +18,7 @@ rtl/tag/gk_tag_decide.v
 rtl/tag/gk_tag_front.v
 rtl/tag/gk_tag_compare.v
 rtl/tag/gk_tag_resolve.v
+rtl/tag/gk_tag_nt_check.v
 rtl/tag/gk_tag_fixup.v
 rtl/tag/gk_tag_bank.v
 rtl/capacity/gk_capacity.v
