@@ -14,7 +14,7 @@ YOSYS       ?= yosys
 # ----------------------------------------------------------------------------
 # Unit tests that run in CI
 # ----------------------------------------------------------------------------
-UNIT_TESTS  := lib regs port tracker tag fill model
+UNIT_TESTS  := lib regs port tracker tag fill far model
 
 .PHONY: all ci lint test elab model formal mutants synth pnr clean test-top unit-model
 

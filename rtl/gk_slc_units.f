@@ -28,12 +28,14 @@ rtl/tag/gk_tag_victim.v
 rtl/capacity/gk_capacity.v
 rtl/fill/gk_fill_data.v
 rtl/fill/gk_fill_engine.v
+rtl/fill/gk_fill_pending.v
 rtl/fill/gk_fill_forward.v
 rtl/fill/gk_fill_queue.v
 rtl/fill/gk_fill_reader.v
 rtl/fill/gk_fill_report.v
 rtl/fill/gk_fill_slots.v
 rtl/fill/gk_fill_store.v
+rtl/sched/gk_far_regulator.v
 rtl/sched/gk_far_sched.v
 rtl/sched/gk_near_port.v
 rtl/sched/gk_near_sched.v

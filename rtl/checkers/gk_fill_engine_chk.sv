@@ -30,7 +30,9 @@ module gk_fill_engine_chk #(
     input logic [            BUFS-1:0] fwr_sent_reg,
     input logic [            BUFS-1:0] acked_reg,
     input logic [            BUFS-1:0] freeing,
+    input logic [            BUFS-1:0] data_reg,
     input logic                        pop_buffer,
+    input logic                        issue_now,
     input logic [           BUF_W-1:0] free_low,
     input logic                        rdo_take,
     input logic [           BUF_W-1:0] rdo_buf,
@@ -92,7 +94,7 @@ module gk_fill_engine_chk #(
     fills_held   = 0;
     buffers_held = 0;
     for (int index = 0; index < BUFS; index++) begin
-      fills_held   += int'(busy_reg[index] && !wb_reg[index]);
+      fills_held   += int'(data_reg[index] && !wb_reg[index]);
       buffers_held += int'(busy_reg[index]);
     end
   end
@@ -102,7 +104,8 @@ module gk_fill_engine_chk #(
     if (!rst_n) begin
       expected_held <= 0;
     end else begin
-      expected_held <= expected_held + int'(pop_buffer) + int'(rdo_take) - $countones(freeing);
+      expected_held <= expected_held + int'(pop_buffer) + int'(issue_now) + int'(rdo_take) -
+          $countones(freeing);
     end
   end
 
@@ -113,7 +116,10 @@ module gk_fill_engine_chk #(
   assert property (@(posedge clk) rst_n |-> buffers_held == expected_held);
 
   a_fill_alloc_free :
-  assert property (@(posedge clk) rst_n && pop_buffer |-> !busy_reg[free_low]);
+  assert property (@(posedge clk) rst_n && (pop_buffer || issue_now) |-> !busy_reg[free_low]);
+
+  a_issue_alone :
+  assert property (@(posedge clk) rst_n && issue_now |-> !pop_buffer && !rdo_take);
 
   a_readout_alloc_free :
   assert property (@(posedge clk) rst_n && rdo_take |-> !busy_reg[rdo_buf]);
@@ -243,7 +249,7 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .BANKS  (BANKS),
     .ENTRY_W(ENTRY_W),
     .NEAR_AW(NEAR_AW),
-    .BUFS   (`GK_FILL_BUFS),
+    .BUFS   (1 << `GK_FILL_BUF_W),
     .BUF_W  (`GK_FILL_BUF_W),
     .LIMIT  (`GK_FILL_BUF_LIMIT),
     .CREDITS(`GK_FE_CREDITS)
@@ -262,6 +268,8 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .fwr_sent_reg(fwr_sent_reg),
     .acked_reg   (acked_reg),
     .freeing     (freeing),
+    .data_reg    (data_reg),
+    .issue_now   (issue_now),
     .pop_buffer  (pop_buffer),
     .free_low    (free_low),
     .rdo_take    (rdo_take),

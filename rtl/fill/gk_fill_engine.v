@@ -11,7 +11,9 @@ module gk_fill_engine #(
     parameter WAYS    = `GK_WAYS,
     parameter WAY_W   = `GK_WAY_W,
     parameter ENTRY_W = `GK_TRK_W,
-    parameter NEAR_AW = `GK_NEAR_AW
+    parameter NEAR_AW = `GK_NEAR_AW,
+    parameter NUM_PART = `GK_NUM_PART,
+    parameter ENTRIES  = `GK_TRK
 ) (
     input wire clk,
     input wire rst_n,
@@ -135,6 +137,19 @@ module gk_fill_engine #(
     input  wire [               1:0] fb_resp,
 
     // ------------------------------------------------------------------------
+    // Far scheduler: work waiting for issue and its grants
+    // ------------------------------------------------------------------------
+    output wire [    NUM_PART-1:0] fq_rd_work,
+    output wire                    fq_rd_room,
+    output wire [    NUM_PART-1:0] fq_wr_work,
+    output wire                    fq_wr_room,
+    output wire [`GK_FILL_BUF_W:0] fq_wr_waiting,
+    output wire                    fq_force,
+    input  wire                    fq_grant_valid,
+    input  wire                    fq_grant_write,
+    input  wire [  `GK_PART_W-1:0] fq_grant_part,
+
+    // ------------------------------------------------------------------------
     // Status
     // ------------------------------------------------------------------------
     output wire [`GK_WB_RECORDS-1:0] wb_live,
@@ -144,8 +159,9 @@ module gk_fill_engine #(
   // ==========================================================================
   // Sizes and codes
   // ==========================================================================
-  localparam BUFS = `GK_FILL_BUFS;
+  localparam DSLOTS = `GK_FILL_BUFS;
   localparam BUF_W = `GK_FILL_BUF_W;
+  localparam BUFS = 1 << BUF_W;
   localparam SLOTS = `GK_WB_RECORDS;
   localparam SLOT_W = `GK_WB_RECORD_W;
   localparam BEATS = `GK_BEATS;
@@ -214,6 +230,7 @@ module gk_fill_engine #(
   integer                      buffer;
   integer                      bank;
   integer                      port;
+  integer                      part;
 
   // ==========================================================================
   // Dispatch queues
@@ -320,6 +337,9 @@ module gk_fill_engine #(
   reg  [       BEATS-1:0] need_mem       [0:BUFS-1];
   reg  [       BEATS-1:0] stored_reg     [0:BUFS-1];
   reg  [       BEATS-1:0] poison_reg     [0:BUFS-1];
+  reg  [        BUFS-1:0] data_reg;
+  reg  [        BUFS-1:0] freeing;
+  reg  [       BUF_W-1:0] dslot_mem      [0:BUFS-1];
 
   // Flat views for the forwarding and report units
   wire [   BUFS*OP_W-1:0] op_flat;
@@ -392,22 +412,39 @@ module gk_fill_engine #(
   // ==========================================================================
   // Dispatch pop
   // ==========================================================================
-  wire [ BUFS-1:0] free_vec = ~busy_reg;
-  wire [ BUFS-1:0] free_rev;
-  wire             free_low_valid;
-  wire [BUF_W-1:0] free_low;
-  wire             free_high_valid;
-  wire [BUF_W-1:0] free_high_rev;
-  reg  [  BUF_W:0] fill_held;
-  wire             none_busy;
-  wire             poison_busy;
-  wire             pz_active;
-  wire             pz_finish;
+  // Table entries outnumber the data slots, so an entry can keep guarding
+  // its way after its data has left. Fills take the lowest free entry and
+  // slot, read-outs the highest.
+  wire [  BUFS-1:0] free_vec = ~busy_reg;
+  wire [  BUFS-1:0] free_rev;
+  wire              free_low_valid;
+  wire [ BUF_W-1:0] free_low;
+  wire              free_high_valid;
+  wire [ BUF_W-1:0] free_high_rev;
+  reg  [DSLOTS-1:0] dslot_busy_reg;
+  wire [DSLOTS-1:0] dfree_vec = ~dslot_busy_reg;
+  wire [DSLOTS-1:0] dfree_rev;
+  wire              dfree_low_valid;
+  wire [ BUF_W-1:0] dfree_low;
+  wire              dfree_high_valid;
+  wire [ BUF_W-1:0] dfree_high_rev;
+  reg  [   BUF_W:0] fill_held;
+  reg  [   BUF_W:0] wb_held;
+  reg  [   BUF_W:0] free_count;
+  reg  [   BUF_W:0] dfree_count;
+  wire              none_busy;
+  wire              poison_busy;
+  wire              pz_active;
+  wire              pz_finish;
+  wire              issue_now;
 
   genvar gbuf;
   generate
     for (gbuf = 0; gbuf < BUFS; gbuf = gbuf + 1) begin : g_free_rev
       assign free_rev[gbuf] = free_vec[BUFS-1-gbuf];
+    end
+    for (gbuf = 0; gbuf < DSLOTS; gbuf = gbuf + 1) begin : g_dfree_rev
+      assign dfree_rev[gbuf] = dfree_vec[DSLOTS-1-gbuf];
     end
   endgenerate
 
@@ -429,22 +466,53 @@ module gk_fill_engine #(
       .idx  (free_high_rev)
   );
 
+  gk_prio_enc #(
+      .N    (DSLOTS),
+      .IDX_W(BUF_W)
+  ) u_dfree_low (
+      .in   (dfree_vec),
+      .valid(dfree_low_valid),
+      .idx  (dfree_low)
+  );
+
+  gk_prio_enc #(
+      .N    (DSLOTS),
+      .IDX_W(BUF_W)
+  ) u_dfree_high (
+      .in   (dfree_rev),
+      .valid(dfree_high_valid),
+      .idx  (dfree_high_rev)
+  );
+
   localparam integer BUF_MAX = BUFS - 1;
   localparam [BUF_W-1:0] BUF_TOP = BUF_MAX[BUF_W-1:0];
-  assign rdo_buf_valid = free_high_valid;
+  localparam integer DSLOT_MAX = DSLOTS - 1;
+  localparam [BUF_W-1:0] DSLOT_TOP = DSLOT_MAX[BUF_W-1:0];
+  wire [BUF_W-1:0] rdo_dslot = DSLOT_TOP - dfree_high_rev;
+  assign rdo_buf_valid = free_high_valid && dfree_high_valid && !issue_now;
   assign rdo_buf       = BUF_TOP - free_high_rev;
 
   always @(*) begin
-    fill_held = {(BUF_W + 1) {1'b0}};
+    fill_held   = {(BUF_W + 1) {1'b0}};
+    wb_held     = {(BUF_W + 1) {1'b0}};
+    free_count  = {(BUF_W + 1) {1'b0}};
+    dfree_count = {(BUF_W + 1) {1'b0}};
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      fill_held = fill_held + {{BUF_W{1'b0}}, busy_reg[buffer] && !wb_reg[buffer]};
+      fill_held  = fill_held + {{BUF_W{1'b0}}, data_reg[buffer] && !wb_reg[buffer]};
+      wb_held    = wb_held + {{BUF_W{1'b0}}, data_reg[buffer] && wb_reg[buffer]};
+      free_count = free_count + {{BUF_W{1'b0}}, !busy_reg[buffer]};
+    end
+    for (buffer = 0; buffer < DSLOTS; buffer = buffer + 1) begin
+      dfree_count = dfree_count + {{BUF_W{1'b0}}, !dslot_busy_reg[buffer]};
     end
   end
 
-  // Read-outs take the highest free buffer and fills the lowest. When one
-  // buffer is left the read-out gets it, because fills wait on read-outs.
-  wire fill_buf_ok = free_low_valid && (fill_held < FILL_LIMIT) &&
-      !(rdo_take && (rdo_buf == free_low));
+  // A fill issued by the far scheduler is placed in the cycle after its
+  // grant and has both tables to itself then. Pops of other buffered
+  // operations keep one data slot back for it.
+  wire fill_buf_ok = free_low_valid && dfree_low_valid && !issue_now &&
+      (fill_held < FILL_LIMIT - 1'b1) &&
+      !(rdo_take && ((rdo_buf == free_low) || (rdo_dslot == dfree_low)));
 
   reg [BANKS-1:0] pop_ready;
   reg [OP_W-1:0] bank_op;
@@ -452,8 +520,8 @@ module gk_fill_engine #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_op = head_op[bank*OP_W+:OP_W];
       pop_ready[bank] = head_valid[bank] && check_reg[bank] &&
-          (!needs_buffer(bank_op) || fill_buf_ok) && (!needs_far(bank_op) || !raw_reg[bank]) &&
-          (!head_wb_valid[bank] || slot_free_valid) &&
+          (!needs_buffer(bank_op) || needs_far(bank_op) || fill_buf_ok) &&
+          (!needs_far(bank_op) || !raw_reg[bank]) && (!head_wb_valid[bank] || slot_free_valid) &&
           ((bank_op != `GK_FE_POISON_READ) || (!pz_active && !pz_finish && !poison_busy)) &&
           ((bank_op != `GK_FE_NONE) || !none_busy);
     end
@@ -484,9 +552,85 @@ module gk_fill_engine #(
   wire [  BEAT_W-1:0] pop_last = head_last[pop_idx*BEAT_W+:BEAT_W];
   wire [         1:0] pop_port = head_port[pop_idx*2+:2];
   wire [   TAG_W-1:0] pop_tag = head_tag[pop_idx*TAG_W+:TAG_W];
+  wire [   WAY_W-1:0] pop_way = head_way[pop_idx*WAY_W+:WAY_W];
+  wire [  PART_W-1:0] pop_part = head_part[pop_idx*PART_W+:PART_W];
   wire                pop_wb = head_wb_valid[pop_idx];
-  wire                pop_buffer = pop_any && needs_buffer(pop_op);
+  wire                pop_buffer = pop_any && needs_buffer(pop_op) && !needs_far(pop_op);
+  wire                pop_pending = pop_any && needs_far(pop_op);
   assign slot_alloc = pop_any && pop_wb;
+
+  // ==========================================================================
+  // Fills waiting for far issue
+  // ==========================================================================
+  localparam PEND_W = 1 + 2 + TAG_W + 2 * BEAT_W + SSADDR_W + WAY_W + PART_W + SLOT_W + 1;
+
+  wire [    PEND_W-1:0] pend_out;
+  wire [   ENTRY_W-1:0] pend_entry;
+  wire [BANKS*WAYS-1:0] pend_busy_ways;
+  wire [BANKS*WAYS-1:0] pend_busy_sub;
+  wire                  pend_idle;
+  wire                  pend_write_fill;
+  wire [           1:0] pend_port;
+  wire [     TAG_W-1:0] pend_tag;
+  wire [    BEAT_W-1:0] pend_first;
+  wire [    BEAT_W-1:0] pend_last;
+  wire [  SSADDR_W-1:0] pend_ssaddr;
+  wire [     WAY_W-1:0] pend_way;
+  wire [    PART_W-1:0] pend_part;
+  wire [    SLOT_W-1:0] pend_slot;
+  wire                  pend_link;
+  wire                  rd_grant = fq_grant_valid && !fq_grant_write;
+
+  gk_fill_pending #(
+      .NUM_PART(NUM_PART),
+      .ENTRIES (ENTRIES),
+      .ENTRY_W (ENTRY_W),
+      .BANKS   (BANKS),
+      .SET_W   (SET_W),
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .DATA_W  (PEND_W)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(pop_pending),
+      .push_entry(pop_entry),
+      .push_part(pop_part),
+      .push_set(pop_ssaddr[SUB_W+:SET_W]),
+      .push_sub(pop_ssaddr[SUB_W-1:0]),
+      .push_way(pop_way),
+      .push_data({
+        pop_op == `GK_FE_WRITE_FILL,
+        pop_port,
+        pop_tag,
+        pop_first,
+        pop_last,
+        pop_ssaddr,
+        pop_way,
+        pop_part,
+        slot_alloc_idx,
+        pop_wb
+      }),
+      .part_valid(fq_rd_work),
+      .pop_valid(rd_grant),
+      .pop_part(fq_grant_part),
+      .out_valid(issue_now),
+      .out_entry(pend_entry),
+      .out_data(pend_out),
+      .srch_set(fsrch_set),
+      .srch_sub(fsrch_sub),
+      .busy_ways(pend_busy_ways),
+      .busy_sub(pend_busy_sub),
+      .idle(pend_idle)
+  );
+
+  assign {pend_write_fill, pend_port, pend_tag, pend_first, pend_last, pend_ssaddr, pend_way,
+          pend_part, pend_slot, pend_link} = pend_out;
+
+  // Room for one more issue counts the placement still to come from a grant
+  // of the previous cycle and the two places a pop and a read-out may take.
+  assign fq_rd_room = ({1'b0, fill_held} + {{(BUF_W + 1) {1'b0}}, issue_now} < {1'b0, FILL_LIMIT}) &&
+      (free_count >= 3) && (dfree_count >= 3);
 
   // ==========================================================================
   // Write-back record unit
@@ -769,12 +913,51 @@ module gk_fill_engine #(
   wire                fwr_load;
   wire                fwr_accept = fwr_valid_reg && fwr_ready;
 
+  reg  [    BUFS-1:0] fwr_cand;
+  reg  [NUM_PART-1:0] wr_work_next;
+  reg  [NUM_PART-1:0] wr_work_reg;
+  reg  [     BUF_W:0] wr_waiting_next;
+  reg  [     BUF_W:0] wr_waiting_reg;
+  wire                wr_grant = fq_grant_valid && fq_grant_write;
+
+  // Write-backs ready for far issue, by partition. The registered copy
+  // leaves out the one picked this cycle, so a grant always finds one.
   always @(*) begin
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      fwr_ready_vec[buffer] = busy_reg[buffer] && wb_reg[buffer] && !fwr_sent_reg[buffer] &&
-          (stored_reg[buffer] == ALL_BEATS) && slot_dep_clear[slot_mem[buffer]] && fwd_room;
+      fwr_cand[buffer] = busy_reg[buffer] && wb_reg[buffer] && !fwr_sent_reg[buffer] &&
+          (stored_reg[buffer] == ALL_BEATS) && slot_dep_clear[slot_mem[buffer]];
+      fwr_ready_vec[buffer] = fwr_cand[buffer] && wr_grant && (part_mem[buffer] == fq_grant_part);
     end
   end
+
+  always @(*) begin
+    wr_work_next    = {NUM_PART{1'b0}};
+    wr_waiting_next = {(BUF_W + 1) {1'b0}};
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      if (fwr_cand[buffer] && !(fwr_load && (fwr_pick == buffer[BUF_W-1:0]))) begin
+        for (part = 0; part < NUM_PART; part = part + 1) begin
+          if (part_mem[buffer] == part[PART_W-1:0]) begin
+            wr_work_next[part] = 1'b1;
+          end
+        end
+        wr_waiting_next = wr_waiting_next + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_work_reg    <= {NUM_PART{1'b0}};
+      wr_waiting_reg <= {(BUF_W + 1) {1'b0}};
+    end else begin
+      wr_work_reg    <= wr_work_next;
+      wr_waiting_reg <= wr_waiting_next;
+    end
+  end
+
+  assign fq_wr_work    = wr_work_reg;
+  assign fq_wr_waiting = wr_waiting_reg;
+  assign fq_wr_room    = fwd_room && (!fwr_valid_reg || fwr_ready);
 
   gk_rr_arb #(
       .N    (BUFS),
@@ -788,7 +971,7 @@ module gk_fill_engine #(
       .grant_idx(fwr_pick)
   );
 
-  assign fwr_load = (|fwr_grant) && (!fwr_valid_reg || fwr_ready);
+  assign fwr_load = |fwr_grant;
 
   wire [SLOT_W-1:0] fwr_slot = slot_mem[fwr_pick];
   wire [ SUB_W-1:0] fwr_sub = ssaddr_mem[fwr_pick][SUB_W-1:0];
@@ -820,7 +1003,15 @@ module gk_fill_engine #(
   // ==========================================================================
   // Data store and its readers
   // ==========================================================================
-  wire data_idle;
+  // The store is addressed by data slot, the rest of the engine by entry.
+  wire                    data_idle;
+  reg  [NUM_NP*BUF_W-1:0] nrr_dslot;
+
+  always @(*) begin
+    for (port = 0; port < NUM_NP; port = port + 1) begin
+      nrr_dslot[port*BUF_W+:BUF_W] = dslot_mem[nrr_buf[port*BUF_W+:BUF_W]];
+    end
+  end
 
   gk_fill_data #(
       .NUM_NP(NUM_NP),
@@ -831,27 +1022,27 @@ module gk_fill_engine #(
       .rst_n          (rst_n),
       .far_req_valid  (far_req_valid),
       .far_req_beat   (far_req_beat),
-      .far_req_buf    (far_req_buf),
+      .far_req_buf    (dslot_mem[far_req_buf]),
       .far_req_word   (far_req_word),
       .far_grant      (far_grant),
       .copy_req_valid (copy_req_valid),
       .copy_req_beat  (copy_req_beat),
-      .copy_req_buf   (copy_req_buf),
+      .copy_req_buf   (dslot_mem[copy_req_buf]),
       .copy_req_word  (copy_req_word),
       .copy_grant     (copy_grant),
       .nrr_valid      (nrr_valid),
       .nrr_ready      (nrr_ready),
-      .nrr_buf        (nrr_buf),
+      .nrr_buf        (nrr_dslot),
       .nrr_beat       (nrr_beat),
       .nrr_data       (nrr_data),
       .nw_push        (nw_accept),
       .nw_push_port   (nw_port_reg),
-      .nw_push_buf    (nw_buf_reg),
+      .nw_push_buf    (dslot_mem[nw_buf_reg]),
       .nw_push_first  (nw_first_reg),
       .nw_push_last   (nw_last_reg),
       .nwd_jobs       (nwd_jobs),
       .fwr_push       (fwr_accept),
-      .fwr_push_buf   (fwr_buf_reg),
+      .fwr_push_buf   (dslot_mem[fwr_buf_reg]),
       .fwr_push_poison(fwr_poison_reg),
       .fwd_jobs       (fwd_jobs),
       .nwd_valid      (nwd_valid),
@@ -866,6 +1057,100 @@ module gk_fill_engine #(
       .fwd_last       (fwd_last),
       .idle           (data_idle)
   );
+
+  // ==========================================================================
+  // Data slot release
+  // ==========================================================================
+  // A slot is released once its last beat has left for near or far memory.
+  // The entry stays until the write is acknowledged.
+  wire [NUM_NP-1:0] near_sent;
+  wire [NUM_NP*BUF_W-1:0] near_sent_buf;
+  wire far_sent;
+  wire [BUF_W-1:0] far_sent_buf;
+  reg [BUFS-1:0] data_done;
+
+  genvar gport;
+  generate
+    for (gport = 0; gport < NUM_NP; gport = gport + 1) begin : g_near_sent
+      wire near_sent_valid;
+      // The readers take at most JOBS writes, so these never fill
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire near_sent_room;
+      wire [JOB_W+1:0] near_sent_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+      gk_fifo #(
+          .WIDTH(BUF_W),
+          .DEPTH(JOBS + 4),
+          .CNT_W(JOB_W + 2)
+      ) u_near_sent (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (nw_accept && (nw_port_reg == gport)),
+          .in_ready (near_sent_room),
+          .in_data  (nw_buf_reg),
+          .out_valid(near_sent_valid),
+          .out_ready(nwd_valid[gport] && nwd_ready[gport] && nwd_last[gport]),
+          .out_data (near_sent_buf[gport*BUF_W+:BUF_W]),
+          .count    (near_sent_count)
+      );
+      assign near_sent[gport] = near_sent_valid && nwd_valid[gport] && nwd_ready[gport] &&
+          nwd_last[gport];
+    end
+  endgenerate
+
+  wire far_sent_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire far_sent_room;
+  wire [JOB_W+1:0] far_sent_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gk_fifo #(
+      .WIDTH(BUF_W),
+      .DEPTH(JOBS + 4),
+      .CNT_W(JOB_W + 2)
+  ) u_far_sent (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fwr_accept),
+      .in_ready (far_sent_room),
+      .in_data  (fwr_buf_reg),
+      .out_valid(far_sent_valid),
+      .out_ready(fwd_valid && fwd_ready && fwd_last),
+      .out_data (far_sent_buf),
+      .count    (far_sent_count)
+  );
+  assign far_sent = far_sent_valid && fwd_valid && fwd_ready && fwd_last;
+
+  reg [DSLOTS-1:0] dslot_busy_next;
+  always @(*) begin
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      data_done[buffer] = data_reg[buffer] && far_sent && (far_sent_buf == buffer[BUF_W-1:0]);
+      for (port = 0; port < NUM_NP; port = port + 1) begin
+        if (near_sent[port] && (near_sent_buf[port*BUF_W+:BUF_W] == buffer[BUF_W-1:0])) begin
+          data_done[buffer] = data_reg[buffer];
+        end
+      end
+    end
+    dslot_busy_next = dslot_busy_reg;
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      if (data_done[buffer] || (freeing[buffer] && data_reg[buffer])) begin
+        dslot_busy_next[dslot_mem[buffer]] = 1'b0;
+      end
+    end
+    if (pop_buffer || issue_now) begin
+      dslot_busy_next[dfree_low] = 1'b1;
+    end
+    if (rdo_take) begin
+      dslot_busy_next[rdo_dslot] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dslot_busy_reg <= {DSLOTS{1'b0}};
+    end else begin
+      dslot_busy_reg <= dslot_busy_next;
+    end
+  end
 
   // ==========================================================================
   // Read-out completion
@@ -937,7 +1222,6 @@ module gk_fill_engine #(
   // ==========================================================================
   reg [ BUFS-1:0] nb_hit;
   reg [ BUFS-1:0] nb_err;
-  reg [ BUFS-1:0] freeing;
   reg [BEATS-1:0] stored_next[0:BUFS-1];
   reg [BEATS-1:0] poison_next[0:BUFS-1];
   always @(*) begin
@@ -977,6 +1261,7 @@ module gk_fill_engine #(
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg       <= {BUFS{1'b0}};
+      data_reg       <= {BUFS{1'b0}};
       wb_reg         <= {BUFS{1'b0}};
       link_reg       <= {BUFS{1'b0}};
       frd_pend_reg   <= {BUFS{1'b0}};
@@ -1046,14 +1331,21 @@ module gk_fill_engine #(
         if (freeing[buffer]) begin
           busy_reg[buffer] <= 1'b0;
         end
+        if (data_done[buffer] || freeing[buffer]) begin
+          data_reg[buffer] <= 1'b0;
+        end
+        if (((pop_buffer || issue_now) && (free_low == buffer[BUF_W-1:0])) ||
+            (rdo_take && (rdo_buf == buffer[BUF_W-1:0]))) begin
+          data_reg[buffer] <= 1'b1;
+        end
 
-        // Allocation by a dispatch
-        if (pop_buffer && (free_low == buffer[BUF_W-1:0])) begin
+        // Allocation by a dispatch or a far issue
+        if ((pop_buffer || issue_now) && (free_low == buffer[BUF_W-1:0])) begin
           busy_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b0;
-          link_reg[buffer]      <= pop_wb;
-          frd_pend_reg[buffer]  <= needs_far(pop_op);
-          copy_pend_reg[buffer] <= !needs_far(pop_op);
+          link_reg[buffer]      <= issue_now ? pend_link : pop_wb;
+          frd_pend_reg[buffer]  <= issue_now;
+          copy_pend_reg[buffer] <= !issue_now;
           nw_sent_reg[buffer]   <= 1'b0;
           fwr_sent_reg[buffer]  <= 1'b0;
           acked_reg[buffer]     <= 1'b0;
@@ -1081,7 +1373,22 @@ module gk_fill_engine #(
   end
 
   always @(posedge clk) begin
+    if (issue_now) begin
+      op_mem[free_low]     <= pend_write_fill ? `GK_FE_WRITE_FILL : `GK_FE_READ_FILL;
+      entry_mem[free_low]  <= pend_entry;
+      port_mem[free_low]   <= pend_port;
+      tag_mem[free_low]    <= pend_tag;
+      first_mem[free_low]  <= pend_first;
+      last_mem[free_low]   <= pend_last;
+      ssaddr_mem[free_low] <= pend_ssaddr;
+      way_mem[free_low]    <= pend_way;
+      part_mem[free_low]   <= pend_part;
+      slot_mem[free_low]   <= pend_slot;
+      need_mem[free_low]   <= ALL_BEATS;
+      dslot_mem[free_low]  <= dfree_low;
+    end
     if (pop_buffer) begin
+      dslot_mem[free_low]  <= dfree_low;
       op_mem[free_low]     <= pop_op;
       entry_mem[free_low]  <= pop_entry;
       port_mem[free_low]   <= pop_port;
@@ -1100,6 +1407,8 @@ module gk_fill_engine #(
       slot_mem[rdo_buf]   <= rdo_slot;
       need_mem[rdo_buf]   <= ALL_BEATS;
       port_mem[rdo_buf]   <= 2'd0;
+      part_mem[rdo_buf]   <= slot_part[rdo_slot*PART_W+:PART_W];
+      dslot_mem[rdo_buf]  <= rdo_dslot;
     end
   end
 
@@ -1136,9 +1445,11 @@ module gk_fill_engine #(
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (fsrch_valid[bank]) begin
           busy_ways_reg[bank*WAYS+:WAYS] <= buf_busy_ways[bank*WAYS+:WAYS] |
-              slot_busy_ways[bank*WAYS+:WAYS] | queue_busy_ways[bank*WAYS+:WAYS];
+              slot_busy_ways[bank*WAYS+:WAYS] | queue_busy_ways[bank*WAYS+:WAYS] |
+              pend_busy_ways[bank*WAYS+:WAYS];
           busy_sub_reg[bank*WAYS+:WAYS] <= buf_busy_sub[bank*WAYS+:WAYS] |
-              slot_busy_sub[bank*WAYS+:WAYS] | queue_busy_sub[bank*WAYS+:WAYS];
+              slot_busy_sub[bank*WAYS+:WAYS] | queue_busy_sub[bank*WAYS+:WAYS] |
+              pend_busy_sub[bank*WAYS+:WAYS];
         end
       end
     end
@@ -1156,7 +1467,33 @@ module gk_fill_engine #(
   wire [1:0] far_write_resp = fb_resp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle = (&queue_empty) && !(|busy_reg) && slots_idle && !frd_valid_reg &&
+  // Forced write batch: the read-out slots are all held, or a fill waits
+  // behind a write-back record.
+  reg force_reg;
+  reg raw_wait;
+  always @(*) begin
+    raw_wait = 1'b0;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (head_valid[bank] && check_reg[bank] && raw_reg[bank] && needs_far(
+              head_op[bank*OP_W+:OP_W]
+          )) begin
+        raw_wait = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      force_reg <= 1'b0;
+    end else begin
+      force_reg <= raw_wait || (wb_held >= DSLOTS - FILL_LIMIT);
+    end
+  end
+
+  assign fq_force = force_reg;
+
+  assign idle = (&queue_empty) && !(|busy_reg) && slots_idle && !frd_valid_reg && pend_idle &&
+      !issue_now &&
       !nw_valid_reg && !fwr_valid_reg && forward_idle && report_idle && data_idle;
 
 endmodule

@@ -66,6 +66,7 @@ module gk_fill_report #(
   localparam DONE_NONE = BUFS;
   localparam DONE_POIS = BUFS + 1;
   localparam REL_SRCS = BUFS + SLOTS;
+  localparam SRC_W = BUF_W + 1;
 
   integer                 buffer;
   integer                 port;
@@ -110,11 +111,11 @@ module gk_fill_report #(
   reg                  done_valid_reg;
   reg  [  ENTRY_W-1:0] done_entry_reg;
   wire [DONE_SRCS-1:0] done_req = {poison_pend_reg, none_pend_reg, done_pend};
-  wire [    BUF_W-1:0] done_pick;
+  wire [    SRC_W-1:0] done_pick;
 
   gk_rr_arb #(
       .N    (DONE_SRCS),
-      .IDX_W(BUF_W)
+      .IDX_W(SRC_W)
   ) u_done_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -208,11 +209,11 @@ module gk_fill_report #(
   reg  [   SET_W-1:0] rel_set_reg;
   wire [REL_SRCS-1:0] rel_req = {slot_rel_pend, rel_pend};
   wire [REL_SRCS-1:0] rel_grant;
-  wire [   BUF_W-1:0] rel_pick;
+  wire [   SRC_W-1:0] rel_pick;
 
   gk_rr_arb #(
       .N    (REL_SRCS),
-      .IDX_W(BUF_W)
+      .IDX_W(SRC_W)
   ) u_rel_arb (
       .clk      (clk),
       .rst_n    (rst_n),

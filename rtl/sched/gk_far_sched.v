@@ -45,6 +45,19 @@ module gk_far_sched #(
     output wire [1:0]                            fb_resp,
 
     // ------------------------------------------------------------------------
+    // Fill engine work and grants
+    // ------------------------------------------------------------------------
+    input  wire [NUM_PART-1:0]                   fq_rd_work,
+    input  wire                                  fq_rd_room,
+    input  wire [NUM_PART-1:0]                   fq_wr_work,
+    input  wire                                  fq_wr_room,
+    input  wire [`GK_FILL_BUF_W:0]               fq_wr_waiting,
+    input  wire                                  fq_force,
+    output wire                                  fq_grant_valid,
+    output wire                                  fq_grant_write,
+    output wire [`GK_PART_W-1:0]                 fq_grant_part,
+
+    // ------------------------------------------------------------------------
     // Far-memory bytes per partition, one 64-byte beat per event
     // ------------------------------------------------------------------------
     output wire                                  mon_rd_valid,
@@ -98,7 +111,7 @@ module gk_far_sched #(
     // ========================================================================
     localparam QUEUE_DEPTH  = 8;
     localparam QUEUE_CNT_W  = 4;
-    localparam WR_HIGH      = 6;
+    localparam WR_HIGH      = 8;
     localparam WR_LOW       = 2;
     localparam AGE_W        = 9;
     localparam IDS          = 1 << `GK_FAR_ID_W;
@@ -168,35 +181,76 @@ module gk_far_sched #(
     // ========================================================================
     // Read/write batching
     // ========================================================================
-    // Writes wait for the high watermark, an idle read queue or an aged write,
-    // then run down to the low watermark, because the far memory charges a
-    // turnaround on each change of direction.
+    // Writes start at the high watermark, when no read waits, when a forced
+    // condition holds or when a write has waited 511 cycles, and run down to
+    // the low watermark. The age limit keeps maintenance completion live
+    // under a steady read stream.
     reg                         write_mode_reg;
+    reg                         forced_reg;
     reg  [AGE_W-1:0]            write_age_reg;
     wire                        write_aged;
+    wire [`GK_FILL_BUF_W+1:0]   writes_waiting;
+    wire                        write_waits;
+    wire                        read_waits;
+    wire                        read_eligible;
+    wire [NUM_PART-1:0]         eligible;
 
-    assign write_aged = &write_age_reg;
+    assign write_aged     = &write_age_reg;
+    assign writes_waiting = {1'b0, fq_wr_waiting} + {{(`GK_FILL_BUF_W+2-QUEUE_CNT_W){1'b0}}, wq_count};
+    assign write_waits    = (writes_waiting != 0);
+    assign read_waits     = (|fq_rd_work) || rq_valid;
+    assign read_eligible  = |(fq_rd_work & eligible);
 
     always @(posedge clk) begin
         if (!rst_n) begin
             write_mode_reg <= 1'b0;
+            forced_reg     <= 1'b0;
             write_age_reg  <= {AGE_W{1'b0}};
         end else begin
+            forced_reg <= fq_force;
             if (!write_mode_reg) begin
-                if (wq_valid && (wq_count >= WR_HIGH || !rq_valid || write_aged)) begin
+                if (write_waits && (fq_force || writes_waiting >= WR_HIGH || !read_waits
+                                    || write_aged)) begin
                     write_mode_reg <= 1'b1;
                 end
-            end else if (!wq_valid || (rq_valid && wq_count <= WR_LOW && !write_aged)) begin
+            end else if (!fq_force && (!write_waits
+                         || (read_eligible && writes_waiting < WR_LOW && !write_aged))) begin
                 write_mode_reg <= 1'b0;
             end
 
-            if (!wq_valid || wq_pop) begin
+            if (!write_waits || wq_pop) begin
                 write_age_reg <= {AGE_W{1'b0}};
             end else if (!write_aged) begin
                 write_age_reg <= write_age_reg + 1'b1;
             end
         end
     end
+
+    // ========================================================================
+    // Regulation
+    // ========================================================================
+    // One grant per cycle in the direction of the batch. A forced batch
+    // ignores tokens until its condition clears.
+    wire                        reg_grant;
+    wire [`GK_PART_W-1:0]       reg_part;
+
+    gk_far_regulator #(
+        .NUM_PART (NUM_PART)
+    ) u_regulator (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cfg_share     (cfg_share),
+        .work          (write_mode_reg ? fq_wr_work : fq_rd_work),
+        .ignore_tokens (write_mode_reg && forced_reg),
+        .ready         (active_reg && (write_mode_reg ? fq_wr_room : fq_rd_room)),
+        .grant_valid   (reg_grant),
+        .grant_part    (reg_part),
+        .eligible      (eligible)
+    );
+
+    assign fq_grant_valid = reg_grant;
+    assign fq_grant_write = write_mode_reg;
+    assign fq_grant_part  = reg_part;
 
     // ========================================================================
     // AR

@@ -461,6 +461,15 @@ module gk_slc (
     wire                                fb_valid;
     wire [`GK_FILL_BUF_W-1:0]           fb_buf;
     wire [1:0]                          fb_resp;
+    wire [NUM_PART-1:0]                 fq_rd_work;
+    wire                                fq_rd_room;
+    wire [NUM_PART-1:0]                 fq_wr_work;
+    wire                                fq_wr_room;
+    wire [`GK_FILL_BUF_W:0]             fq_wr_waiting;
+    wire                                fq_force;
+    wire                                fq_grant_valid;
+    wire                                fq_grant_write;
+    wire [`GK_PART_W-1:0]               fq_grant_part;
 
     // ------------------------------------------------------------------------
     // Slave ports
@@ -763,7 +772,9 @@ module gk_slc (
         .WAYS    (WAYS),
         .WAY_W   (WAY_W),
         .ENTRY_W (ENTRY_W),
-        .NEAR_AW (`GK_NEAR_AW)
+        .NEAR_AW (`GK_NEAR_AW),
+        .NUM_PART(NUM_PART),
+        .ENTRIES (`GK_TRK)
     ) u_fill (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -857,6 +868,15 @@ module gk_slc (
         .fb_valid        (fb_valid),
         .fb_buf          (fb_buf),
         .fb_resp         (fb_resp),
+        .fq_rd_work      (fq_rd_work),
+        .fq_rd_room      (fq_rd_room),
+        .fq_wr_work      (fq_wr_work),
+        .fq_wr_room      (fq_wr_room),
+        .fq_wr_waiting   (fq_wr_waiting),
+        .fq_force        (fq_force),
+        .fq_grant_valid  (fq_grant_valid),
+        .fq_grant_write  (fq_grant_write),
+        .fq_grant_part   (fq_grant_part),
         .wb_live         (wb_live),
         .idle            (fill_idle)
     );
@@ -1017,6 +1037,15 @@ module gk_slc (
         .fb_valid      (fb_valid),
         .fb_buf        (fb_buf),
         .fb_resp       (fb_resp),
+        .fq_rd_work    (fq_rd_work),
+        .fq_rd_room    (fq_rd_room),
+        .fq_wr_work    (fq_wr_work),
+        .fq_wr_room    (fq_wr_room),
+        .fq_wr_waiting (fq_wr_waiting),
+        .fq_force      (fq_force),
+        .fq_grant_valid(fq_grant_valid),
+        .fq_grant_write(fq_grant_write),
+        .fq_grant_part (fq_grant_part),
         .mon_rd_valid  (mon_far_rd_valid),
         .mon_rd_part   (mon_far_rd_part),
         .mon_wr_valid  (mon_far_wr_valid),

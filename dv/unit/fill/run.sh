@@ -22,7 +22,8 @@ done
 rtl_files="rtl/lib/gk_prio_enc.v rtl/lib/gk_rr_arb.v rtl/lib/gk_ram_1r1w.v
   rtl/lib/gk_ram_1r1w_tiles.v rtl/fill/gk_fill_queue.v rtl/fill/gk_fill_slots.v
   rtl/fill/gk_fill_store.v rtl/fill/gk_fill_reader.v rtl/fill/gk_fill_forward.v rtl/fill/gk_fill_data.v
-  rtl/fill/gk_fill_report.v rtl/fill/gk_fill_engine.v"
+  rtl/fill/gk_fill_report.v rtl/fill/gk_fill_pending.v rtl/lib/gk_fifo.v
+  rtl/fill/gk_fill_engine.v"
 checker_files="rtl/checkers/gk_fill_engine_chk.sv"
 
 # ============================================================================

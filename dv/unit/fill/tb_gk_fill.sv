@@ -155,6 +155,51 @@ module tb_gk_fill;
   logic [BUF_W-1:0]                      fb_buf;
   logic [1:0]                            fb_resp;
   logic                                  idle;
+  logic [`GK_NUM_PART-1:0]               fq_rd_work;
+  logic                                  fq_rd_room;
+  logic [`GK_NUM_PART-1:0]               fq_wr_work;
+  logic                                  fq_wr_room;
+  logic [BUF_W:0]                        fq_wr_waiting;
+  logic                                  fq_force;
+  logic                                  fq_grant_valid;
+  logic                                  fq_grant_write;
+  logic [`GK_PART_W-1:0]                 fq_grant_part;
+
+  // Far issue grants: a random partition with work, in a random direction,
+  // in about grant_pct of the cycles
+  int grant_pct = 80;
+  always_comb begin
+    automatic int pick_rd = -1;
+    automatic int pick_wr = -1;
+    automatic int start = int'(grant_seed % `GK_NUM_PART);
+    for (int step = 0; step < `GK_NUM_PART; step++) begin
+      automatic int part = (start + step) % `GK_NUM_PART;
+      if (pick_rd < 0 && fq_rd_work[part]) pick_rd = part;
+      if (pick_wr < 0 && fq_wr_work[part]) pick_wr = part;
+    end
+    fq_grant_valid = 1'b0;
+    fq_grant_write = 1'b0;
+    fq_grant_part  = '0;
+    if (grant_on) begin
+      if (pick_wr >= 0 && fq_wr_room && (grant_write_first || pick_rd < 0 || !fq_rd_room)) begin
+        fq_grant_valid = 1'b1;
+        fq_grant_write = 1'b1;
+        fq_grant_part  = `GK_PART_W'(pick_wr);
+      end else if (pick_rd >= 0 && fq_rd_room) begin
+        fq_grant_valid = 1'b1;
+        fq_grant_part  = `GK_PART_W'(pick_rd);
+      end
+    end
+  end
+
+  int unsigned grant_seed;
+  bit          grant_on;
+  bit          grant_write_first;
+  always @(posedge clk) begin
+    grant_seed        <= $urandom;
+    grant_on          <= ($urandom_range(99, 0) < grant_pct);
+    grant_write_first <= $urandom_range(1, 0);
+  end
 
   gk_fill_engine u_dut (
       .clk             (clk),
@@ -249,6 +294,15 @@ module tb_gk_fill;
       .fb_valid        (fb_valid),
       .fb_buf          (fb_buf),
       .fb_resp         (fb_resp),
+      .fq_rd_work      (fq_rd_work),
+      .fq_rd_room      (fq_rd_room),
+      .fq_wr_work      (fq_wr_work),
+      .fq_wr_room      (fq_wr_room),
+      .fq_wr_waiting   (fq_wr_waiting),
+      .fq_force        (fq_force),
+      .fq_grant_valid  (fq_grant_valid),
+      .fq_grant_write  (fq_grant_write),
+      .fq_grant_part   (fq_grant_part),
       .idle            (idle)
   );
 
@@ -413,7 +467,7 @@ module tb_gk_fill;
       if ($countones(u_dut.u_slots.live_reg) > max_slots) max_slots = $countones(u_dut.u_slots.live_reg);
       for (int b = 0; b < BANKS; b++)
         if (u_dut.head_valid[b] && u_dut.check_reg[b] && u_dut.raw_reg[b]) raw_holds++;
-      for (int index = 0; index < `GK_FILL_BUFS; index++) begin
+      for (int index = 0; index < (1 << BUF_W); index++) begin
         if (u_dut.busy_reg[index] && u_dut.wb_reg[index] && !u_dut.fwr_sent_reg[index] &&
             u_dut.stored_reg[index] == 4'hF && !u_dut.slot_dep_clear[u_dut.slot_mem[index]]) waw_holds++;
         if (u_dut.busy_reg[index] && !u_dut.wb_reg[index] && u_dut.link_reg[index] &&
@@ -421,6 +475,20 @@ module tb_gk_fill;
       end
     end
   end
+  // The engine must not report idle while a dispatched entry is open; a
+  // dispatch reaches the queue one cycle after it is presented.
+  int idle_open = 0;
+  always @(posedge clk) begin
+    automatic int open_now = 0;
+    if (rst_n) begin
+      foreach (entry_busy[e]) if (entry_busy[e]) open_now++;
+      idle_open = (idle && open_now > 0 && !(|fe_valid)) ? idle_open + 1 : 0;
+      if (idle_open == 2) fail($sformatf("idle with %0d entries open", open_now));
+    end else begin
+      idle_open = 0;
+    end
+  end
+
   int far_writes = 0;
   int far_reads  = 0;
   int readouts   = 0;
