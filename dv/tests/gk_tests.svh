@@ -25,6 +25,7 @@
 `include "gk_test_errors.sv"
 `include "gk_test_worked_sequences.sv"
 `include "gk_test_perf_share.sv"
+`include "gk_test_share_commit.sv"
 `include "gk_test_perf_isolation.sv"
 `include "gk_test_o4_nt_pin.sv"
 `include "gk_test_o5_maint_busy_sector.sv"
@@ -62,6 +63,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("errors", gk_test_errors)
     `GK_TEST_CASE("worked_sequences", gk_test_worked_sequences)
     `GK_TEST_CASE("perf_share", gk_test_perf_share)
+    `GK_TEST_CASE("share_commit", gk_test_share_commit)
     `GK_TEST_CASE("perf_isolation", gk_test_perf_isolation)
     `GK_TEST_CASE("o4_nt_pin", gk_test_o4_nt_pin)
     `GK_TEST_CASE("o5_maint_busy_sector", gk_test_o5_maint_busy_sector)
