@@ -19,7 +19,7 @@ Tag bank (four)             gk_tag_bank                  Six-stage lookup, decis
 Capacity unit               gk_capacity                  Occupancy counters, victim classes, approval across banks
 Fill and eviction engine    gk_fill_engine               48 buffers, records, fills, merges, read-outs and write-backs
 Near scheduler              gk_near_sched, gk_near_port  Near AXI issue, read sequence numbers, response routing
-Far scheduler               gk_far_sched                 Far AXI issue, read and write batching
+Far scheduler               gk_far_sched                 Far AXI issue, token buckets, deficit round robin, batching
 Registers                   gk_regs                      APB4 register file, counters, error log and interrupt
 Response merge              gk_rsp_mux                   Near and fill data into each port's reorder buffer
 =========================== ============================ ==========================================================================
@@ -173,13 +173,77 @@ records and completes the operation when all of them have ended.
 5. Far memory
 =============
 
-The far scheduler queues reads and writes from the fill and eviction
-engine. Reads are issued as 4-beat WRAP bursts from the critical beat with
-the fill buffer number as ARID, and the beat number of each returned beat
-is rebuilt from the start beat. Writes are collected into batches: a write
-batch starts at six queued writes, when no read waits, or when the oldest
-write has waited 511 cycles, and ends when no write waits or when two or
-fewer wait and a read is queued.
+5.1 Pending fills and buffers
+-----------------------------
+
+A fill leaves its bank's dispatch queue once no live write-back record
+still has a far write of its subsector outstanding, and waits in the
+pending-fill table without a buffer. The table has one row per tracker entry, so it never fills and a
+fill that waits for tokens blocks neither its bank's queue nor the fills
+of other partitions. Rows are threaded into one list per partition, oldest
+first. The fields of a row are kept in a two-port RAM, and the set,
+subsector and way in flops, so a waiting fill keeps its way busy in the
+record search like a fill buffer. A fill takes a table entry and a data
+slot in the cycle after the far scheduler grants its partition.
+
+The fill and eviction engine has 64 table entries and 48 data slots of
+256 bytes. The entry number is the far ARID, the near write ID and the
+read-out ID. A data slot is released when the last beat of its near write,
+or of its far write for a read-out, has left the store. The entry stays
+until the write is acknowledged and its reports are sent, so it keeps
+guarding the way. Fills may hold at most 40 data slots.
+
+With far memory at 150 cycles a fill holds its slot for about 150 cycles
+of far latency, 4 beats of data, and about 10 cycles from the near write
+request to its last data beat, about 170 cycles in all. The 40 slots of
+the fills then carry 40 x 256 / 170 = 60 bytes per cycle, or 94 % of the
+far port. Before the early release a slot was held until the near write
+was acknowledged, about 60 cycles more with near memory at 60 cycles, and
+the far port was 69 % used. The entries left after the data slots are
+released cover the near write latency of about 17 fills.
+
+5.2 Regulation
+--------------
+
+The far scheduler grants one transfer per cycle, a fill in a read batch
+or a write-back in a write batch, to one partition. Each partition has a
+token bucket and a deficit counter. The share registers, their sum SUM,
+the cost 4 x SUM of a transfer and the cap 64 x SUM pass through two
+register stages, so every rate of a commit takes effect in the same
+cycle, two cycles after the commit. A commit keeps every bucket and every
+deficit counter, and a bucket above the new cap is cut to it in the next
+cycle. In each cycle a bucket gains its share, is cut to the cap, and pays
+the cost if its partition is granted, with a floor of zero.
+
+The candidates are the partitions with work in the batch's direction
+whose bucket holds the cost. When none of them has tokens, or in a forced
+write batch, the candidates are all partitions with work. A candidate
+whose deficit holds 4 beats is funded, and the funded candidates are
+granted in round-robin order, each grant taking 4 beats from the deficit.
+When no candidate is funded, every candidate gains its quantum in one
+cycle without a grant. The quantum is the share shifted left by 0, 1 or
+2, so that the largest candidate quantum covers one transfer. A share-0
+candidate is funded only when every candidate has share 0, and those
+candidates then gain 4 beats each.
+
+A fill is granted only when the engine can place it in the next cycle:
+fewer than 40 data slots held by fills counting the placement still to
+come, and at least three free table entries and data slots. Write-backs
+that are ready are counted per partition, and a write grant picks one of
+the granted partition's ready write-backs.
+
+5.3 Batching
+------------
+
+Reads are issued as 4-beat WRAP bursts from the critical beat, and the
+beat number of each returned beat is rebuilt from the start beat. A write
+batch starts when 8 or more write-backs wait, when no read waits, when a
+batch is forced, or when a write-back has waited 511 cycles. It ends when
+no write-back waits, or when fewer than 2 wait and a partition with a
+read waiting has tokens. The age limit keeps maintenance completion live
+under a steady read stream. A batch is forced, and ignores tokens, while
+write-backs hold 8 or more data slots or a fill waits at its bank's queue
+behind a write-back record.
 
 6. Sizes
 ========
@@ -199,4 +263,6 @@ Near hit queue per bank           8        Credits of the bank
 Fill engine queue per bank        4        Credits of the bank
 Near read numbers per port        256      At most 192 outstanding
 Far read and write queues         8 each
+Pending-fill table                128, 32  One row per tracker entry
+Fill engine table entries         64       48 data slots of 256 bytes
 ================================= ======== ==========================================
