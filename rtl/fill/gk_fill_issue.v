@@ -1,14 +1,15 @@
 // ============================================================================
-// gk_fill_issue.v : far reads, near writes and far writes of the buffers
+// gk_fill_issue.v : far reads, near writes and far writes of the entries
 // ============================================================================
 `include "gk_defs.vh"
 
 module gk_fill_issue #(
-    parameter NUM_NP  = `GK_NUM_NP,
+    parameter NUM_NP   = `GK_NUM_NP,
+    parameter NUM_PART = `GK_NUM_PART,
     parameter SET_W   = `GK_SET_W,
     parameter WAY_W   = `GK_WAY_W,
     parameter NEAR_AW = `GK_NEAR_AW,
-    parameter BUFS    = `GK_FILL_BUFS,
+    parameter BUFS    = 1 << `GK_FILL_BUF_W,
     parameter BUF_W   = `GK_FILL_BUF_W,
     parameter SLOTS   = `GK_WB_RECORDS,
     parameter SLOT_W  = `GK_WB_RECORD_W,
@@ -89,7 +90,17 @@ module gk_fill_issue #(
     output wire [   `GK_BEATS-1:0] fwr_poison,
     output wire                    fwr_accept,
     output wire                    fwr_load,
-    output wire [       BUF_W-1:0] fwr_pick
+    output wire [       BUF_W-1:0] fwr_pick,
+
+    // ------------------------------------------------------------------------
+    // Far scheduler: writes waiting for issue and their grants
+    // ------------------------------------------------------------------------
+    output wire [  NUM_PART-1:0] fq_wr_work,
+    output wire                  fq_wr_room,
+    output wire [       BUF_W:0] fq_wr_waiting,
+    input  wire                  fq_grant_valid,
+    input  wire                  fq_grant_write,
+    input  wire [`GK_PART_W-1:0] fq_grant_part
 );
 
   // ==========================================================================
@@ -116,6 +127,7 @@ module gk_fill_issue #(
 
   integer                buffer;
   integer                port;
+  integer                part;
 
   // ==========================================================================
   // Buffer fields
@@ -275,25 +287,69 @@ module gk_fill_issue #(
   // ==========================================================================
   // Far writes
   // ==========================================================================
-  reg                 fwr_valid_reg;
-  reg  [   BUF_W-1:0] fwr_buf_reg;
-  reg  [SSADDR_W-1:0] fwr_ssaddr_reg;
-  reg  [  PART_W-1:0] fwr_part_reg;
-  reg  [   BEATS-1:0] fwr_poison_reg;
-  reg  [  BEAT_W-1:0] fwr_first_reg;
-  reg  [  BEAT_W-1:0] fwr_last_reg;
-  wire                fwd_room = ({1'b0, fwd_jobs} + {{JOB_W{1'b0}}, fwr_valid_reg}) < JOBS;
-  reg  [    BUFS-1:0] fwr_ready_vec;
-  wire [    BUFS-1:0] fwr_grant;
+  reg fwr_valid_reg;
+  reg [BUF_W-1:0] fwr_buf_reg;
+  reg [SSADDR_W-1:0] fwr_ssaddr_reg;
+  reg [PART_W-1:0] fwr_part_reg;
+  reg [BEATS-1:0] fwr_poison_reg;
+  reg [BEAT_W-1:0] fwr_first_reg;
+  reg [BEAT_W-1:0] fwr_last_reg;
+  wire fwd_room = ({1'b0, fwd_jobs} + {{JOB_W{1'b0}}, fwr_valid_reg}) < JOBS;
+  reg [BUFS-1:0] fwr_ready_vec;
+  wire [BUFS-1:0] fwr_grant;
+  reg [BUFS-1:0] fwr_cand;
+  reg [PART_W-1:0] fwr_cand_part[0:BUFS-1];
+  reg [NUM_PART-1:0] wr_work_next;
+  reg [NUM_PART-1:0] wr_work_reg;
+  reg [BUF_W:0] wr_waiting_next;
+  reg [BUF_W:0] wr_waiting_reg;
+  wire wr_grant = fq_grant_valid && fq_grant_write;
 
+  // Write-backs and write-arounds ready for far issue, by partition. A
+  // write-back belongs to the partition of its record.
   always @(*) begin
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      fwr_ready_vec[buffer] = busy[buffer] && !fwr_sent[buffer] && fwd_room &&
+      fwr_cand[buffer] = busy[buffer] && !fwr_sent[buffer] &&
           ((wb[buffer] && (stored_of[buffer] == ALL_BEATS) && slot_dep_clear[slot_of[buffer]]) ||
            (!wb[buffer] && (op_of[buffer] == `GK_FE_WRITE_AROUND) && !copy_pend[buffer] &&
             ((stored_of[buffer] & need_of[buffer]) == need_of[buffer])));
+      fwr_cand_part[buffer] = wb[buffer] ? slot_part[slot_of[buffer]*PART_W+:PART_W] :
+          part_of[buffer];
+      fwr_ready_vec[buffer] = fwr_cand[buffer] && wr_grant &&
+          (fwr_cand_part[buffer] == fq_grant_part);
     end
   end
+
+  // The registered copy leaves out the one picked this cycle, so a grant
+  // always finds a write of its partition.
+  always @(*) begin
+    wr_work_next    = {NUM_PART{1'b0}};
+    wr_waiting_next = {(BUF_W + 1) {1'b0}};
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      if (fwr_cand[buffer] && !(fwr_load && (fwr_pick == buffer[BUF_W-1:0]))) begin
+        for (part = 0; part < NUM_PART; part = part + 1) begin
+          if (fwr_cand_part[buffer] == part[PART_W-1:0]) begin
+            wr_work_next[part] = 1'b1;
+          end
+        end
+        wr_waiting_next = wr_waiting_next + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_work_reg    <= {NUM_PART{1'b0}};
+      wr_waiting_reg <= {(BUF_W + 1) {1'b0}};
+    end else begin
+      wr_work_reg    <= wr_work_next;
+      wr_waiting_reg <= wr_waiting_next;
+    end
+  end
+
+  assign fq_wr_work    = wr_work_reg;
+  assign fq_wr_waiting = wr_waiting_reg;
+  assign fq_wr_room    = fwd_room && (!fwr_valid_reg || fwr_ready);
 
   gk_rr_arb #(
       .N    (BUFS),
@@ -307,7 +363,7 @@ module gk_fill_issue #(
       .grant_idx(fwr_pick)
   );
 
-  assign fwr_load = (|fwr_grant) && (!fwr_valid_reg || fwr_ready);
+  assign fwr_load = |fwr_grant;
 
   wire [SLOT_W-1:0] fwr_slot = slot_of[fwr_pick];
   wire [ SUB_W-1:0] fwr_sub = ssaddr_of[fwr_pick][SUB_W-1:0];

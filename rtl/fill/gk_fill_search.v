@@ -8,7 +8,7 @@ module gk_fill_search #(
     parameter SET_W = `GK_SET_W,
     parameter WAYS  = `GK_WAYS,
     parameter WAY_W = `GK_WAY_W,
-    parameter BUFS  = `GK_FILL_BUFS
+    parameter BUFS  = 1 << `GK_FILL_BUF_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,6 +34,8 @@ module gk_fill_search #(
     input  wire [     BANKS*WAYS-1:0] slot_busy_sub,
     input  wire [     BANKS*WAYS-1:0] queue_busy_ways,
     input  wire [     BANKS*WAYS-1:0] queue_busy_sub,
+    input  wire [     BANKS*WAYS-1:0] pend_busy_ways,
+    input  wire [     BANKS*WAYS-1:0] pend_busy_sub,
     output wire [     BANKS*WAYS-1:0] fsrch_busy_ways,
     output wire [     BANKS*WAYS-1:0] fsrch_busy_sub
 );
@@ -89,9 +91,11 @@ module gk_fill_search #(
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (fsrch_valid[bank]) begin
           busy_ways_reg[bank*WAYS+:WAYS] <= buf_busy_ways[bank*WAYS+:WAYS] |
-              slot_busy_ways[bank*WAYS+:WAYS] | queue_busy_ways[bank*WAYS+:WAYS];
+              slot_busy_ways[bank*WAYS+:WAYS] | queue_busy_ways[bank*WAYS+:WAYS] |
+              pend_busy_ways[bank*WAYS+:WAYS];
           busy_sub_reg[bank*WAYS+:WAYS] <= buf_busy_sub[bank*WAYS+:WAYS] |
-              slot_busy_sub[bank*WAYS+:WAYS] | queue_busy_sub[bank*WAYS+:WAYS];
+              slot_busy_sub[bank*WAYS+:WAYS] | queue_busy_sub[bank*WAYS+:WAYS] |
+              pend_busy_sub[bank*WAYS+:WAYS];
         end
       end
     end
