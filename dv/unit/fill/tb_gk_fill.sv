@@ -1010,8 +1010,10 @@ module tb_gk_fill;
           automatic int set, way, sub, beat;
           near_decode(longint'(nw_addr), set, way, sub, beat);
           nw_entry_by_buf[w.buf_id] = -1;
+          // A write-around names a way but never writes near memory
           foreach (entry_busy[e])
             if (entry_busy[e] && entry_op[e].op != `GK_FE_NONE && entry_op[e].op != `GK_FE_POISON_READ &&
+                entry_op[e].op != `GK_FE_WRITE_AROUND &&
                 int'(entry_op[e].ssaddr[4+:SET_W]) == set && entry_op[e].way == way &&
                 int'(entry_op[e].ssaddr[3:0]) == sub)
               nw_entry_by_buf[w.buf_id] = e;
