@@ -41,6 +41,8 @@ rtl/fill/gk_fill_issue.v
 rtl/fill/gk_fill_search.v
 rtl/fill/gk_fill_fixup.v
 rtl/fill/gk_fill_engine.v
+rtl/fill/gk_fill_pending.v
+rtl/fill/gk_fill_dslot.v
 rtl/fill/gk_fill_forward.v
 rtl/fill/gk_fill_queue.v
 rtl/fill/gk_fill_reader.v
@@ -52,6 +54,7 @@ rtl/nt/gk_nt_tags.v
 rtl/nt/gk_nt_store.v
 rtl/nt/gk_nt_route.v
 rtl/nt/gk_nt_buffer.v
+rtl/sched/gk_far_regulator.v
 rtl/sched/gk_far_sched.v
 rtl/sched/gk_near_port.v
 rtl/sched/gk_near_sched.v

@@ -10,8 +10,10 @@ module gk_fill_engine #(
     parameter SET_W   = `GK_SET_W,
     parameter WAYS    = `GK_WAYS,
     parameter WAY_W   = `GK_WAY_W,
-    parameter ENTRY_W = `GK_TRK_W,
-    parameter NEAR_AW = `GK_NEAR_AW
+    parameter ENTRY_W  = `GK_TRK_W,
+    parameter NEAR_AW  = `GK_NEAR_AW,
+    parameter NUM_PART = `GK_NUM_PART,
+    parameter ENTRIES  = `GK_TRK
 ) (
     input wire clk,
     input wire rst_n,
@@ -168,6 +170,19 @@ module gk_fill_engine #(
     input  wire                    fix_done,
 
     // ------------------------------------------------------------------------
+    // Far scheduler: work waiting for issue and its grants
+    // ------------------------------------------------------------------------
+    output wire [    NUM_PART-1:0] fq_rd_work,
+    output wire                    fq_rd_room,
+    output wire [    NUM_PART-1:0] fq_wr_work,
+    output wire                    fq_wr_room,
+    output wire [`GK_FILL_BUF_W:0] fq_wr_waiting,
+    output wire                    fq_force,
+    input  wire                    fq_grant_valid,
+    input  wire                    fq_grant_write,
+    input  wire [  `GK_PART_W-1:0] fq_grant_part,
+
+    // ------------------------------------------------------------------------
     // Status
     // ------------------------------------------------------------------------
     output wire [`GK_WB_RECORDS-1:0] wb_live,
@@ -177,8 +192,9 @@ module gk_fill_engine #(
   // ==========================================================================
   // Sizes and codes
   // ==========================================================================
-  localparam BUFS = `GK_FILL_BUFS;
+  localparam DSLOTS = `GK_FILL_BUFS;
   localparam BUF_W = `GK_FILL_BUF_W;
+  localparam BUFS = 1 << BUF_W;
   localparam SLOTS = `GK_WB_RECORDS;
   localparam SLOT_W = `GK_WB_RECORD_W;
   localparam BEATS = `GK_BEATS;
@@ -292,12 +308,12 @@ module gk_fill_engine #(
   wire [          BUFS-1:0] buf_done_pend;
   wire [          BUFS-1:0] buf_rel_pend;
   wire [          BUFS-1:0] buf_fix_pend;
+  wire [          BUFS-1:0] buf_data;
+  wire [    BUFS*BUF_W-1:0] buf_dslot;
+  wire [          BUFS-1:0] data_done;
   wire                      fix_clear;
   wire [         BUF_W-1:0] fix_clear_buf;
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [          BUFS-1:0] freeing;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [     BUFS*OP_W-1:0] buf_op;
   wire [          BUFS-1:0] buf_nt;
   wire [ BUFS*`GK_NT_W-1:0] buf_nt_slot;
@@ -351,78 +367,133 @@ module gk_fill_engine #(
   wire                      pop_any;
   wire [          OP_W-1:0] pop_op;
   wire [       ENTRY_W-1:0] pop_entry;
-  wire [      SSADDR_W-1:0] pop_ssaddr;
   wire [        BEAT_W-1:0] pop_first;
   wire [        BEAT_W-1:0] pop_last;
   wire [               1:0] pop_port;
   wire [         TAG_W-1:0] pop_tag;
-  wire [         WAY_W-1:0] pop_way;
-  wire [        PART_W-1:0] pop_part;
-  wire                      pop_wb;
   wire                      pop_nt;
   wire [      `GK_NT_W-1:0] pop_nt_slot;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                      pop_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [         SLOTS-1:0] pop_dep;
   wire [         BUF_W-1:0] free_low;
   wire                      none_busy;
   wire                      poison_busy;
   wire                      pz_active;
   wire                      pz_finish;
+  wire                      issue_now;
+  wire                      alloc_valid;
+  wire [          OP_W-1:0] alloc_op;
+  wire [       ENTRY_W-1:0] alloc_entry;
+  wire [               1:0] alloc_port;
+  wire [         TAG_W-1:0] alloc_tag;
+  wire [        BEAT_W-1:0] alloc_first;
+  wire [        BEAT_W-1:0] alloc_last;
+  wire [      SSADDR_W-1:0] alloc_ssaddr;
+  wire [         WAY_W-1:0] alloc_way;
+  wire [        PART_W-1:0] alloc_part;
+  wire [        SLOT_W-1:0] alloc_slot;
+  wire                      alloc_link;
+  wire [      `GK_NT_W-1:0] alloc_nt_slot;
+  wire [    BANKS*WAYS-1:0] pend_busy_ways;
+  wire [    BANKS*WAYS-1:0] pend_busy_sub;
+  wire                      pend_idle;
+  wire                      dfree_low_valid;
+  wire [         BUF_W-1:0] dfree_low;
+  wire                      dfree_high_valid;
+  wire [         BUF_W-1:0] rdo_dslot;
+  wire [           BUF_W:0] dfree_count;
 
   gk_fill_pop #(
-      .BANKS  (BANKS),
-      .WAY_W  (WAY_W),
-      .ENTRY_W(ENTRY_W),
-      .BUFS   (BUFS),
-      .BUF_W  (BUF_W),
-      .SLOTS  (SLOTS)
+      .NUM_PART(NUM_PART),
+      .ENTRIES (ENTRIES),
+      .BANKS   (BANKS),
+      .SET_W   (SET_W),
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .ENTRY_W (ENTRY_W),
+      .BUFS    (BUFS),
+      .BUF_W   (BUF_W),
+      .DSLOTS  (DSLOTS),
+      .SLOTS   (SLOTS),
+      .SLOT_W  (SLOT_W)
   ) u_pop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .head_valid     (head_valid),
-      .head_entry     (head_entry),
-      .head_op        (head_op),
-      .head_ssaddr    (head_ssaddr),
-      .head_part      (head_part),
-      .head_port      (head_port),
-      .head_tag       (head_tag),
-      .head_first     (head_first),
-      .head_last      (head_last),
-      .head_way       (head_way),
-      .head_wb_valid  (head_wb_valid),
-      .head_nt_slot   (head_nt_slot),
-      .slot_head_raw  (slot_head_raw),
-      .slot_head_dep  (slot_head_dep),
-      .busy           (buf_busy),
-      .wb             (buf_wb),
-      .slot_free_valid(slot_free_valid),
-      .rdo_take       (rdo_take),
-      .pz_active      (pz_active),
-      .pz_finish      (pz_finish),
-      .poison_busy    (poison_busy),
-      .none_busy      (none_busy),
-      .ntr_ready      (ntr_ready),
-      .pop_bank       (pop_bank),
-      .pop_idx        (pop_idx),
-      .pop_any        (pop_any),
-      .pop_op         (pop_op),
-      .pop_entry      (pop_entry),
-      .pop_ssaddr     (pop_ssaddr),
-      .pop_first      (pop_first),
-      .pop_last       (pop_last),
-      .pop_port       (pop_port),
-      .pop_tag        (pop_tag),
-      .pop_way        (pop_way),
-      .pop_part       (pop_part),
-      .pop_wb         (pop_wb),
-      .pop_nt         (pop_nt),
-      .pop_nt_slot    (pop_nt_slot),
-      .pop_buffer     (pop_buffer),
-      .pop_dep        (pop_dep),
-      .slot_alloc     (slot_alloc),
-      .free_low       (free_low),
-      .rdo_buf_valid  (rdo_buf_valid),
-      .rdo_buf        (rdo_buf)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .head_valid      (head_valid),
+      .head_entry      (head_entry),
+      .head_op         (head_op),
+      .head_ssaddr     (head_ssaddr),
+      .head_part       (head_part),
+      .head_port       (head_port),
+      .head_tag        (head_tag),
+      .head_first      (head_first),
+      .head_last       (head_last),
+      .head_way        (head_way),
+      .head_wb_valid   (head_wb_valid),
+      .head_nt_slot    (head_nt_slot),
+      .slot_head_raw   (slot_head_raw),
+      .slot_head_dep   (slot_head_dep),
+      .busy            (buf_busy),
+      .wb              (buf_wb),
+      .data            (buf_data),
+      .dfree_low_valid (dfree_low_valid),
+      .dfree_low       (dfree_low),
+      .dfree_high_valid(dfree_high_valid),
+      .rdo_dslot       (rdo_dslot),
+      .dfree_count     (dfree_count),
+      .slot_free_valid (slot_free_valid),
+      .slot_alloc_idx  (slot_alloc_idx),
+      .rdo_take        (rdo_take),
+      .pz_active       (pz_active),
+      .pz_finish       (pz_finish),
+      .poison_busy     (poison_busy),
+      .none_busy       (none_busy),
+      .ntr_ready       (ntr_ready),
+      .fq_rd_work      (fq_rd_work),
+      .fq_rd_room      (fq_rd_room),
+      .fq_force        (fq_force),
+      .fq_grant_valid  (fq_grant_valid),
+      .fq_grant_write  (fq_grant_write),
+      .fq_grant_part   (fq_grant_part),
+      .pop_bank        (pop_bank),
+      .pop_idx         (pop_idx),
+      .pop_any         (pop_any),
+      .pop_op          (pop_op),
+      .pop_entry       (pop_entry),
+      .pop_first       (pop_first),
+      .pop_last        (pop_last),
+      .pop_port        (pop_port),
+      .pop_tag         (pop_tag),
+      .pop_nt          (pop_nt),
+      .pop_nt_slot     (pop_nt_slot),
+      .pop_buffer      (pop_buffer),
+      .pop_dep         (pop_dep),
+      .slot_alloc      (slot_alloc),
+      .free_low        (free_low),
+      .rdo_buf_valid   (rdo_buf_valid),
+      .rdo_buf         (rdo_buf),
+      .issue_now       (issue_now),
+      .alloc_valid     (alloc_valid),
+      .alloc_op        (alloc_op),
+      .alloc_entry     (alloc_entry),
+      .alloc_port      (alloc_port),
+      .alloc_tag       (alloc_tag),
+      .alloc_first     (alloc_first),
+      .alloc_last      (alloc_last),
+      .alloc_ssaddr    (alloc_ssaddr),
+      .alloc_way       (alloc_way),
+      .alloc_part      (alloc_part),
+      .alloc_slot      (alloc_slot),
+      .alloc_link      (alloc_link),
+      .alloc_nt_slot   (alloc_nt_slot),
+      .srch_set        (fsrch_set),
+      .srch_sub        (fsrch_sub),
+      .pend_busy_ways  (pend_busy_ways),
+      .pend_busy_sub   (pend_busy_sub),
+      .pend_idle       (pend_idle)
   );
 
   // NT read hits are read out of the NT store, which reports them done
@@ -513,7 +584,8 @@ module gk_fill_engine #(
   wire [             JOB_W:0] fwd_jobs;
 
   gk_fill_issue #(
-      .NUM_NP (NUM_NP),
+      .NUM_NP  (NUM_NP),
+      .NUM_PART(NUM_PART),
       .SET_W  (SET_W),
       .WAY_W  (WAY_W),
       .NEAR_AW(NEAR_AW),
@@ -582,7 +654,13 @@ module gk_fill_engine #(
       .fwr_poison    (fwr_poison),
       .fwr_accept    (fwr_accept),
       .fwr_load      (fwr_load),
-      .fwr_pick      (fwr_pick)
+      .fwr_pick      (fwr_pick),
+      .fq_wr_work    (fq_wr_work),
+      .fq_wr_room    (fq_wr_room),
+      .fq_wr_waiting (fq_wr_waiting),
+      .fq_grant_valid(fq_grant_valid),
+      .fq_grant_write(fq_grant_write),
+      .fq_grant_part (fq_grant_part)
   );
 
   // ==========================================================================
@@ -668,7 +746,16 @@ module gk_fill_engine #(
   // ==========================================================================
   // Data store and its readers
   // ==========================================================================
-  wire data_idle;
+  // The store is addressed by data slot, the rest of the engine by entry
+  wire                       data_idle;
+  reg     [NUM_NP*BUF_W-1:0] nrr_dslot;
+  integer                    port;
+
+  always @(*) begin
+    for (port = 0; port < NUM_NP; port = port + 1) begin
+      nrr_dslot[port*BUF_W+:BUF_W] = buf_dslot[nrr_buf[port*BUF_W+:BUF_W]*BUF_W+:BUF_W];
+    end
+  end
 
   gk_fill_data #(
       .NUM_NP(NUM_NP),
@@ -679,27 +766,27 @@ module gk_fill_engine #(
       .rst_n          (rst_n),
       .far_req_valid  (far_req_valid),
       .far_req_beat   (far_req_beat),
-      .far_req_buf    (far_req_buf),
+      .far_req_buf    (buf_dslot[far_req_buf*BUF_W+:BUF_W]),
       .far_req_word   (far_req_word),
       .far_grant      (far_grant),
       .copy_req_valid (copy_req_valid),
       .copy_req_beat  (copy_req_beat),
-      .copy_req_buf   (copy_req_buf),
+      .copy_req_buf   (buf_dslot[copy_req_buf*BUF_W+:BUF_W]),
       .copy_req_word  (copy_req_word),
       .copy_grant     (copy_grant),
       .nrr_valid      (nrr_valid),
       .nrr_ready      (nrr_ready),
-      .nrr_buf        (nrr_buf),
+      .nrr_buf        (nrr_dslot),
       .nrr_beat       (nrr_beat),
       .nrr_data       (nrr_data),
       .nw_push        (nw_accept),
       .nw_push_port   (nw_port),
-      .nw_push_buf    (nw_buf),
+      .nw_push_buf    (buf_dslot[nw_buf*BUF_W+:BUF_W]),
       .nw_push_first  (nw_beat_first),
       .nw_push_last   (nw_beat_last),
       .nwd_jobs       (nwd_jobs),
       .fwr_push       (fwr_accept),
-      .fwr_push_buf   (fwr_buf),
+      .fwr_push_buf   (buf_dslot[fwr_buf*BUF_W+:BUF_W]),
       .fwr_push_poison(fwr_poison),
       .fwr_push_first (fwr_beat_first),
       .fwr_push_last  (fwr_beat_last),
@@ -716,6 +803,43 @@ module gk_fill_engine #(
       .fwd_poison     (fwd_poison),
       .fwd_last       (fwd_last),
       .idle           (data_idle)
+  );
+
+  // ==========================================================================
+  // Data slots
+  // ==========================================================================
+  gk_fill_dslot #(
+      .NUM_NP(NUM_NP),
+      .BUFS  (BUFS),
+      .BUF_W (BUF_W),
+      .DSLOTS(DSLOTS),
+      .JOBS  (JOBS),
+      .JOB_W (JOB_W)
+  ) u_dslot (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .data            (buf_data),
+      .buf_dslot       (buf_dslot),
+      .freeing         (freeing),
+      .alloc_valid     (alloc_valid),
+      .rdo_take        (rdo_take),
+      .nw_accept       (nw_accept),
+      .nw_port         (nw_port),
+      .nw_buf          (nw_buf),
+      .nwd_valid       (nwd_valid),
+      .nwd_ready       (nwd_ready),
+      .nwd_last        (nwd_last),
+      .fwr_accept      (fwr_accept),
+      .fwr_buf         (fwr_buf),
+      .fwd_valid       (fwd_valid),
+      .fwd_ready       (fwd_ready),
+      .fwd_last        (fwd_last),
+      .dfree_low_valid (dfree_low_valid),
+      .dfree_low       (dfree_low),
+      .dfree_high_valid(dfree_high_valid),
+      .rdo_dslot       (rdo_dslot),
+      .dfree_count     (dfree_count),
+      .data_done       (data_done)
   );
 
   // ==========================================================================
@@ -782,24 +906,27 @@ module gk_fill_engine #(
   ) u_table (
       .clk            (clk),
       .rst_n          (rst_n),
-      .pop_buffer     (pop_buffer),
+      .alloc_valid    (alloc_valid),
       .free_low       (free_low),
-      .pop_op         (pop_op),
-      .pop_entry      (pop_entry),
-      .pop_port       (pop_port),
-      .pop_tag        (pop_tag),
-      .pop_first      (pop_first),
-      .pop_last       (pop_last),
-      .pop_ssaddr     (pop_ssaddr),
-      .pop_way        (pop_way),
-      .pop_part       (pop_part),
-      .pop_wb         (pop_wb),
-      .pop_nt_slot    (pop_nt_slot),
-      .slot_alloc_idx (slot_alloc_idx),
+      .dfree_low      (dfree_low),
+      .alloc_op       (alloc_op),
+      .alloc_entry    (alloc_entry),
+      .alloc_port     (alloc_port),
+      .alloc_tag      (alloc_tag),
+      .alloc_first    (alloc_first),
+      .alloc_last     (alloc_last),
+      .alloc_ssaddr   (alloc_ssaddr),
+      .alloc_way      (alloc_way),
+      .alloc_part     (alloc_part),
+      .alloc_slot     (alloc_slot),
+      .alloc_nt_slot  (alloc_nt_slot),
+      .alloc_link     (alloc_link),
       .rdo_take       (rdo_take),
       .rdo_buf        (rdo_buf),
+      .rdo_dslot      (rdo_dslot),
       .rdo_slot       (rdo_slot),
       .rdo_sub        (rdo_sub),
+      .data_done      (data_done),
       .far_req_valid  (far_req_valid),
       .far_grant      (far_grant),
       .far_req_buf    (far_req_buf),
@@ -852,6 +979,7 @@ module gk_fill_engine #(
       .done_pend      (buf_done_pend),
       .rel_pend       (buf_rel_pend),
       .fix_pend       (buf_fix_pend),
+      .data           (buf_data),
       .freeing        (freeing),
       .buf_op         (buf_op),
       .buf_nt         (buf_nt),
@@ -869,6 +997,7 @@ module gk_fill_engine #(
       .buf_need       (buf_need),
       .buf_stored     (buf_stored),
       .buf_poison     (buf_poison),
+      .buf_dslot      (buf_dslot),
       .rdo_done_valid (rdo_done_valid),
       .rdo_done_slot  (rdo_done_slot),
       .rdo_done_sub   (rdo_done_sub),
@@ -905,6 +1034,8 @@ module gk_fill_engine #(
       .slot_busy_sub  (slot_busy_sub),
       .queue_busy_ways(queue_busy_ways),
       .queue_busy_sub (queue_busy_sub),
+      .pend_busy_ways (pend_busy_ways),
+      .pend_busy_sub  (pend_busy_sub),
       .fsrch_busy_ways(fsrch_busy_ways),
       .fsrch_busy_sub (fsrch_busy_sub)
   );
@@ -937,7 +1068,8 @@ module gk_fill_engine #(
   // ==========================================================================
   // Status
   // ==========================================================================
-  assign idle = (&queue_empty) && !(|buf_busy) && slots_idle && !frd_valid &&
+  assign idle = (&queue_empty) && !(|buf_busy) && slots_idle && !frd_valid && pend_idle &&
+      !issue_now &&
       !nw_valid && !fwr_valid && forward_idle && report_idle && data_idle && fixup_idle;
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// gk_fill_table.v : fill buffer state, fields and their updates
+// gk_fill_table.v : fill entry state, fields and their updates
 // ============================================================================
 `include "gk_defs.vh"
 
@@ -8,7 +8,7 @@ module gk_fill_table #(
     parameter SET_W   = `GK_SET_W,
     parameter WAY_W   = `GK_WAY_W,
     parameter ENTRY_W = `GK_TRK_W,
-    parameter BUFS    = `GK_FILL_BUFS,
+    parameter BUFS    = 1 << `GK_FILL_BUF_W,
     parameter BUF_W   = `GK_FILL_BUF_W,
     parameter SLOTS   = `GK_WB_RECORDS,
     parameter SLOT_W  = `GK_WB_RECORD_W
@@ -17,26 +17,29 @@ module gk_fill_table #(
     input wire rst_n,
 
     // ------------------------------------------------------------------------
-    // Allocation by a dispatch or a read-out
+    // Allocation by a dispatch, a far issue or a read-out
     // ------------------------------------------------------------------------
-    input wire                      pop_buffer,
+    input wire                      alloc_valid,
     input wire [         BUF_W-1:0] free_low,
-    input wire [   `GK_FE_OP_W-1:0] pop_op,
-    input wire [       ENTRY_W-1:0] pop_entry,
-    input wire [               1:0] pop_port,
-    input wire [`GK_PORT_TAG_W-1:0] pop_tag,
-    input wire [    `GK_BEAT_W-1:0] pop_first,
-    input wire [    `GK_BEAT_W-1:0] pop_last,
-    input wire [  `GK_SSADDR_W-1:0] pop_ssaddr,
-    input wire [         WAY_W-1:0] pop_way,
-    input wire [    `GK_PART_W-1:0] pop_part,
-    input wire                      pop_wb,
-    input wire [      `GK_NT_W-1:0] pop_nt_slot,
-    input wire [        SLOT_W-1:0] slot_alloc_idx,
+    input wire [         BUF_W-1:0] dfree_low,
+    input wire [   `GK_FE_OP_W-1:0] alloc_op,
+    input wire [       ENTRY_W-1:0] alloc_entry,
+    input wire [               1:0] alloc_port,
+    input wire [`GK_PORT_TAG_W-1:0] alloc_tag,
+    input wire [    `GK_BEAT_W-1:0] alloc_first,
+    input wire [    `GK_BEAT_W-1:0] alloc_last,
+    input wire [  `GK_SSADDR_W-1:0] alloc_ssaddr,
+    input wire [         WAY_W-1:0] alloc_way,
+    input wire [    `GK_PART_W-1:0] alloc_part,
+    input wire [        SLOT_W-1:0] alloc_slot,
+    input wire [      `GK_NT_W-1:0] alloc_nt_slot,
+    input wire                      alloc_link,
     input wire                      rdo_take,
     input wire [         BUF_W-1:0] rdo_buf,
+    input wire [         BUF_W-1:0] rdo_dslot,
     input wire [        SLOT_W-1:0] rdo_slot,
     input wire [     `GK_SUB_W-1:0] rdo_sub,
+    input wire [          BUFS-1:0] data_done,
 
     // ------------------------------------------------------------------------
     // Data arriving and issue progress
@@ -101,6 +104,7 @@ module gk_fill_table #(
     output wire [BUFS-1:0] done_pend,
     output wire [BUFS-1:0] rel_pend,
     output wire [BUFS-1:0] fix_pend,
+    output wire [BUFS-1:0] data,
     output reg  [BUFS-1:0] freeing,
 
     // ------------------------------------------------------------------------
@@ -122,6 +126,7 @@ module gk_fill_table #(
     output wire [     BUFS*`GK_BEATS-1:0] buf_need,
     output wire [     BUFS*`GK_BEATS-1:0] buf_stored,
     output wire [     BUFS*`GK_BEATS-1:0] buf_poison,
+    output wire [         BUFS*BUF_W-1:0] buf_dslot,
 
     // ------------------------------------------------------------------------
     // Record of a finished read-out or far write
@@ -188,7 +193,7 @@ module gk_fill_table #(
     end
   endfunction
 
-  wire    [    OP_W-1:0] pop_base = base_op(pop_op);
+  wire    [    OP_W-1:0] alloc_base = base_op(alloc_op);
 
   integer                buffer;
   integer                port;
@@ -209,21 +214,23 @@ module gk_fill_table #(
   reg     [    BUFS-1:0] done_pend_reg;
   reg     [    BUFS-1:0] rel_pend_reg;
   reg     [    BUFS-1:0] fix_pend_reg;
-  reg     [    OP_W-1:0] op_mem                     [0:BUFS-1];
+  reg     [    BUFS-1:0] data_reg;
+  reg     [    OP_W-1:0] op_mem                         [0:BUFS-1];
   reg     [    BUFS-1:0] nt_reg;
-  reg     [`GK_NT_W-1:0] nt_slot_mem                [0:BUFS-1];
-  reg     [ ENTRY_W-1:0] entry_mem                  [0:BUFS-1];
-  reg     [         1:0] port_mem                   [0:BUFS-1];
-  reg     [   TAG_W-1:0] tag_mem                    [0:BUFS-1];
-  reg     [  BEAT_W-1:0] first_mem                  [0:BUFS-1];
-  reg     [  BEAT_W-1:0] last_mem                   [0:BUFS-1];
-  reg     [SSADDR_W-1:0] ssaddr_mem                 [0:BUFS-1];
-  reg     [   WAY_W-1:0] way_mem                    [0:BUFS-1];
-  reg     [  PART_W-1:0] part_mem                   [0:BUFS-1];
-  reg     [  SLOT_W-1:0] slot_mem                   [0:BUFS-1];
-  reg     [   BEATS-1:0] need_mem                   [0:BUFS-1];
-  reg     [   BEATS-1:0] stored_reg                 [0:BUFS-1];
-  reg     [   BEATS-1:0] poison_reg                 [0:BUFS-1];
+  reg     [`GK_NT_W-1:0] nt_slot_mem                    [0:BUFS-1];
+  reg     [ ENTRY_W-1:0] entry_mem                      [0:BUFS-1];
+  reg     [         1:0] port_mem                       [0:BUFS-1];
+  reg     [   TAG_W-1:0] tag_mem                        [0:BUFS-1];
+  reg     [  BEAT_W-1:0] first_mem                      [0:BUFS-1];
+  reg     [  BEAT_W-1:0] last_mem                       [0:BUFS-1];
+  reg     [SSADDR_W-1:0] ssaddr_mem                     [0:BUFS-1];
+  reg     [   WAY_W-1:0] way_mem                        [0:BUFS-1];
+  reg     [  PART_W-1:0] part_mem                       [0:BUFS-1];
+  reg     [  SLOT_W-1:0] slot_mem                       [0:BUFS-1];
+  reg     [   BEATS-1:0] need_mem                       [0:BUFS-1];
+  reg     [   BEATS-1:0] stored_reg                     [0:BUFS-1];
+  reg     [   BEATS-1:0] poison_reg                     [0:BUFS-1];
+  reg     [   BUF_W-1:0] dslot_mem                      [0:BUFS-1];
 
 
   assign busy       = busy_reg;
@@ -240,6 +247,7 @@ module gk_fill_table #(
   assign rel_pend   = rel_pend_reg;
   assign fix_pend   = fix_pend_reg;
   assign buf_nt     = nt_reg;
+  assign data       = data_reg;
 
   genvar gtable;
   generate
@@ -259,6 +267,7 @@ module gk_fill_table #(
       assign buf_need[gtable*BEATS+:BEATS]          = need_mem[gtable];
       assign buf_stored[gtable*BEATS+:BEATS]        = stored_reg[gtable];
       assign buf_poison[gtable*BEATS+:BEATS]        = poison_reg[gtable];
+      assign buf_dslot[gtable*BUF_W+:BUF_W]         = dslot_mem[gtable];
     end
   endgenerate
 
@@ -347,6 +356,7 @@ module gk_fill_table #(
       rel_pend_reg   <= {BUFS{1'b0}};
       fix_pend_reg   <= {BUFS{1'b0}};
       nt_reg         <= {BUFS{1'b0}};
+      data_reg       <= {BUFS{1'b0}};
       for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
         stored_reg[buffer] <= {BEATS{1'b0}};
         poison_reg[buffer] <= {BEATS{1'b0}};
@@ -422,15 +432,19 @@ module gk_fill_table #(
         if (freeing[buffer]) begin
           busy_reg[buffer] <= 1'b0;
         end
+        if (data_done[buffer] || freeing[buffer]) begin
+          data_reg[buffer] <= 1'b0;
+        end
 
-        // Allocation by a dispatch
-        if (pop_buffer && (free_low == buffer[BUF_W-1:0])) begin
+        // Allocation by a dispatch or a far issue
+        if (alloc_valid && (free_low == buffer[BUF_W-1:0])) begin
           busy_reg[buffer]      <= 1'b1;
+          data_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b0;
-          link_reg[buffer]      <= pop_wb;
-          nt_reg[buffer]        <= pop_op[`GK_FE_NT_BIT];
-          frd_pend_reg[buffer]  <= needs_far(pop_base);
-          copy_pend_reg[buffer] <= !needs_far(pop_base);
+          link_reg[buffer]      <= alloc_link;
+          nt_reg[buffer]        <= alloc_op[`GK_FE_NT_BIT];
+          frd_pend_reg[buffer]  <= needs_far(alloc_base);
+          copy_pend_reg[buffer] <= !needs_far(alloc_base);
           nw_sent_reg[buffer]   <= 1'b0;
           fwr_sent_reg[buffer]  <= 1'b0;
           acked_reg[buffer]     <= 1'b0;
@@ -442,6 +456,7 @@ module gk_fill_table #(
         // Allocation by a read-out
         if (rdo_take && (rdo_buf == buffer[BUF_W-1:0])) begin
           busy_reg[buffer]      <= 1'b1;
+          data_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b1;
           link_reg[buffer]      <= 1'b0;
           nt_reg[buffer]        <= 1'b0;
@@ -459,19 +474,20 @@ module gk_fill_table #(
   end
 
   always @(posedge clk) begin
-    if (pop_buffer) begin
-      op_mem[free_low]      <= pop_base;
-      nt_slot_mem[free_low] <= pop_nt_slot;
-      entry_mem[free_low]   <= pop_entry;
-      port_mem[free_low]    <= pop_port;
-      tag_mem[free_low]     <= pop_tag;
-      first_mem[free_low]   <= pop_first;
-      last_mem[free_low]    <= pop_last;
-      ssaddr_mem[free_low]  <= pop_ssaddr;
-      way_mem[free_low]     <= pop_way;
-      part_mem[free_low]    <= pop_part;
-      slot_mem[free_low]    <= slot_alloc_idx;
-      need_mem[free_low]    <= needs_far(pop_base) ? ALL_BEATS : beat_range(pop_first, pop_last);
+    if (alloc_valid) begin
+      op_mem[free_low] <= alloc_base;
+      nt_slot_mem[free_low] <= alloc_nt_slot;
+      entry_mem[free_low] <= alloc_entry;
+      port_mem[free_low] <= alloc_port;
+      tag_mem[free_low] <= alloc_tag;
+      first_mem[free_low] <= alloc_first;
+      last_mem[free_low] <= alloc_last;
+      ssaddr_mem[free_low] <= alloc_ssaddr;
+      way_mem[free_low] <= alloc_way;
+      part_mem[free_low] <= alloc_part;
+      slot_mem[free_low] <= alloc_slot;
+      need_mem[free_low] <= needs_far(alloc_base) ? ALL_BEATS : beat_range(alloc_first, alloc_last);
+      dslot_mem[free_low] <= dfree_low;
     end
     if (rdo_take) begin
       op_mem[rdo_buf]     <= `GK_FE_NONE;
@@ -479,6 +495,7 @@ module gk_fill_table #(
       slot_mem[rdo_buf]   <= rdo_slot;
       need_mem[rdo_buf]   <= ALL_BEATS;
       port_mem[rdo_buf]   <= 2'd0;
+      dslot_mem[rdo_buf]  <= rdo_dslot;
     end
   end
 
