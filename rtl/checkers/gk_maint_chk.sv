@@ -51,8 +51,11 @@ module gk_maint_chk #(
   // ==========================================================================
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_hold
     a_req_held :
-    assert property (mreq_valid[bank] && !mreq_ready[bank] |=> mreq_valid[bank] &&
-                     $stable(mreq_set[bank*SET_W+:SET_W]) && $stable(mreq_way[bank*WAY_W+:WAY_W]));
+    assert property (mreq_valid[bank] && !mreq_ready[bank] |=> mreq_valid[bank] && $stable(
+        mreq_set[bank*SET_W+:SET_W]
+    ) && $stable(
+        mreq_way[bank*WAY_W+:WAY_W]
+    ));
     a_req_bank :
     assert property (mreq_valid[bank] |-> mreq_set[bank*SET_W+:2] == 2'(bank));
   end
@@ -60,7 +63,7 @@ module gk_maint_chk #(
   // ==========================================================================
   // Every (set, way) visited exactly once, done once per start
   // ==========================================================================
-  bit visited [VISITS];
+  bit visited[VISITS];
   int visit_count;
   int nt_visits;
   int starts;
@@ -88,14 +91,23 @@ module gk_maint_chk #(
           else $error("maintenance: NT buffer visit answered by bank %0d", bank);
           nt_next++;
         end else if (mrsp_valid[bank] && !mrsp_retry[bank]) begin
-          automatic int unsigned index = (int'(mrsp_set[bank*SET_W+:SET_W]) << WAY_W) +
-              int'(mrsp_way[bank*WAY_W+:WAY_W]);
+          automatic
+          int unsigned
+          index = (int'(mrsp_set[bank*SET_W+:SET_W]) << WAY_W) + int'(mrsp_way[bank*WAY_W+:WAY_W]);
           assert (mt_busy)
-          else $error("maintenance: visit of set %0d way %0d while idle",
-                      mrsp_set[bank*SET_W+:SET_W], mrsp_way[bank*WAY_W+:WAY_W]);
+          else
+            $error(
+                "maintenance: visit of set %0d way %0d while idle",
+                mrsp_set[bank*SET_W+:SET_W],
+                mrsp_way[bank*WAY_W+:WAY_W]
+            );
           assert (!visited[index])
-          else $error("maintenance: set %0d way %0d visited twice",
-                      mrsp_set[bank*SET_W+:SET_W], mrsp_way[bank*WAY_W+:WAY_W]);
+          else
+            $error(
+                "maintenance: set %0d way %0d visited twice",
+                mrsp_set[bank*SET_W+:SET_W],
+                mrsp_way[bank*WAY_W+:WAY_W]
+            );
           visited[index] <= 1'b1;
           count_next++;
         end
@@ -110,7 +122,7 @@ module gk_maint_chk #(
         dones <= dones + 1;
       end
       visit_count <= count_next;
-      nt_visits <= nt_next;
+      nt_visits   <= nt_next;
     end
   end
 

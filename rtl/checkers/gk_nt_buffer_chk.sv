@@ -6,23 +6,23 @@ module gk_nt_buffer_chk #(
     parameter int ENTRIES = 64,
     parameter int SLOT_W  = 6
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [        BANKS-1:0] fill_grant,
-    input logic [       SLOT_W-1:0] grant_slot,
-    input logic [        BANKS-1:0] take_valid,
-    input logic [ BANKS*SLOT_W-1:0] t5_slot,
-    input logic [      ENTRIES-1:0] valid_reg,
-    input logic [      ENTRIES-1:0] dirty_reg,
-    input logic [      ENTRIES-1:0] poison_reg,
-    input logic [      ENTRIES-1:0] pin_reg,
-    input logic [      ENTRIES-1:0] leave_reg,
-    input logic                     merge_valid,
-    input logic [     SLOT_W+1:0]   merge_row,
-    input logic                     read_out_start,
-    input logic [       SLOT_W-1:0] read_out_slot,
-    input logic                     read_hit_start,
-    input logic [       SLOT_W-1:0] read_hit_slot
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [       BANKS-1:0] fill_grant,
+    input logic [      SLOT_W-1:0] grant_slot,
+    input logic [       BANKS-1:0] take_valid,
+    input logic [BANKS*SLOT_W-1:0] t5_slot,
+    input logic [     ENTRIES-1:0] valid_reg,
+    input logic [     ENTRIES-1:0] dirty_reg,
+    input logic [     ENTRIES-1:0] poison_reg,
+    input logic [     ENTRIES-1:0] pin_reg,
+    input logic [     ENTRIES-1:0] leave_reg,
+    input logic                    merge_valid,
+    input logic [      SLOT_W+1:0] merge_row,
+    input logic                    read_out_start,
+    input logic [      SLOT_W-1:0] read_out_slot,
+    input logic                    read_hit_start,
+    input logic [      SLOT_W-1:0] read_hit_slot
 );
 
   default clocking @(posedge clk);
@@ -64,8 +64,11 @@ module gk_nt_buffer_chk #(
   // A slot is written only by the access that pinned it, and never while a
   // read-out of it is pending (design review L3)
   assert property (merge_valid |-> pin_reg[merge_row[SLOT_W+1:2]] && !leave_reg[merge_row[SLOT_W+1:2]])
-  else $error("NT buffer: slot %0d written while unpinned or with a read-out pending",
-              merge_row[SLOT_W+1:2]);
+  else
+    $error(
+        "NT buffer: slot %0d written while unpinned or with a read-out pending",
+        merge_row[SLOT_W+1:2]
+    );
 
   assert property (read_out_start |-> leave_reg[read_out_slot])
   else $error("NT buffer: read-out of slot %0d that is not leaving", read_out_slot);
