@@ -24,7 +24,7 @@ endif
 # ----------------------------------------------------------------------------
 # Unit tests that run in CI
 # ----------------------------------------------------------------------------
-UNIT_TESTS  := lib regs port tracker tag fill model
+UNIT_TESTS  := lib regs port tracker tag fill far model
 
 .PHONY: all ci lint format-check test elab model formal mutants synth pnr area clean test-top unit-model
 

@@ -164,6 +164,51 @@ module tb_gk_fill;
   logic [`GK_SSADDR_W-1:0]               fix_ssaddr;
   logic [WAY_W-1:0]                      fix_way;
   logic                                  fix_done;
+  logic [`GK_NUM_PART-1:0]               fq_rd_work;
+  logic                                  fq_rd_room;
+  logic [`GK_NUM_PART-1:0]               fq_wr_work;
+  logic                                  fq_wr_room;
+  logic [BUF_W:0]                        fq_wr_waiting;
+  logic                                  fq_force;
+  logic                                  fq_grant_valid;
+  logic                                  fq_grant_write;
+  logic [`GK_PART_W-1:0]                 fq_grant_part;
+
+  // Far issue grants: a random partition with work, in a random direction,
+  // in about grant_pct of the cycles
+  int grant_pct = 80;
+  always_comb begin
+    automatic int pick_rd = -1;
+    automatic int pick_wr = -1;
+    automatic int start = int'(grant_seed % `GK_NUM_PART);
+    for (int step = 0; step < `GK_NUM_PART; step++) begin
+      automatic int part = (start + step) % `GK_NUM_PART;
+      if (pick_rd < 0 && fq_rd_work[part]) pick_rd = part;
+      if (pick_wr < 0 && fq_wr_work[part]) pick_wr = part;
+    end
+    fq_grant_valid = 1'b0;
+    fq_grant_write = 1'b0;
+    fq_grant_part  = '0;
+    if (grant_on) begin
+      if (pick_wr >= 0 && fq_wr_room && (grant_write_first || pick_rd < 0 || !fq_rd_room)) begin
+        fq_grant_valid = 1'b1;
+        fq_grant_write = 1'b1;
+        fq_grant_part  = `GK_PART_W'(pick_wr);
+      end else if (pick_rd >= 0 && fq_rd_room) begin
+        fq_grant_valid = 1'b1;
+        fq_grant_part  = `GK_PART_W'(pick_rd);
+      end
+    end
+  end
+
+  int unsigned grant_seed;
+  bit          grant_on;
+  bit          grant_write_first;
+  always @(posedge clk) begin
+    grant_seed        <= $urandom;
+    grant_on          <= ($urandom_range(99, 0) < grant_pct);
+    grant_write_first <= $urandom_range(1, 0);
+  end
 
   gk_fill_engine u_dut (
       .clk             (clk),
@@ -266,6 +311,15 @@ module tb_gk_fill;
       .fix_ssaddr      (fix_ssaddr),
       .fix_way         (fix_way),
       .fix_done        (fix_done),
+      .fq_rd_work      (fq_rd_work),
+      .fq_rd_room      (fq_rd_room),
+      .fq_wr_work      (fq_wr_work),
+      .fq_wr_room      (fq_wr_room),
+      .fq_wr_waiting   (fq_wr_waiting),
+      .fq_force        (fq_force),
+      .fq_grant_valid  (fq_grant_valid),
+      .fq_grant_write  (fq_grant_write),
+      .fq_grant_part   (fq_grant_part),
       .idle            (idle)
   );
 
@@ -407,6 +461,8 @@ module tb_gk_fill;
   // Far writes still expected, by sub-sector address
   int     exp_fw       [ssaddr_t];
   int     exp_fw_part  [ssaddr_t][$];
+  // Kind of each expected far write of an address, in dispatch order
+  bit     exp_fw_around[ssaddr_t][$];
   bit     exp_fw_pois  [ssaddr_t][$];
 
   // Far read error and poison seen for a subsector being filled
@@ -439,7 +495,7 @@ module tb_gk_fill;
       if ($countones(u_dut.u_slots.live_reg) > max_slots) max_slots = $countones(u_dut.u_slots.live_reg);
       for (int b = 0; b < BANKS; b++)
         if (u_dut.head_valid[b] && u_dut.u_pop.check_reg[b] && u_dut.u_pop.raw_reg[b]) raw_holds++;
-      for (int index = 0; index < `GK_FILL_BUFS; index++) begin
+      for (int index = 0; index < (1 << BUF_W); index++) begin
         if (u_dut.u_table.busy_reg[index] && u_dut.u_table.wb_reg[index] && !u_dut.u_table.fwr_sent_reg[index] &&
             u_dut.u_table.stored_reg[index] == 4'hF && !u_dut.slot_dep_clear[u_dut.u_table.slot_mem[index]]) waw_holds++;
         if (u_dut.u_table.busy_reg[index] && !u_dut.u_table.wb_reg[index] && u_dut.u_table.link_reg[index] &&
@@ -447,6 +503,22 @@ module tb_gk_fill;
       end
     end
   end
+  // The engine must not report idle while a dispatched entry is open; a
+  // dispatch reaches the queue one cycle after it is presented. Entries
+  // still waiting in the testbench's bank queues are not dispatched yet.
+  int idle_open = 0;
+  always @(posedge clk) begin
+    automatic int open_now = 0;
+    if (rst_n) begin
+      foreach (entry_busy[e]) if (entry_busy[e]) open_now++;
+      for (int b = 0; b < BANKS; b++) open_now -= pending[b].size();
+      idle_open = (idle && open_now > 0 && !(|fe_valid)) ? idle_open + 1 : 0;
+      if (idle_open == 2) fail($sformatf("idle with %0d entries open", open_now));
+    end else begin
+      idle_open = 0;
+    end
+  end
+
   int far_writes = 0;
   int far_reads  = 0;
   int readouts   = 0;
@@ -502,6 +574,7 @@ module tb_gk_fill;
           exp_fw[wss]++;
           exp_fw_pois[wss].push_back(d.wb_poison[s]);
           exp_fw_part[wss].push_back(d.wb_part);
+          exp_fw_around[wss].push_back(1'b0);
           busy_add(set, d.way, s, 1);
         end
       end
@@ -554,6 +627,7 @@ module tb_gk_fill;
         exp_fw[d.ssaddr]++;
         exp_fw_pois[d.ssaddr].push_back(1'b0);
         exp_fw_part[d.ssaddr].push_back(d.part);
+        exp_fw_around[d.ssaddr].push_back(1'b1);
         around_key[d.ssaddr].push_back(key);
         around_first[d.ssaddr].push_back(d.first);
         around_last[d.ssaddr].push_back(d.last);
@@ -818,7 +892,8 @@ module tb_gk_fill;
               if (entry_op[e].op == `GK_FE_WRITE_FILL && far_err_seen.exists(entry_op[e].ssaddr) &&
                   far_err_seen[entry_op[e].ssaddr]) exp_resp = `GK_RESP_SLVERR;
               if (entry_nerr.exists(e) && entry_nerr[e]) exp_resp = `GK_RESP_SLVERR;
-              if (wdone_resp[p*2+:2] !== exp_resp) fail($sformatf("wdone port %0d tag %0d resp %0d expected %0d", p, key % 256, wdone_resp[p*2+:2], exp_resp));
+              if (wdone_resp[p*2+:2] !== exp_resp) fail($sformatf("wdone port %0d tag %0d resp %0d expected %0d (op %0d, %h)", p, key % 256,
+                                               wdone_resp[p*2+:2], exp_resp, entry_op[e].op, entry_op[e].ssaddr));
               entry_wdone[e] = 1;
               found = 1;
             end
@@ -935,8 +1010,10 @@ module tb_gk_fill;
           automatic int set, way, sub, beat;
           near_decode(longint'(nw_addr), set, way, sub, beat);
           nw_entry_by_buf[w.buf_id] = -1;
+          // A write-around names a way but never writes near memory
           foreach (entry_busy[e])
             if (entry_busy[e] && entry_op[e].op != `GK_FE_NONE && entry_op[e].op != `GK_FE_POISON_READ &&
+                entry_op[e].op != `GK_FE_WRITE_AROUND &&
                 int'(entry_op[e].ssaddr[4+:SET_W]) == set && entry_op[e].way == way &&
                 int'(entry_op[e].ssaddr[3:0]) == sub)
               nw_entry_by_buf[w.buf_id] = e;
@@ -1147,7 +1224,10 @@ module tb_gk_fill;
         w.rdo_err = 4'b0;
         w.first = int'(fwr_beat_first);
         w.last = int'(fwr_beat_last);
-        w.around = around_key.exists(fwr_ssaddr) && around_key[fwr_ssaddr].size() > 0;
+        // A write-around dispatched while a write-back of its subsector is
+        // live waits for it, so the kind comes from the dispatch order.
+        w.around = exp_fw_around.exists(fwr_ssaddr) && exp_fw_around[fwr_ssaddr].size() > 0 &&
+            exp_fw_around[fwr_ssaddr].pop_front();
         w.key = 0;
         if (w.around) begin
           automatic int exp_first = around_first[fwr_ssaddr].pop_front();
@@ -1429,6 +1509,7 @@ module tb_gk_fill;
     exp_rd_ss.delete();
     exp_fw.delete();
     exp_fw_part.delete();
+    exp_fw_around.delete();
     exp_fw_pois.delete();
     far_err_seen.delete();
     far_pois_seen.delete();
