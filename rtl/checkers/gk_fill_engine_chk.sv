@@ -12,77 +12,77 @@ module gk_fill_engine_chk #(
     parameter int LIMIT   = 40,
     parameter int CREDITS = 4
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Dispatch, credits and completion
-    input logic [           BANKS-1:0] fe_valid,
-    input logic [   BANKS*ENTRY_W-1:0] fe_entry,
-    input logic [           BANKS-1:0] fe_credit,
-    input logic                        done_valid,
-    input logic [         ENTRY_W-1:0] done_entry,
+    input logic [        BANKS-1:0] fe_valid,
+    input logic [BANKS*ENTRY_W-1:0] fe_entry,
+    input logic [        BANKS-1:0] fe_credit,
+    input logic                     done_valid,
+    input logic [      ENTRY_W-1:0] done_entry,
 
     // Buffer table
-    input logic [            BUFS-1:0] busy_reg,
-    input logic [            BUFS-1:0] wb_reg,
-    input logic [            BUFS-1:0] frd_pend_reg,
-    input logic [            BUFS-1:0] nw_sent_reg,
-    input logic [            BUFS-1:0] fwr_sent_reg,
-    input logic [            BUFS-1:0] acked_reg,
-    input logic [            BUFS-1:0] freeing,
-    input logic [            BUFS-1:0] data_reg,
-    input logic                        pop_buffer,
-    input logic                        issue_now,
-    input logic [           BUF_W-1:0] free_low,
-    input logic                        rdo_take,
-    input logic [           BUF_W-1:0] rdo_buf,
+    input logic [ BUFS-1:0] busy_reg,
+    input logic [ BUFS-1:0] wb_reg,
+    input logic [ BUFS-1:0] frd_pend_reg,
+    input logic [ BUFS-1:0] nw_sent_reg,
+    input logic [ BUFS-1:0] fwr_sent_reg,
+    input logic [ BUFS-1:0] acked_reg,
+    input logic [ BUFS-1:0] freeing,
+    input logic [ BUFS-1:0] data_reg,
+    input logic             pop_buffer,
+    input logic             issue_now,
+    input logic [BUF_W-1:0] free_low,
+    input logic             rdo_take,
+    input logic [BUF_W-1:0] rdo_buf,
 
     // Responses naming buffers
-    input logic [          NUM_NP-1:0] nb_valid,
-    input logic [    NUM_NP*BUF_W-1:0] nb_buf,
-    input logic                        fb_valid,
-    input logic [           BUF_W-1:0] fb_buf,
-    input logic                        frr_valid,
-    input logic                        frr_ready,
-    input logic [           BUF_W-1:0] frr_buf,
-    input logic [          NUM_NP-1:0] nrr_valid,
-    input logic [    NUM_NP*BUF_W-1:0] nrr_buf,
+    input logic [      NUM_NP-1:0] nb_valid,
+    input logic [NUM_NP*BUF_W-1:0] nb_buf,
+    input logic                    fb_valid,
+    input logic [       BUF_W-1:0] fb_buf,
+    input logic                    frr_valid,
+    input logic                    frr_ready,
+    input logic [       BUF_W-1:0] frr_buf,
+    input logic [      NUM_NP-1:0] nrr_valid,
+    input logic [NUM_NP*BUF_W-1:0] nrr_buf,
 
     // Streams
-    input logic                        frd_valid,
-    input logic                        frd_ready,
-    input logic [           BUF_W-1:0] frd_buf,
-    input logic [                39:0] frd_ssaddr,
-    input logic [                 1:0] frd_beat,
-    input logic                        fwr_valid,
-    input logic                        fwr_ready,
-    input logic [           BUF_W-1:0] fwr_buf,
-    input logic [                39:0] fwr_ssaddr,
-    input logic                        fwd_valid,
-    input logic                        fwd_ready,
-    input logic [               511:0] fwd_data,
-    input logic                        fwd_poison,
-    input logic                        fwd_last,
-    input logic                        nw_valid,
-    input logic                        nw_ready,
-    input logic [         NEAR_AW-1:0] nw_addr,
-    input logic [           BUF_W-1:0] nw_buf,
-    input logic                        nrd_valid,
-    input logic                        nrd_ready,
-    input logic [         NEAR_AW-1:0] nrd_addr,
-    input logic [           BUF_W-1:0] nrd_buf,
-    input logic [          NUM_NP-1:0] nwd_valid,
-    input logic [          NUM_NP-1:0] nwd_ready,
-    input logic [      NUM_NP*512-1:0] nwd_data,
-    input logic [       NUM_NP*64-1:0] nwd_strb,
-    input logic [          NUM_NP-1:0] nwd_last,
-    input logic [          NUM_SP-1:0] rd_valid,
-    input logic [          NUM_SP-1:0] rd_ready,
-    input logic [        NUM_SP*7-1:0] rd_tag,
-    input logic [        NUM_SP*2-1:0] rd_beat,
-    input logic [      NUM_SP*512-1:0] rd_data,
-    input logic [          NUM_SP-1:0] rd_poison,
-    input logic [        NUM_SP*2-1:0] rd_resp
+    input logic                  frd_valid,
+    input logic                  frd_ready,
+    input logic [     BUF_W-1:0] frd_buf,
+    input logic [          39:0] frd_ssaddr,
+    input logic [           1:0] frd_beat,
+    input logic                  fwr_valid,
+    input logic                  fwr_ready,
+    input logic [     BUF_W-1:0] fwr_buf,
+    input logic [          39:0] fwr_ssaddr,
+    input logic                  fwd_valid,
+    input logic                  fwd_ready,
+    input logic [         511:0] fwd_data,
+    input logic                  fwd_poison,
+    input logic                  fwd_last,
+    input logic                  nw_valid,
+    input logic                  nw_ready,
+    input logic [   NEAR_AW-1:0] nw_addr,
+    input logic [     BUF_W-1:0] nw_buf,
+    input logic                  nrd_valid,
+    input logic                  nrd_ready,
+    input logic [   NEAR_AW-1:0] nrd_addr,
+    input logic [     BUF_W-1:0] nrd_buf,
+    input logic [    NUM_NP-1:0] nwd_valid,
+    input logic [    NUM_NP-1:0] nwd_ready,
+    input logic [NUM_NP*512-1:0] nwd_data,
+    input logic [ NUM_NP*64-1:0] nwd_strb,
+    input logic [    NUM_NP-1:0] nwd_last,
+    input logic [    NUM_SP-1:0] rd_valid,
+    input logic [    NUM_SP-1:0] rd_ready,
+    input logic [  NUM_SP*7-1:0] rd_tag,
+    input logic [  NUM_SP*2-1:0] rd_beat,
+    input logic [NUM_SP*512-1:0] rd_data,
+    input logic [    NUM_SP-1:0] rd_poison,
+    input logic [  NUM_SP*2-1:0] rd_resp
 );
 
   // ==========================================================================
@@ -94,7 +94,7 @@ module gk_fill_engine_chk #(
     fills_held   = 0;
     buffers_held = 0;
     for (int index = 0; index < BUFS; index++) begin
-      fills_held   += int'(data_reg[index] && !wb_reg[index]);
+      fills_held += int'(data_reg[index] && !wb_reg[index]);
       buffers_held += int'(busy_reg[index]);
     end
   end
@@ -156,8 +156,13 @@ module gk_fill_engine_chk #(
       a_nwd_held :
       assert property (@(posedge clk) rst_n && nwd_valid[near_port] && !nwd_ready[near_port] ##1 rst_n
                        |-> nwd_valid[near_port] &&
-                           $stable(nwd_data[near_port*512+:512]) &&
-                           $stable(nwd_strb[near_port*64+:64]) && $stable(nwd_last[near_port]));
+                           $stable(
+          nwd_data[near_port*512+:512]
+      ) && $stable(
+          nwd_strb[near_port*64+:64]
+      ) && $stable(
+          nwd_last[near_port]
+      ));
     end
   endgenerate
 
@@ -168,7 +173,7 @@ module gk_fill_engine_chk #(
   // have several write-back dispatches open at once
   localparam int MAINT_FIRST = (1 << ENTRY_W) - 2;
 
-  int credits [BANKS];
+  int credits[BANKS];
   int maint_open;
   logic [(1<<ENTRY_W)-1:0] open_entry;
   always_ff @(posedge clk) begin
@@ -212,23 +217,46 @@ module gk_fill_engine_chk #(
   // ==========================================================================
   a_frd_held :
   assert property (@(posedge clk) rst_n && frd_valid && !frd_ready ##1 rst_n
-                   |-> frd_valid && $stable(frd_buf) && $stable(frd_ssaddr) && $stable(frd_beat));
+                   |-> frd_valid && $stable(
+      frd_buf
+  ) && $stable(
+      frd_ssaddr
+  ) && $stable(
+      frd_beat
+  ));
 
   a_fwr_held :
   assert property (@(posedge clk) rst_n && fwr_valid && !fwr_ready ##1 rst_n
-                   |-> fwr_valid && $stable(fwr_buf) && $stable(fwr_ssaddr));
+                   |-> fwr_valid && $stable(
+      fwr_buf
+  ) && $stable(
+      fwr_ssaddr
+  ));
 
   a_fwd_held :
   assert property (@(posedge clk) rst_n && fwd_valid && !fwd_ready ##1 rst_n
-                   |-> fwd_valid && $stable(fwd_data) && $stable(fwd_poison) && $stable(fwd_last));
+                   |-> fwd_valid && $stable(
+      fwd_data
+  ) && $stable(
+      fwd_poison
+  ) && $stable(
+      fwd_last
+  ));
 
   a_nw_held :
-  assert property (@(posedge clk) rst_n && nw_valid && !nw_ready ##1 rst_n
-                   |-> nw_valid && $stable(nw_addr) && $stable(nw_buf));
+  assert property (@(posedge clk) rst_n && nw_valid && !nw_ready ##1 rst_n |-> nw_valid && $stable(
+      nw_addr
+  ) && $stable(
+      nw_buf
+  ));
 
   a_nrd_held :
   assert property (@(posedge clk) rst_n && nrd_valid && !nrd_ready ##1 rst_n
-                   |-> nrd_valid && $stable(nrd_addr) && $stable(nrd_buf));
+                   |-> nrd_valid && $stable(
+      nrd_addr
+  ) && $stable(
+      nrd_buf
+  ));
 
   genvar slave_port;
   generate
@@ -236,9 +264,17 @@ module gk_fill_engine_chk #(
       a_rd_held :
       assert property (@(posedge clk) rst_n && rd_valid[slave_port] && !rd_ready[slave_port] ##1 rst_n
                        |-> rd_valid[slave_port] &&
-                           $stable(rd_tag[slave_port*7+:7]) && $stable(rd_beat[slave_port*2+:2]) &&
-                           $stable(rd_data[slave_port*512+:512]) && $stable(rd_poison[slave_port]) &&
-                           $stable(rd_resp[slave_port*2+:2]));
+                           $stable(
+          rd_tag[slave_port*7+:7]
+      ) && $stable(
+          rd_beat[slave_port*2+:2]
+      ) && $stable(
+          rd_data[slave_port*512+:512]
+      ) && $stable(
+          rd_poison[slave_port]
+      ) && $stable(
+          rd_resp[slave_port*2+:2]
+      ));
     end
   endgenerate
 

@@ -50,8 +50,11 @@ module gk_maint_chk #(
   // ==========================================================================
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_hold
     a_req_held :
-    assert property (mreq_valid[bank] && !mreq_ready[bank] |=> mreq_valid[bank] &&
-                     $stable(mreq_set[bank*SET_W+:SET_W]) && $stable(mreq_way[bank*WAY_W+:WAY_W]));
+    assert property (mreq_valid[bank] && !mreq_ready[bank] |=> mreq_valid[bank] && $stable(
+        mreq_set[bank*SET_W+:SET_W]
+    ) && $stable(
+        mreq_way[bank*WAY_W+:WAY_W]
+    ));
     a_req_bank :
     assert property (mreq_valid[bank] |-> mreq_set[bank*SET_W+:2] == 2'(bank));
   end
@@ -59,7 +62,7 @@ module gk_maint_chk #(
   // ==========================================================================
   // Every (set, way) visited exactly once, done once per start
   // ==========================================================================
-  bit visited [VISITS];
+  bit visited[VISITS];
   int visit_count;
   int starts;
   int dones;
@@ -78,14 +81,23 @@ module gk_maint_chk #(
       end
       for (int bank = 0; bank < BANKS; bank++) begin
         if (mrsp_valid[bank] && !mrsp_retry[bank]) begin
-          automatic int unsigned index = (int'(mrsp_set[bank*SET_W+:SET_W]) << WAY_W) +
-              int'(mrsp_way[bank*WAY_W+:WAY_W]);
+          automatic
+          int unsigned
+          index = (int'(mrsp_set[bank*SET_W+:SET_W]) << WAY_W) + int'(mrsp_way[bank*WAY_W+:WAY_W]);
           assert (mt_busy)
-          else $error("maintenance: visit of set %0d way %0d while idle",
-                      mrsp_set[bank*SET_W+:SET_W], mrsp_way[bank*WAY_W+:WAY_W]);
+          else
+            $error(
+                "maintenance: visit of set %0d way %0d while idle",
+                mrsp_set[bank*SET_W+:SET_W],
+                mrsp_way[bank*WAY_W+:WAY_W]
+            );
           assert (!visited[index])
-          else $error("maintenance: set %0d way %0d visited twice",
-                      mrsp_set[bank*SET_W+:SET_W], mrsp_way[bank*WAY_W+:WAY_W]);
+          else
+            $error(
+                "maintenance: set %0d way %0d visited twice",
+                mrsp_set[bank*SET_W+:SET_W],
+                mrsp_way[bank*WAY_W+:WAY_W]
+            );
           visited[index] <= 1'b1;
           count_next++;
         end

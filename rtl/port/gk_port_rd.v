@@ -4,589 +4,590 @@
 `include "gk_defs.vh"
 
 module gk_port_rd #(
-    parameter NUM_PART  = `GK_NUM_PART
+    parameter NUM_PART = `GK_NUM_PART
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             init_busy,
+    input wire clk,
+    input wire rst_n,
+    input wire init_busy,
 
     // ------------------------------------------------------------------------
     // AXI4 AR and R
     // ------------------------------------------------------------------------
-    input  wire                             s_arvalid,
-    output wire                             s_arready,
-    input  wire [`GK_ID_W-1:0]              s_arid,
-    input  wire [`GK_ADDR_W-1:0]            s_araddr,
-    input  wire [7:0]                       s_arlen,
-    input  wire [2:0]                       s_arsize,
-    input  wire [1:0]                       s_arburst,
-    input  wire [`GK_PART_W-1:0]            s_aruser,
-    output wire                             s_rvalid,
-    input  wire                             s_rready,
-    output wire [`GK_ID_W-1:0]              s_rid,
-    output wire [`GK_SP_DATA_W-1:0]         s_rdata,
-    output wire [1:0]                       s_rresp,
-    output wire                             s_rlast,
-    output wire                             s_ruser,
+    input  wire                     s_arvalid,
+    output wire                     s_arready,
+    input  wire [     `GK_ID_W-1:0] s_arid,
+    input  wire [   `GK_ADDR_W-1:0] s_araddr,
+    input  wire [              7:0] s_arlen,
+    input  wire [              2:0] s_arsize,
+    input  wire [              1:0] s_arburst,
+    input  wire [   `GK_PART_W-1:0] s_aruser,
+    output wire                     s_rvalid,
+    input  wire                     s_rready,
+    output wire [     `GK_ID_W-1:0] s_rid,
+    output wire [`GK_SP_DATA_W-1:0] s_rdata,
+    output wire [              1:0] s_rresp,
+    output wire                     s_rlast,
+    output wire                     s_ruser,
 
     // ------------------------------------------------------------------------
     // Configuration and tracker status
     // ------------------------------------------------------------------------
     input  wire [NUM_PART*`GK_WEIGHT_W-1:0] cfg_weight,
-    input  wire [NUM_PART-1:0]              port_ok,
-    output wire [NUM_PART-1:0]              want,
+    input  wire [             NUM_PART-1:0] port_ok,
+    output wire [             NUM_PART-1:0] want,
 
     // ------------------------------------------------------------------------
     // Sub-request candidate
     // ------------------------------------------------------------------------
-    output wire                             cand_valid,
-    input  wire                             cand_take,
-    output wire [`GK_SSADDR_W-1:0]          cand_ssaddr,
-    output wire [`GK_PART_W-1:0]            cand_part,
-    output wire [`GK_PORT_TAG_W-1:0]        cand_tag,
-    output wire [`GK_BEAT_W-1:0]            cand_beat_first,
-    output wire [`GK_BEAT_W-1:0]            cand_beat_last,
+    output wire                      cand_valid,
+    input  wire                      cand_take,
+    output wire [  `GK_SSADDR_W-1:0] cand_ssaddr,
+    output wire [    `GK_PART_W-1:0] cand_part,
+    output wire [`GK_PORT_TAG_W-1:0] cand_tag,
+    output wire [    `GK_BEAT_W-1:0] cand_beat_first,
+    output wire [    `GK_BEAT_W-1:0] cand_beat_last,
 
     // ------------------------------------------------------------------------
     // Read data return
     // ------------------------------------------------------------------------
-    input  wire                             rsp_valid,
-    output wire                             rsp_ready,
-    input  wire [`GK_PORT_TAG_W-1:0]        rsp_tag,
-    input  wire [`GK_BEAT_W-1:0]            rsp_beat,
-    input  wire [`GK_MP_DATA_W-1:0]         rsp_data,
-    input  wire                             rsp_poison,
-    input  wire [1:0]                       rsp_resp,
+    input  wire                      rsp_valid,
+    output wire                      rsp_ready,
+    input  wire [`GK_PORT_TAG_W-1:0] rsp_tag,
+    input  wire [    `GK_BEAT_W-1:0] rsp_beat,
+    input  wire [ `GK_MP_DATA_W-1:0] rsp_data,
+    input  wire                      rsp_poison,
+    input  wire [               1:0] rsp_resp,
 
-    output wire                             idle
+    output wire idle
 );
 
-    // ========================================================================
-    // Sizes
-    // ========================================================================
-    localparam BURSTS       = 32;
-    localparam BURST_W      = 5;
-    localparam PIECES       = 64;
-    localparam PIECE_W      = 6;
-    localparam SLOTS        = 128;
-    localparam SLOT_W       = 7;
-    localparam RESERVE      = 4;
-    localparam PART_IDX_W   = (NUM_PART > 8) ? 4 : 3;
-    localparam CNT_W        = 8;
-    localparam BEATS_W      = 9;
+  // ========================================================================
+  // Sizes
+  // ========================================================================
+  localparam BURSTS = 32;
+  localparam BURST_W = 5;
+  localparam PIECES = 64;
+  localparam PIECE_W = 6;
+  localparam SLOTS = 128;
+  localparam SLOT_W = 7;
+  localparam RESERVE = 4;
+  localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
+  localparam CNT_W = 8;
+  localparam BEATS_W = 9;
 
-    integer index;
-    genvar  part;
+  integer index;
+  genvar part;
 
-    // ========================================================================
-    // AR intake and split
-    // ========================================================================
-    wire                    ar_valid;
-    wire [`GK_ID_W-1:0]     ar_id;
-    wire [7:0]              ar_len;
-    wire [2:0]              ar_size;
-    wire [`GK_PART_W-1:0]   ar_part;
+  // ========================================================================
+  // AR intake and split
+  // ========================================================================
+  wire                    ar_valid;
+  wire [    `GK_ID_W-1:0] ar_id;
+  wire [             7:0] ar_len;
+  wire [             2:0] ar_size;
+  wire [  `GK_PART_W-1:0] ar_part;
 
-    // ========================================================================
-    // Tables
-    // ========================================================================
-    // Bursts in flight
-    reg  [BURSTS-1:0]       b_valid_reg;
-    reg  [BURSTS-1:0]       b_err_reg;
-    reg  [`GK_ID_W-1:0]     b_id_reg       [0:BURSTS-1];
-    reg  [BEATS_W-1:0]      b_beats_reg    [0:BURSTS-1];
-    reg  [PIECE_W-1:0]      b_cur_reg      [0:BURSTS-1];
-    wire [BURSTS-1:0]       b_send_clear;
-    wire [BURSTS-1:0]       b_out_clear;
+  // ========================================================================
+  // Tables
+  // ========================================================================
+  // Bursts in flight
+  reg  [      BURSTS-1:0] b_valid_reg;
+  reg  [      BURSTS-1:0] b_err_reg;
+  reg  [    `GK_ID_W-1:0] b_id_reg       [0:BURSTS-1];
+  reg  [     BEATS_W-1:0] b_beats_reg    [0:BURSTS-1];
+  reg  [     PIECE_W-1:0] b_cur_reg      [0:BURSTS-1];
+  wire [      BURSTS-1:0] b_send_clear;
+  wire [      BURSTS-1:0] b_out_clear;
 
-    // Pieces: one subsector's share of a burst
-    reg  [PIECES-1:0]       p_valid_reg;
-    reg  [PIECES-1:0]       p_sent_reg;
-    reg  [BURST_W-1:0]      p_burst_reg    [0:PIECES-1];
-    reg  [`GK_SSADDR_W-1:0] p_ssaddr_reg   [0:PIECES-1];
-    reg  [`GK_PART_W-1:0]   p_part_reg     [0:PIECES-1];
-    reg  [`GK_BEAT_W-1:0]   p_first_reg    [0:PIECES-1];
-    reg  [`GK_BEAT_W-1:0]   p_last_reg     [0:PIECES-1];
-    reg  [BEATS_W-1:0]      p_beats_reg    [0:PIECES-1];
-    reg  [7:0]              p_start_reg    [0:PIECES-1];
-    reg  [2:0]              p_size_reg     [0:PIECES-1];
-    reg  [PIECES-1:0]       p_fixed_reg;
-    reg  [PIECES-1:0]       p_has_next_reg;
-    reg  [PIECE_W-1:0]      p_bnext_reg    [0:PIECES-1];
-    reg  [PIECE_W-1:0]      p_lnext_reg    [0:PIECES-1];
-    reg  [4*SLOT_W-1:0]     p_slots_reg    [0:PIECES-1];
-    reg  [2:0]              p_rcvd_reg     [0:PIECES-1];
+  // Pieces: one subsector's share of a burst
+  reg  [      PIECES-1:0] p_valid_reg;
+  reg  [      PIECES-1:0] p_sent_reg;
+  reg  [     BURST_W-1:0] p_burst_reg    [0:PIECES-1];
+  reg  [`GK_SSADDR_W-1:0] p_ssaddr_reg   [0:PIECES-1];
+  reg  [  `GK_PART_W-1:0] p_part_reg     [0:PIECES-1];
+  reg  [  `GK_BEAT_W-1:0] p_first_reg    [0:PIECES-1];
+  reg  [  `GK_BEAT_W-1:0] p_last_reg     [0:PIECES-1];
+  reg  [     BEATS_W-1:0] p_beats_reg    [0:PIECES-1];
+  reg  [             7:0] p_start_reg    [0:PIECES-1];
+  reg  [             2:0] p_size_reg     [0:PIECES-1];
+  reg  [      PIECES-1:0] p_fixed_reg;
+  reg  [      PIECES-1:0] p_has_next_reg;
+  reg  [     PIECE_W-1:0] p_bnext_reg    [0:PIECES-1];
+  reg  [     PIECE_W-1:0] p_lnext_reg    [0:PIECES-1];
+  reg  [    4*SLOT_W-1:0] p_slots_reg    [0:PIECES-1];
+  reg  [             2:0] p_rcvd_reg     [0:PIECES-1];
 
-    // Reorder slots
-    reg  [SLOTS-1:0]        s_rcvd_reg;
-    reg  [SLOTS-1:0]        s_poison_reg;
-    reg  [1:0]              s_resp_reg     [0:SLOTS-1];
+  // Reorder slots
+  reg  [       SLOTS-1:0] s_rcvd_reg;
+  reg  [       SLOTS-1:0] s_poison_reg;
+  reg  [             1:0] s_resp_reg     [ 0:SLOTS-1];
 
-    genvar burst;
-    wire [BURST_W-1:0]      b_free_idx;
-    wire [PIECE_W-1:0]      p_free_idx;
+  genvar burst;
+  wire [     BURST_W-1:0] b_free_idx;
+  wire [     PIECE_W-1:0] p_free_idx;
 
-    // ========================================================================
-    // Burst split
-    // ========================================================================
-    wire                    err_start;
-    wire                    split_start;
-    wire                    split_fire;
-    wire                    split_last;
-    wire                    sp_busy_reg;
-    wire [BURST_W-1:0]      sp_burst_reg;
-    wire [PIECE_W-1:0]      sp_prev_reg;
-    wire [BURST_W-1:0]      cur_burst;
-    wire [BEATS_W-1:0]      piece_beats;
-    wire [7:0]              new_start;
-    wire                    new_valid;
-    wire [PIECE_W-1:0]      new_idx;
-    wire [`GK_SSADDR_W-1:0] new_ssaddr;
-    wire [`GK_BEAT_W-1:0]   new_first;
-    wire [`GK_BEAT_W-1:0]   new_last;
-    wire                    new_fixed;
-    wire [BURSTS-1:0]       same_id;
-    wire [BURSTS-1:0]       new_dep_send;
+  // ========================================================================
+  // Burst split
+  // ========================================================================
+  wire                    err_start;
+  wire                    split_start;
+  wire                    split_fire;
+  wire                    split_last;
+  wire                    sp_busy_reg;
+  wire [     BURST_W-1:0] sp_burst_reg;
+  wire [     PIECE_W-1:0] sp_prev_reg;
+  wire [     BURST_W-1:0] cur_burst;
+  wire [     BEATS_W-1:0] piece_beats;
+  wire [             7:0] new_start;
+  wire                    new_valid;
+  wire [     PIECE_W-1:0] new_idx;
+  wire [`GK_SSADDR_W-1:0] new_ssaddr;
+  wire [  `GK_BEAT_W-1:0] new_first;
+  wire [  `GK_BEAT_W-1:0] new_last;
+  wire                    new_fixed;
+  wire [      BURSTS-1:0] same_id;
+  wire [      BURSTS-1:0] new_dep_send;
 
-    gk_port_rd_intake #(
-        .NUM_PART (NUM_PART),
-        .BURST_W  (BURST_W),
-        .PIECE_W  (PIECE_W),
-        .BEATS_W  (BEATS_W)
-    ) u_intake (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .init_busy        (init_busy),
-        .s_arvalid        (s_arvalid),
-        .s_arready        (s_arready),
-        .s_arid           (s_arid),
-        .s_araddr         (s_araddr),
-        .s_arlen          (s_arlen),
-        .s_arsize         (s_arsize),
-        .s_arburst        (s_arburst),
-        .s_aruser         (s_aruser),
-        .burst_valid      (b_valid_reg),
-        .piece_valid      (p_valid_reg),
-        .burst_free_idx   (b_free_idx),
-        .piece_free_idx   (p_free_idx),
-        .ar_valid         (ar_valid),
-        .ar_id            (ar_id),
-        .ar_len           (ar_len),
-        .ar_size          (ar_size),
-        .ar_part          (ar_part),
-        .err_start        (err_start),
-        .split_start      (split_start),
-        .split_fire       (split_fire),
-        .split_last       (split_last),
-        .split_busy       (sp_busy_reg),
-        .split_burst      (sp_burst_reg),
-        .split_prev       (sp_prev_reg),
-        .piece_burst      (cur_burst),
-        .piece_ssaddr     (new_ssaddr),
-        .piece_first      (new_first),
-        .piece_last       (new_last),
-        .piece_beats      (piece_beats),
-        .piece_start      (new_start),
-        .piece_fixed      (new_fixed)
-    );
+  gk_port_rd_intake #(
+      .NUM_PART(NUM_PART),
+      .BURST_W (BURST_W),
+      .PIECE_W (PIECE_W),
+      .BEATS_W (BEATS_W)
+  ) u_intake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_busy     (init_busy),
+      .s_arvalid     (s_arvalid),
+      .s_arready     (s_arready),
+      .s_arid        (s_arid),
+      .s_araddr      (s_araddr),
+      .s_arlen       (s_arlen),
+      .s_arsize      (s_arsize),
+      .s_arburst     (s_arburst),
+      .s_aruser      (s_aruser),
+      .burst_valid   (b_valid_reg),
+      .piece_valid   (p_valid_reg),
+      .burst_free_idx(b_free_idx),
+      .piece_free_idx(p_free_idx),
+      .ar_valid      (ar_valid),
+      .ar_id         (ar_id),
+      .ar_len        (ar_len),
+      .ar_size       (ar_size),
+      .ar_part       (ar_part),
+      .err_start     (err_start),
+      .split_start   (split_start),
+      .split_fire    (split_fire),
+      .split_last    (split_last),
+      .split_busy    (sp_busy_reg),
+      .split_burst   (sp_burst_reg),
+      .split_prev    (sp_prev_reg),
+      .piece_burst   (cur_burst),
+      .piece_ssaddr  (new_ssaddr),
+      .piece_first   (new_first),
+      .piece_last    (new_last),
+      .piece_beats   (piece_beats),
+      .piece_start   (new_start),
+      .piece_fixed   (new_fixed)
+  );
 
-    assign new_valid = split_fire;
-    assign new_idx   = p_free_idx;
+  assign new_valid = split_fire;
+  assign new_idx   = p_free_idx;
 
-    generate
-        for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_same
-            assign same_id[burst] = b_valid_reg[burst] && (b_id_reg[burst] == ar_id);
-        end
-    endgenerate
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_same
+      assign same_id[burst] = b_valid_reg[burst] && (b_id_reg[burst] == ar_id);
+    end
+  endgenerate
 
-    // ========================================================================
-    // Partition queues (linked lists through the piece table)
-    // ========================================================================
-    reg  [NUM_PART-1:0]     q_busy_reg;
-    reg  [PIECE_W-1:0]      q_head_reg [0:NUM_PART-1];
-    reg  [PIECE_W-1:0]      q_tail_reg [0:NUM_PART-1];
+  // ========================================================================
+  // Partition queues (linked lists through the piece table)
+  // ========================================================================
+  reg  [           NUM_PART-1:0] q_busy_reg;
+  reg  [            PIECE_W-1:0] q_head_reg   [0:NUM_PART-1];
+  reg  [            PIECE_W-1:0] q_tail_reg   [0:NUM_PART-1];
 
-    wire [NUM_PART-1:0]     eligible;
-    wire [PART_IDX_W-1:0]   grant_idx;
-    wire                    send_new;
-    wire [PIECE_W-1:0]      send_idx;
-    wire                    new_enqueue;
-    wire [`GK_PART_W-1:0]   new_part;
-    wire                    new_sendable;
+  wire [           NUM_PART-1:0] eligible;
+  wire [         PART_IDX_W-1:0] grant_idx;
+  wire                           send_new;
+  wire [            PIECE_W-1:0] send_idx;
+  wire                           new_enqueue;
+  wire [         `GK_PART_W-1:0] new_part;
+  wire                           new_sendable;
 
-    wire                    offer_new;
-    wire                    send_fire;
+  wire                           offer_new;
+  wire                           send_fire;
 
-    wire [2:0]              stage_count;
-    wire [4*SLOT_W-1:0]     stage_slots;
-    wire [NUM_PART*(SLOT_W+1)-1:0] room;
+  wire [                    2:0] stage_count;
+  wire [           4*SLOT_W-1:0] stage_slots;
+  wire [NUM_PART*(SLOT_W+1)-1:0] room;
 
-    assign new_part     = ar_part;
-    assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : (new_dep_send == 0));
+  assign new_part     = ar_part;
+  assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : (new_dep_send == 0));
 
-    generate
-        for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
-            wire [PIECE_W-1:0]    head;
-            wire [2:0]            need;
-            wire                  from_new;
-            wire                  sendable;
+  generate
+    for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
+      wire [PIECE_W-1:0] head;
+      wire [        2:0] need;
+      wire               from_new;
+      wire               sendable;
 
-            assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
-            assign head     = q_busy_reg[part] ? q_head_reg[part] : new_idx;
-            assign need     = q_busy_reg[part] ? ({1'b0, p_last_reg[head]} - {1'b0, p_first_reg[head]} + 3'd1)
+      assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
+      assign head = q_busy_reg[part] ? q_head_reg[part] : new_idx;
+      assign need     = q_busy_reg[part] ? ({1'b0, p_last_reg[head]} - {1'b0, p_first_reg[head]} + 3'd1)
                                                : ({1'b0, new_last} - {1'b0, new_first} + 3'd1);
-            assign sendable = q_busy_reg[part] ? b_send_clear[p_burst_reg[head]] : new_sendable;
-            assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
+      assign sendable = q_busy_reg[part] ? b_send_clear[p_burst_reg[head]] : new_sendable;
+      assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
                                 && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]);
-            assign eligible[part] = want[part] && port_ok[part];
+      assign eligible[part] = want[part] && port_ok[part];
+    end
+  endgenerate
+
+  gk_wrr_arb #(
+      .N       (NUM_PART),
+      .IDX_W   (PART_IDX_W),
+      .WEIGHT_W(`GK_WEIGHT_W)
+  ) u_part_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (eligible),
+      .weight   (cfg_weight),
+      .advance  (send_fire),
+      .grant    (),
+      .grant_idx(grant_idx)
+  );
+
+  wire [`GK_PART_W-1:0] grant_part = {{(`GK_PART_W - PART_IDX_W) {1'b0}}, grant_idx};
+
+  assign offer_new   = !q_busy_reg[grant_idx];
+  assign send_new    = send_fire && offer_new;
+  assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
+  assign new_enqueue = new_valid && !send_new;
+
+  wire [2:0] send_need = {1'b0, p_last_reg[send_idx]} - {1'b0, p_first_reg[send_idx]} + 3'd1;
+  wire [2:0] sent_need = send_new ? ({1'b0, new_last} - {1'b0, new_first} + 3'd1) : send_need;
+  assign send_fire = (|eligible) && cand_take;
+
+  // Output sequencer state, used by the release logic below
+  reg                o_busy_reg;
+  reg  [BURST_W-1:0] o_burst_reg;
+  reg  [PIECE_W-1:0] o_piece_reg;
+  reg  [        7:0] o_off_reg;
+  reg  [BEATS_W-1:0] o_piece_left_reg;
+  reg  [BEATS_W-1:0] o_burst_left_reg;
+  wire               o_issue;
+  wire               o_piece_end;
+  wire               o_burst_end;
+  wire               o_start;
+  wire               o_switch;
+  wire [BURST_W-1:0] o_start_burst;
+
+  gk_port_rd_order #(
+      .BURSTS (BURSTS),
+      .BURST_W(BURST_W),
+      .CNT_W  (CNT_W)
+  ) u_order (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .burst_valid  (b_valid_reg),
+      .start        (err_start || split_start),
+      .start_err    (err_start),
+      .start_idx    (b_free_idx),
+      .start_same_id(same_id),
+      .split_done   (split_fire && split_last),
+      .split_idx    (cur_burst),
+      .enqueue      (new_enqueue),
+      .enqueue_idx  (cur_burst),
+      .dequeue      (send_fire && !send_new),
+      .dequeue_idx  (p_burst_reg[send_idx]),
+      .burst_end    (o_burst_end),
+      .burst_end_idx(o_burst_reg),
+      .new_dep_send (new_dep_send),
+      .send_clear   (b_send_clear),
+      .out_clear    (b_out_clear)
+  );
+
+  // ========================================================================
+  // Table updates
+  // ========================================================================
+  wire [    SLOT_W-1:0] free_slot_idx;
+  wire                  stage_fill;
+  wire [`GK_PART_W-1:0] send_part;
+  wire [           2:0] free_need;
+  wire [`GK_PART_W-1:0] free_part;
+  wire [    SLOT_W-1:0] rsp_slot;
+
+  assign send_part = send_new ? new_part : p_part_reg[send_idx];
+  assign free_need = {1'b0, p_last_reg[o_piece_reg]} - {1'b0, p_first_reg[o_piece_reg]} + 3'd1;
+  assign free_part = p_part_reg[o_piece_reg];
+
+  gk_port_rd_slots #(
+      .NUM_PART(NUM_PART),
+      .SLOTS   (SLOTS),
+      .SLOT_W  (SLOT_W),
+      .RESERVE (RESERVE)
+  ) u_slots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .send         (send_fire),
+      .send_part    (send_part),
+      .send_need    (sent_need),
+      .release_valid(o_piece_end),
+      .release_part (free_part),
+      .release_need (free_need),
+      .release_slots(p_slots_reg[o_piece_reg]),
+      .stage_count  (stage_count),
+      .stage_slots  (stage_slots),
+      .fill         (stage_fill),
+      .fill_slot    (free_slot_idx),
+      .room         (room)
+  );
+
+  assign rsp_slot = p_slots_reg[rsp_tag[PIECE_W-1:0]][rsp_beat_index(
+      rsp_tag[PIECE_W-1:0]
+  )*SLOT_W+:SLOT_W];
+
+  function automatic [1:0] rsp_beat_index;
+    input [PIECE_W-1:0] piece;
+    begin
+      rsp_beat_index = rsp_beat - p_first_reg[piece];
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Control state
+  // ------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg    <= {BURSTS{1'b0}};
+      p_valid_reg    <= {PIECES{1'b0}};
+      p_sent_reg     <= {PIECES{1'b0}};
+      p_has_next_reg <= {PIECES{1'b0}};
+      q_busy_reg     <= {NUM_PART{1'b0}};
+      s_rcvd_reg     <= {SLOTS{1'b0}};
+    end else begin
+      // Burst start
+      if (err_start || split_start) begin
+        b_valid_reg[b_free_idx] <= 1'b1;
+      end
+      if (o_burst_end) begin
+        b_valid_reg[o_burst_reg] <= 1'b0;
+      end
+
+      // Piece creation
+      if (new_valid) begin
+        p_valid_reg[new_idx]    <= 1'b1;
+        p_sent_reg[new_idx]     <= send_new;
+        p_has_next_reg[new_idx] <= 1'b0;
+        if (sp_busy_reg) begin
+          p_has_next_reg[sp_prev_reg] <= 1'b1;
         end
-    endgenerate
+      end
+      if (send_fire && !send_new) begin
+        p_sent_reg[send_idx] <= 1'b1;
+      end
+      if (o_piece_end) begin
+        p_valid_reg[o_piece_reg] <= 1'b0;
+      end
 
-    gk_wrr_arb #(
-        .N        (NUM_PART),
-        .IDX_W    (PART_IDX_W),
-        .WEIGHT_W (`GK_WEIGHT_W)
-    ) u_part_arb (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (eligible),
-        .weight    (cfg_weight),
-        .advance   (send_fire),
-        .grant     (),
-        .grant_idx (grant_idx)
-    );
-
-    wire [`GK_PART_W-1:0] grant_part = {{(`GK_PART_W-PART_IDX_W){1'b0}}, grant_idx};
-
-    assign offer_new   = !q_busy_reg[grant_idx];
-    assign send_new    = send_fire && offer_new;
-    assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
-    assign new_enqueue = new_valid && !send_new;
-
-    wire [2:0] send_need = {1'b0, p_last_reg[send_idx]} - {1'b0, p_first_reg[send_idx]} + 3'd1;
-    wire [2:0] sent_need = send_new ? ({1'b0, new_last} - {1'b0, new_first} + 3'd1) : send_need;
-    assign     send_fire = (|eligible) && cand_take;
-
-    // Output sequencer state, used by the release logic below
-    reg                     o_busy_reg;
-    reg  [BURST_W-1:0]      o_burst_reg;
-    reg  [PIECE_W-1:0]      o_piece_reg;
-    reg  [7:0]              o_off_reg;
-    reg  [BEATS_W-1:0]      o_piece_left_reg;
-    reg  [BEATS_W-1:0]      o_burst_left_reg;
-    wire                    o_issue;
-    wire                    o_piece_end;
-    wire                    o_burst_end;
-    wire                    o_start;
-    wire                    o_switch;
-    wire [BURST_W-1:0]      o_start_burst;
-
-    gk_port_rd_order #(
-        .BURSTS  (BURSTS),
-        .BURST_W (BURST_W),
-        .CNT_W   (CNT_W)
-    ) u_order (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .burst_valid   (b_valid_reg),
-        .start         (err_start || split_start),
-        .start_err     (err_start),
-        .start_idx     (b_free_idx),
-        .start_same_id (same_id),
-        .split_done    (split_fire && split_last),
-        .split_idx     (cur_burst),
-        .enqueue       (new_enqueue),
-        .enqueue_idx   (cur_burst),
-        .dequeue       (send_fire && !send_new),
-        .dequeue_idx   (p_burst_reg[send_idx]),
-        .burst_end     (o_burst_end),
-        .burst_end_idx (o_burst_reg),
-        .new_dep_send  (new_dep_send),
-        .send_clear    (b_send_clear),
-        .out_clear     (b_out_clear)
-    );
-
-    // ========================================================================
-    // Table updates
-    // ========================================================================
-    wire [SLOT_W-1:0]       free_slot_idx;
-    wire                    stage_fill;
-    wire [`GK_PART_W-1:0]   send_part;
-    wire [2:0]              free_need;
-    wire [`GK_PART_W-1:0]   free_part;
-    wire [SLOT_W-1:0]       rsp_slot;
-
-    assign send_part  = send_new ? new_part : p_part_reg[send_idx];
-    assign free_need  = {1'b0, p_last_reg[o_piece_reg]} - {1'b0, p_first_reg[o_piece_reg]} + 3'd1;
-    assign free_part  = p_part_reg[o_piece_reg];
-
-    gk_port_rd_slots #(
-        .NUM_PART (NUM_PART),
-        .SLOTS    (SLOTS),
-        .SLOT_W   (SLOT_W),
-        .RESERVE  (RESERVE)
-    ) u_slots (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .send          (send_fire),
-        .send_part     (send_part),
-        .send_need     (sent_need),
-        .release_valid (o_piece_end),
-        .release_part  (free_part),
-        .release_need  (free_need),
-        .release_slots (p_slots_reg[o_piece_reg]),
-        .stage_count   (stage_count),
-        .stage_slots   (stage_slots),
-        .fill          (stage_fill),
-        .fill_slot     (free_slot_idx),
-        .room          (room)
-    );
-
-    assign rsp_slot      = p_slots_reg[rsp_tag[PIECE_W-1:0]][rsp_beat_index(rsp_tag[PIECE_W-1:0])*SLOT_W +: SLOT_W];
-
-    function automatic [1:0] rsp_beat_index;
-        input [PIECE_W-1:0] piece;
-        begin
-            rsp_beat_index = rsp_beat - p_first_reg[piece];
+      // Partition queues
+      for (index = 0; index < NUM_PART; index = index + 1) begin
+        if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
+          if (q_head_reg[index] == q_tail_reg[index]) begin
+            q_busy_reg[index] <= 1'b0;
+          end
         end
-    endfunction
-
-    // ------------------------------------------------------------------------
-    // Control state
-    // ------------------------------------------------------------------------
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            b_valid_reg      <= {BURSTS{1'b0}};
-            p_valid_reg      <= {PIECES{1'b0}};
-            p_sent_reg       <= {PIECES{1'b0}};
-            p_has_next_reg   <= {PIECES{1'b0}};
-            q_busy_reg       <= {NUM_PART{1'b0}};
-            s_rcvd_reg       <= {SLOTS{1'b0}};
-        end else begin
-            // Burst start
-            if (err_start || split_start) begin
-                b_valid_reg[b_free_idx] <= 1'b1;
-            end
-            if (o_burst_end) begin
-                b_valid_reg[o_burst_reg] <= 1'b0;
-            end
-
-            // Piece creation
-            if (new_valid) begin
-                p_valid_reg[new_idx]    <= 1'b1;
-                p_sent_reg[new_idx]     <= send_new;
-                p_has_next_reg[new_idx] <= 1'b0;
-                if (sp_busy_reg) begin
-                    p_has_next_reg[sp_prev_reg] <= 1'b1;
-                end
-            end
-            if (send_fire && !send_new) begin
-                p_sent_reg[send_idx] <= 1'b1;
-            end
-            if (o_piece_end) begin
-                p_valid_reg[o_piece_reg] <= 1'b0;
-            end
-
-            // Partition queues
-            for (index = 0; index < NUM_PART; index = index + 1) begin
-                if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
-                    if (q_head_reg[index] == q_tail_reg[index]) begin
-                        q_busy_reg[index] <= 1'b0;
-                    end
-                end
-                if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
-                    q_busy_reg[index] <= 1'b1;
-                end
-            end
-
-            // Slot staging
-            if (stage_fill) begin
-                s_rcvd_reg[free_slot_idx] <= 1'b0;
-            end
-            if (rsp_valid) begin
-                s_rcvd_reg[rsp_slot] <= 1'b1;
-            end
-
-            // Candidate register
+        if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
+          q_busy_reg[index] <= 1'b1;
         end
+      end
+
+      // Slot staging
+      if (stage_fill) begin
+        s_rcvd_reg[free_slot_idx] <= 1'b0;
+      end
+      if (rsp_valid) begin
+        s_rcvd_reg[rsp_slot] <= 1'b1;
+      end
+
+      // Candidate register
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Table payloads
+  // ------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (err_start || split_start) begin
+      b_id_reg[b_free_idx]    <= ar_id;
+      b_beats_reg[b_free_idx] <= {1'b0, ar_len} + 1'b1;
+      b_cur_reg[b_free_idx]   <= new_idx;
+      b_err_reg[b_free_idx]   <= err_start;
+    end
+    if (o_piece_end && !o_burst_end) begin
+      b_cur_reg[o_burst_reg]   <= p_bnext_reg[o_piece_reg];
+      b_beats_reg[o_burst_reg] <= o_burst_left_reg - 1'b1;
     end
 
-    // ------------------------------------------------------------------------
-    // Table payloads
-    // ------------------------------------------------------------------------
-    always @(posedge clk) begin
-        if (err_start || split_start) begin
-            b_id_reg[b_free_idx]    <= ar_id;
-            b_beats_reg[b_free_idx] <= {1'b0, ar_len} + 1'b1;
-            b_cur_reg[b_free_idx]   <= new_idx;
-            b_err_reg[b_free_idx]   <= err_start;
-        end
-        if (o_piece_end && !o_burst_end) begin
-            b_cur_reg[o_burst_reg]   <= p_bnext_reg[o_piece_reg];
-            b_beats_reg[o_burst_reg] <= o_burst_left_reg - 1'b1;
-        end
+    if (new_valid) begin
+      p_burst_reg[new_idx]  <= cur_burst;
+      p_ssaddr_reg[new_idx] <= new_ssaddr;
+      p_part_reg[new_idx]   <= new_part;
+      p_first_reg[new_idx]  <= new_first;
+      p_last_reg[new_idx]   <= new_last;
+      p_beats_reg[new_idx]  <= piece_beats;
+      p_start_reg[new_idx]  <= new_start;
+      p_size_reg[new_idx]   <= ar_size;
+      p_fixed_reg[new_idx]  <= new_fixed;
+      p_rcvd_reg[new_idx]   <= 3'd0;
+      if (sp_busy_reg) begin
+        p_bnext_reg[sp_prev_reg] <= new_idx;
+      end
+    end
+    if (rsp_valid) begin
+      p_rcvd_reg[rsp_tag[PIECE_W-1:0]] <= p_rcvd_reg[rsp_tag[PIECE_W-1:0]] + 3'd1;
+      s_poison_reg[rsp_slot]           <= rsp_poison;
+      s_resp_reg[rsp_slot]             <= rsp_resp[1] ? `GK_RESP_SLVERR : `GK_RESP_OKAY;
+    end
 
-        if (new_valid) begin
-            p_burst_reg[new_idx]  <= cur_burst;
-            p_ssaddr_reg[new_idx] <= new_ssaddr;
-            p_part_reg[new_idx]   <= new_part;
-            p_first_reg[new_idx]  <= new_first;
-            p_last_reg[new_idx]   <= new_last;
-            p_beats_reg[new_idx]  <= piece_beats;
-            p_start_reg[new_idx]  <= new_start;
-            p_size_reg[new_idx]   <= ar_size;
-            p_fixed_reg[new_idx]  <= new_fixed;
-            p_rcvd_reg[new_idx]   <= 3'd0;
-            if (sp_busy_reg) begin
-                p_bnext_reg[sp_prev_reg] <= new_idx;
-            end
-        end
-        if (rsp_valid) begin
-            p_rcvd_reg[rsp_tag[PIECE_W-1:0]] <= p_rcvd_reg[rsp_tag[PIECE_W-1:0]] + 3'd1;
-            s_poison_reg[rsp_slot]           <= rsp_poison;
-            s_resp_reg[rsp_slot]             <= rsp_resp[1] ? `GK_RESP_SLVERR : `GK_RESP_OKAY;
-        end
+    if (send_fire) begin
+      p_slots_reg[send_idx] <= stage_slots;
+    end
 
-        if (send_fire) begin
-            p_slots_reg[send_idx] <= stage_slots;
-        end
-
-        for (index = 0; index < NUM_PART; index = index + 1) begin
-            if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
-                q_head_reg[index] <= p_lnext_reg[q_head_reg[index]];
-            end
-            if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
-                if (!q_busy_reg[index] || (send_fire && grant_part == index[`GK_PART_W-1:0]
+    for (index = 0; index < NUM_PART; index = index + 1) begin
+      if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
+        q_head_reg[index] <= p_lnext_reg[q_head_reg[index]];
+      end
+      if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
+        if (!q_busy_reg[index] || (send_fire && grant_part == index[`GK_PART_W-1:0]
                                            && q_head_reg[index] == q_tail_reg[index])) begin
-                    q_head_reg[index] <= new_idx;
-                end else begin
-                    p_lnext_reg[q_tail_reg[index]] <= new_idx;
-                end
-                q_tail_reg[index] <= new_idx;
-            end
+          q_head_reg[index] <= new_idx;
+        end else begin
+          p_lnext_reg[q_tail_reg[index]] <= new_idx;
         end
+        q_tail_reg[index] <= new_idx;
+      end
     end
+  end
 
-    // A piece split in this cycle is offered before its table entry is written
-    assign cand_valid      = |eligible;
-    assign cand_tag        = {{(`GK_PORT_TAG_W-PIECE_W){1'b0}}, send_idx};
-    assign cand_ssaddr     = offer_new ? new_ssaddr : p_ssaddr_reg[send_idx];
-    assign cand_part       = grant_part;
-    assign cand_beat_first = offer_new ? new_first : p_first_reg[send_idx];
-    assign cand_beat_last  = offer_new ? new_last : p_last_reg[send_idx];
-    assign rsp_ready       = 1'b1;
+  // A piece split in this cycle is offered before its table entry is written
+  assign cand_valid      = |eligible;
+  assign cand_tag        = {{(`GK_PORT_TAG_W - PIECE_W) {1'b0}}, send_idx};
+  assign cand_ssaddr     = offer_new ? new_ssaddr : p_ssaddr_reg[send_idx];
+  assign cand_part       = grant_part;
+  assign cand_beat_first = offer_new ? new_first : p_first_reg[send_idx];
+  assign cand_beat_last  = offer_new ? new_last : p_last_reg[send_idx];
+  assign rsp_ready       = 1'b1;
 
-    // ========================================================================
-    // Output sequencer
-    // ========================================================================
-    // A burst is served one piece at a time, and only a piece whose data has
-    // all arrived is started, so R never waits on a piece that cannot be
-    // sent. Pieces of bursts with different IDs may interleave.
-    wire [BURSTS-1:0]       o_eligible;
-    wire [PIECE_W-1:0]      o_cur_piece;
-    wire [1:0]              o_index;
-    wire [SLOT_W-1:0]       o_slot;
-    wire                    o_ready;
-    wire [7:0]              o_next_off;
-    wire [7:0]              o_size_bytes;
-    wire                    skid_room;
+  // ========================================================================
+  // Output sequencer
+  // ========================================================================
+  // A burst is served one piece at a time, and only a piece whose data has
+  // all arrived is started, so R never waits on a piece that cannot be
+  // sent. Pieces of bursts with different IDs may interleave.
+  wire [ BURSTS-1:0] o_eligible;
+  wire [PIECE_W-1:0] o_cur_piece;
+  wire [        1:0] o_index;
+  wire [ SLOT_W-1:0] o_slot;
+  wire               o_ready;
+  wire [        7:0] o_next_off;
+  wire [        7:0] o_size_bytes;
+  wire               skid_room;
 
-    generate
-        for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_oelig
-            wire [PIECE_W-1:0] cur_piece = b_cur_reg[burst];
-            wire               complete  = p_sent_reg[cur_piece]
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_oelig
+      wire [PIECE_W-1:0] cur_piece = b_cur_reg[burst];
+      wire               complete  = p_sent_reg[cur_piece]
                                            && p_rcvd_reg[cur_piece]
                                               == ({1'b0, p_last_reg[cur_piece]}
                                                   - {1'b0, p_first_reg[cur_piece]} + 3'd1);
-            wire               followed  = p_has_next_reg[cur_piece]
-                                           || (p_beats_reg[cur_piece] == b_beats_reg[burst]);
-            assign o_eligible[burst] = b_valid_reg[burst] && b_out_clear[burst]
+      wire followed = p_has_next_reg[cur_piece] || (p_beats_reg[cur_piece] == b_beats_reg[burst]);
+      assign o_eligible[burst] = b_valid_reg[burst] && b_out_clear[burst]
                                        && !(o_busy_reg && o_burst_reg == burst)
                                        && (b_err_reg[burst] || (complete && followed));
-        end
-    endgenerate
+    end
+  endgenerate
 
-    gk_rr_arb #(
-        .N     (BURSTS),
-        .IDX_W (BURST_W)
-    ) u_out_arb (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (o_eligible & {BURSTS{o_switch}}),
-        .advance   (o_start),
-        .grant     (),
-        .grant_idx (o_start_burst)
-    );
+  gk_rr_arb #(
+      .N    (BURSTS),
+      .IDX_W(BURST_W)
+  ) u_out_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (o_eligible & {BURSTS{o_switch}}),
+      .advance  (o_start),
+      .grant    (),
+      .grant_idx(o_start_burst)
+  );
 
-    // The next piece is chosen in the cycle of the current piece's last beat,
-    // so beats of back-to-back pieces leave without a gap
-    assign o_switch     = !o_busy_reg || o_piece_end || o_burst_end;
-    assign o_start      = o_switch && (|o_eligible);
-    assign o_cur_piece  = o_piece_reg;
-    assign o_index      = o_off_reg[7:6] - p_first_reg[o_cur_piece];
-    assign o_slot       = p_slots_reg[o_cur_piece][o_index*SLOT_W +: SLOT_W];
-    assign o_ready      = b_err_reg[o_burst_reg] || (p_sent_reg[o_cur_piece] && s_rcvd_reg[o_slot]);
-    assign o_issue      = o_busy_reg && o_ready && skid_room;
-    assign o_size_bytes = 8'd1 << p_size_reg[o_cur_piece];
-    assign o_next_off   = p_fixed_reg[o_cur_piece] ? o_off_reg
+  // The next piece is chosen in the cycle of the current piece's last beat,
+  // so beats of back-to-back pieces leave without a gap
+  assign o_switch = !o_busy_reg || o_piece_end || o_burst_end;
+  assign o_start = o_switch && (|o_eligible);
+  assign o_cur_piece = o_piece_reg;
+  assign o_index = o_off_reg[7:6] - p_first_reg[o_cur_piece];
+  assign o_slot = p_slots_reg[o_cur_piece][o_index*SLOT_W+:SLOT_W];
+  assign o_ready = b_err_reg[o_burst_reg] || (p_sent_reg[o_cur_piece] && s_rcvd_reg[o_slot]);
+  assign o_issue = o_busy_reg && o_ready && skid_room;
+  assign o_size_bytes = 8'd1 << p_size_reg[o_cur_piece];
+  assign o_next_off   = p_fixed_reg[o_cur_piece] ? o_off_reg
                                                    : (o_off_reg & ~(o_size_bytes - 8'd1)) + o_size_bytes;
-    assign o_piece_end  = o_issue && !b_err_reg[o_burst_reg] && (o_piece_left_reg == 1);
-    assign o_burst_end  = o_issue && (o_burst_left_reg == 1);
+  assign o_piece_end = o_issue && !b_err_reg[o_burst_reg] && (o_piece_left_reg == 1);
+  assign o_burst_end = o_issue && (o_burst_left_reg == 1);
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            o_busy_reg <= 1'b0;
-        end else if (o_start) begin
-            o_busy_reg <= 1'b1;
-        end else if (o_burst_end || o_piece_end) begin
-            o_busy_reg <= 1'b0;
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      o_busy_reg <= 1'b0;
+    end else if (o_start) begin
+      o_busy_reg <= 1'b1;
+    end else if (o_burst_end || o_piece_end) begin
+      o_busy_reg <= 1'b0;
     end
+  end
 
-    always @(posedge clk) begin
-        if (o_start) begin
-            o_burst_reg      <= o_start_burst;
-            o_piece_reg      <= b_cur_reg[o_start_burst];
-            o_off_reg        <= p_start_reg[b_cur_reg[o_start_burst]];
-            o_piece_left_reg <= p_beats_reg[b_cur_reg[o_start_burst]];
-            o_burst_left_reg <= b_beats_reg[o_start_burst];
-        end else if (o_issue) begin
-            o_burst_left_reg <= o_burst_left_reg - 1'b1;
-            o_off_reg        <= o_next_off;
-            o_piece_left_reg <= o_piece_left_reg - 1'b1;
-        end
+  always @(posedge clk) begin
+    if (o_start) begin
+      o_burst_reg      <= o_start_burst;
+      o_piece_reg      <= b_cur_reg[o_start_burst];
+      o_off_reg        <= p_start_reg[b_cur_reg[o_start_burst]];
+      o_piece_left_reg <= p_beats_reg[b_cur_reg[o_start_burst]];
+      o_burst_left_reg <= b_beats_reg[o_start_burst];
+    end else if (o_issue) begin
+      o_burst_left_reg <= o_burst_left_reg - 1'b1;
+      o_off_reg        <= o_next_off;
+      o_piece_left_reg <= o_piece_left_reg - 1'b1;
     end
+  end
 
-    // ------------------------------------------------------------------------
-    // Reorder storage and R beat pipeline
-    // ------------------------------------------------------------------------
-    gk_port_rd_out #(
-        .SLOTS  (SLOTS),
-        .SLOT_W (SLOT_W)
-    ) u_out (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .rsp_valid    (rsp_valid),
-        .rsp_slot     (rsp_slot),
-        .rsp_data     (rsp_data),
-        .issue_room   (skid_room),
-        .issue        (o_issue),
-        .issue_slot   (o_slot),
-        .issue_half   (o_off_reg[5]),
-        .issue_err    (b_err_reg[o_burst_reg]),
-        .issue_last   (o_burst_left_reg == 1),
-        .issue_poison (!b_err_reg[o_burst_reg] && s_poison_reg[o_slot]),
-        .issue_resp   (b_err_reg[o_burst_reg] ? `GK_RESP_SLVERR : s_resp_reg[o_slot]),
-        .issue_id     (b_id_reg[o_burst_reg]),
-        .s_rvalid     (s_rvalid),
-        .s_rready     (s_rready),
-        .s_rid        (s_rid),
-        .s_rdata      (s_rdata),
-        .s_rresp      (s_rresp),
-        .s_rlast      (s_rlast),
-        .s_ruser      (s_ruser)
-    );
+  // ------------------------------------------------------------------------
+  // Reorder storage and R beat pipeline
+  // ------------------------------------------------------------------------
+  gk_port_rd_out #(
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rsp_valid   (rsp_valid),
+      .rsp_slot    (rsp_slot),
+      .rsp_data    (rsp_data),
+      .issue_room  (skid_room),
+      .issue       (o_issue),
+      .issue_slot  (o_slot),
+      .issue_half  (o_off_reg[5]),
+      .issue_err   (b_err_reg[o_burst_reg]),
+      .issue_last  (o_burst_left_reg == 1),
+      .issue_poison(!b_err_reg[o_burst_reg] && s_poison_reg[o_slot]),
+      .issue_resp  (b_err_reg[o_burst_reg] ? `GK_RESP_SLVERR : s_resp_reg[o_slot]),
+      .issue_id    (b_id_reg[o_burst_reg]),
+      .s_rvalid    (s_rvalid),
+      .s_rready    (s_rready),
+      .s_rid       (s_rid),
+      .s_rdata     (s_rdata),
+      .s_rresp     (s_rresp),
+      .s_rlast     (s_rlast),
+      .s_ruser     (s_ruser)
+  );
 
-    assign idle = !ar_valid && !(|b_valid_reg);
+  assign idle = !ar_valid && !(|b_valid_reg);
 
 endmodule

@@ -4,663 +4,664 @@
 `include "gk_defs.vh"
 
 module gk_port_wr #(
-    parameter NUM_PART  = `GK_NUM_PART
+    parameter NUM_PART = `GK_NUM_PART
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             init_busy,
+    input wire clk,
+    input wire rst_n,
+    input wire init_busy,
 
     // ------------------------------------------------------------------------
     // AXI4 AW, W and B
     // ------------------------------------------------------------------------
-    input  wire                             s_awvalid,
-    output wire                             s_awready,
-    input  wire [`GK_ID_W-1:0]              s_awid,
-    input  wire [`GK_ADDR_W-1:0]            s_awaddr,
-    input  wire [7:0]                       s_awlen,
-    input  wire [2:0]                       s_awsize,
-    input  wire [1:0]                       s_awburst,
-    input  wire [`GK_PART_W-1:0]            s_awuser,
-    input  wire                             s_wvalid,
-    output wire                             s_wready,
-    input  wire [`GK_SP_DATA_W-1:0]         s_wdata,
-    input  wire [`GK_SP_STRB_W-1:0]         s_wstrb,
-    input  wire                             s_wlast,
-    output wire                             s_bvalid,
-    input  wire                             s_bready,
-    output wire [`GK_ID_W-1:0]              s_bid,
-    output wire [1:0]                       s_bresp,
+    input  wire                     s_awvalid,
+    output wire                     s_awready,
+    input  wire [     `GK_ID_W-1:0] s_awid,
+    input  wire [   `GK_ADDR_W-1:0] s_awaddr,
+    input  wire [              7:0] s_awlen,
+    input  wire [              2:0] s_awsize,
+    input  wire [              1:0] s_awburst,
+    input  wire [   `GK_PART_W-1:0] s_awuser,
+    input  wire                     s_wvalid,
+    output wire                     s_wready,
+    input  wire [`GK_SP_DATA_W-1:0] s_wdata,
+    input  wire [`GK_SP_STRB_W-1:0] s_wstrb,
+    input  wire                     s_wlast,
+    output wire                     s_bvalid,
+    input  wire                     s_bready,
+    output wire [     `GK_ID_W-1:0] s_bid,
+    output wire [              1:0] s_bresp,
 
     // ------------------------------------------------------------------------
     // Configuration and tracker status
     // ------------------------------------------------------------------------
     input  wire [NUM_PART*`GK_WEIGHT_W-1:0] cfg_weight,
-    input  wire [NUM_PART-1:0]              port_ok,
-    output wire [NUM_PART-1:0]              want,
+    input  wire [             NUM_PART-1:0] port_ok,
+    output wire [             NUM_PART-1:0] want,
 
     // ------------------------------------------------------------------------
     // Sub-request candidate
     // ------------------------------------------------------------------------
-    output wire                             cand_valid,
-    input  wire                             cand_take,
-    output wire [`GK_SSADDR_W-1:0]          cand_ssaddr,
-    output wire [`GK_PART_W-1:0]            cand_part,
-    output wire [`GK_PORT_TAG_W-1:0]        cand_tag,
-    output wire [`GK_BEAT_W-1:0]            cand_beat_first,
-    output wire [`GK_BEAT_W-1:0]            cand_beat_last,
-    output wire                             cand_full,
+    output wire                      cand_valid,
+    input  wire                      cand_take,
+    output wire [  `GK_SSADDR_W-1:0] cand_ssaddr,
+    output wire [    `GK_PART_W-1:0] cand_part,
+    output wire [`GK_PORT_TAG_W-1:0] cand_tag,
+    output wire [    `GK_BEAT_W-1:0] cand_beat_first,
+    output wire [    `GK_BEAT_W-1:0] cand_beat_last,
+    output wire                      cand_full,
 
     // ------------------------------------------------------------------------
     // Write data buffer read port and completion
     // ------------------------------------------------------------------------
-    input  wire                             wdb_rd_valid,
-    input  wire [`GK_PORT_TAG_W-1:0]        wdb_rd_tag,
-    input  wire [`GK_BEAT_W-1:0]            wdb_rd_beat,
-    output wire [`GK_MP_DATA_W-1:0]         wdb_rd_data,
-    output wire [`GK_MP_STRB_W-1:0]         wdb_rd_strb,
-    input  wire                             wdone_valid,
-    input  wire [`GK_PORT_TAG_W-1:0]        wdone_tag,
-    input  wire [1:0]                       wdone_resp,
+    input  wire                      wdb_rd_valid,
+    input  wire [`GK_PORT_TAG_W-1:0] wdb_rd_tag,
+    input  wire [    `GK_BEAT_W-1:0] wdb_rd_beat,
+    output wire [ `GK_MP_DATA_W-1:0] wdb_rd_data,
+    output wire [ `GK_MP_STRB_W-1:0] wdb_rd_strb,
+    input  wire                      wdone_valid,
+    input  wire [`GK_PORT_TAG_W-1:0] wdone_tag,
+    input  wire [               1:0] wdone_resp,
 
-    output wire                             idle
+    output wire idle
 );
 
-    // ========================================================================
-    // Sizes
-    // ========================================================================
-    localparam BURSTS       = 16;
-    localparam BURST_W      = 4;
-    localparam SLOTS        = 32;
-    localparam SLOT_W       = 5;
-    localparam ROWS         = SLOTS * 4;
-    localparam ROW_W        = SLOT_W + 2;
-    localparam RESERVE      = 1;
-    localparam SHARED       = SLOTS - RESERVE * NUM_PART;
-    localparam PART_IDX_W   = (NUM_PART > 8) ? 4 : 3;
-    localparam CNT_W        = 6;
-    localparam HALF_W       = `GK_SP_DATA_W;
-    localparam HALF_STRB_W  = `GK_SP_STRB_W;
-    localparam AW_W         = `GK_ID_W + `GK_ADDR_W + 8 + 3 + 2 + `GK_PART_W;
-    localparam [`GK_PART_W:0] NUM_PART_V = NUM_PART;
+  // ========================================================================
+  // Sizes
+  // ========================================================================
+  localparam BURSTS = 16;
+  localparam BURST_W = 4;
+  localparam SLOTS = 32;
+  localparam SLOT_W = 5;
+  localparam ROWS = SLOTS * 4;
+  localparam ROW_W = SLOT_W + 2;
+  localparam RESERVE = 1;
+  localparam SHARED = SLOTS - RESERVE * NUM_PART;
+  localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
+  localparam CNT_W = 6;
+  localparam HALF_W = `GK_SP_DATA_W;
+  localparam HALF_STRB_W = `GK_SP_STRB_W;
+  localparam AW_W = `GK_ID_W + `GK_ADDR_W + 8 + 3 + 2 + `GK_PART_W;
+  localparam [`GK_PART_W:0] NUM_PART_V = NUM_PART;
 
-    integer index;
-    genvar  part;
-    genvar  burst;
+  integer index;
+  genvar part;
+  genvar burst;
 
-    // ========================================================================
-    // AW intake
-    // ========================================================================
-    wire                    aw_valid;
-    wire                    aw_pop;
-    wire                    aw_in_ready;
-    wire [AW_W-1:0]         aw_data;
-    wire [`GK_ID_W-1:0]     aw_id;
-    wire [`GK_ADDR_W-1:0]   aw_addr;
-    wire [7:0]              aw_len;
-    wire [2:0]              aw_size;
-    wire [1:0]              aw_burst;
-    wire [`GK_PART_W-1:0]   aw_part;
+  // ========================================================================
+  // AW intake
+  // ========================================================================
+  wire                  aw_valid;
+  wire                  aw_pop;
+  wire                  aw_in_ready;
+  wire [      AW_W-1:0] aw_data;
+  wire [  `GK_ID_W-1:0] aw_id;
+  wire [`GK_ADDR_W-1:0] aw_addr;
+  wire [           7:0] aw_len;
+  wire [           2:0] aw_size;
+  wire [           1:0] aw_burst;
+  wire [`GK_PART_W-1:0] aw_part;
 
-    assign s_awready = aw_in_ready && !init_busy;
+  assign s_awready = aw_in_ready && !init_busy;
 
-    gk_fifo #(
-        .WIDTH (AW_W),
-        .DEPTH (2),
-        .CNT_W (2)
-    ) u_aw_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (s_awvalid && !init_busy),
-        .in_ready  (aw_in_ready),
-        .in_data   ({s_awid, s_awaddr, s_awlen, s_awsize, s_awburst, s_awuser}),
-        .out_valid (aw_valid),
-        .out_ready (aw_pop),
-        .out_data  (aw_data),
-        .count     ()
-    );
+  gk_fifo #(
+      .WIDTH(AW_W),
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_aw_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_awvalid && !init_busy),
+      .in_ready (aw_in_ready),
+      .in_data  ({s_awid, s_awaddr, s_awlen, s_awsize, s_awburst, s_awuser}),
+      .out_valid(aw_valid),
+      .out_ready(aw_pop),
+      .out_data (aw_data),
+      .count    ()
+  );
 
-    assign {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_part} = aw_data;
+  assign {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_part} = aw_data;
 
-    // ========================================================================
-    // Tables
-    // ========================================================================
-    reg  [BURSTS-1:0]       b_valid_reg;
-    reg  [BURSTS-1:0]       b_err_reg;
-    reg  [BURSTS-1:0]       b_split_done_reg;
-    reg  [`GK_ID_W-1:0]     b_id_reg       [0:BURSTS-1];
-    reg  [CNT_W-1:0]        b_pieces_reg   [0:BURSTS-1];
-    reg  [CNT_W-1:0]        b_done_reg     [0:BURSTS-1];
-    reg  [CNT_W-1:0]        b_unsent_reg   [0:BURSTS-1];
-    reg  [1:0]              b_resp_reg     [0:BURSTS-1];
-    reg  [BURSTS-1:0]       b_dep_send_reg [0:BURSTS-1];
-    reg  [BURSTS-1:0]       b_dep_b_reg    [0:BURSTS-1];
-    wire [BURSTS-1:0]       b_sent_all;
-    wire [BURSTS-1:0]       b_complete;
+  // ========================================================================
+  // Tables
+  // ========================================================================
+  reg  [      BURSTS-1:0] b_valid_reg;
+  reg  [      BURSTS-1:0] b_err_reg;
+  reg  [      BURSTS-1:0] b_split_done_reg;
+  reg  [    `GK_ID_W-1:0] b_id_reg         [0:BURSTS-1];
+  reg  [       CNT_W-1:0] b_pieces_reg     [0:BURSTS-1];
+  reg  [       CNT_W-1:0] b_done_reg       [0:BURSTS-1];
+  reg  [       CNT_W-1:0] b_unsent_reg     [0:BURSTS-1];
+  reg  [             1:0] b_resp_reg       [0:BURSTS-1];
+  reg  [      BURSTS-1:0] b_dep_send_reg   [0:BURSTS-1];
+  reg  [      BURSTS-1:0] b_dep_b_reg      [0:BURSTS-1];
+  wire [      BURSTS-1:0] b_sent_all;
+  wire [      BURSTS-1:0] b_complete;
 
-    // Pieces, one per write data buffer slot
-    reg  [SLOTS-1:0]        p_valid_reg;
-    reg  [BURST_W-1:0]      p_burst_reg    [0:SLOTS-1];
-    reg  [`GK_SSADDR_W-1:0] p_ssaddr_reg   [0:SLOTS-1];
-    reg  [`GK_PART_W-1:0]   p_part_reg     [0:SLOTS-1];
-    reg  [`GK_BEAT_W-1:0]   p_first_reg    [0:SLOTS-1];
-    reg  [`GK_BEAT_W-1:0]   p_last_reg     [0:SLOTS-1];
-    reg  [7:0]              p_written_reg  [0:SLOTS-1];
-    reg  [7:0]              p_full_reg     [0:SLOTS-1];
-    reg  [SLOT_W-1:0]       p_lnext_reg    [0:SLOTS-1];
+  // Pieces, one per write data buffer slot
+  reg  [       SLOTS-1:0] p_valid_reg;
+  reg  [     BURST_W-1:0] p_burst_reg      [ 0:SLOTS-1];
+  reg  [`GK_SSADDR_W-1:0] p_ssaddr_reg     [ 0:SLOTS-1];
+  reg  [  `GK_PART_W-1:0] p_part_reg       [ 0:SLOTS-1];
+  reg  [  `GK_BEAT_W-1:0] p_first_reg      [ 0:SLOTS-1];
+  reg  [  `GK_BEAT_W-1:0] p_last_reg       [ 0:SLOTS-1];
+  reg  [             7:0] p_written_reg    [ 0:SLOTS-1];
+  reg  [             7:0] p_full_reg       [ 0:SLOTS-1];
+  reg  [      SLOT_W-1:0] p_lnext_reg      [ 0:SLOTS-1];
 
-    generate
-        for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_burst
-            assign b_sent_all[burst] = b_split_done_reg[burst] && (b_unsent_reg[burst] == 0);
-            assign b_complete[burst] = b_valid_reg[burst] && b_split_done_reg[burst]
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_burst
+      assign b_sent_all[burst] = b_split_done_reg[burst] && (b_unsent_reg[burst] == 0);
+      assign b_complete[burst] = b_valid_reg[burst] && b_split_done_reg[burst]
                                        && (b_done_reg[burst] == b_pieces_reg[burst]);
-        end
-    endgenerate
+    end
+  endgenerate
 
-    // ========================================================================
-    // Free entries and write buffer reservation
-    // ========================================================================
-    wire                    b_free_valid;
-    wire [BURST_W-1:0]      b_free_idx;
-    wire                    s_free_valid;
-    wire [SLOT_W-1:0]       s_free_idx;
-    reg  [SLOT_W:0]         used_reg [0:NUM_PART-1];
-    reg  [SLOT_W:0]         shared_used_reg;
+  // ========================================================================
+  // Free entries and write buffer reservation
+  // ========================================================================
+  wire               b_free_valid;
+  wire [BURST_W-1:0] b_free_idx;
+  wire               s_free_valid;
+  wire [ SLOT_W-1:0] s_free_idx;
+  reg  [   SLOT_W:0] used_reg        [0:NUM_PART-1];
+  reg  [   SLOT_W:0] shared_used_reg;
 
-    gk_prio_enc #(
-        .N     (BURSTS),
-        .IDX_W (BURST_W)
-    ) u_burst_free (
-        .in    (~b_valid_reg),
-        .valid (b_free_valid),
-        .idx   (b_free_idx)
-    );
+  gk_prio_enc #(
+      .N    (BURSTS),
+      .IDX_W(BURST_W)
+  ) u_burst_free (
+      .in   (~b_valid_reg),
+      .valid(b_free_valid),
+      .idx  (b_free_idx)
+  );
 
-    gk_prio_enc #(
-        .N     (SLOTS),
-        .IDX_W (SLOT_W)
-    ) u_slot_free (
-        .in    (~p_valid_reg),
-        .valid (s_free_valid),
-        .idx   (s_free_idx)
-    );
+  gk_prio_enc #(
+      .N    (SLOTS),
+      .IDX_W(SLOT_W)
+  ) u_slot_free (
+      .in   (~p_valid_reg),
+      .valid(s_free_valid),
+      .idx  (s_free_idx)
+  );
 
-    // ========================================================================
-    // Split of W beats into pieces
-    // ========================================================================
-    // A piece ends at a subsector boundary or where a WRAP burst wraps, so the
-    // 32-byte chunks of a piece are visited in increasing order and never
-    // revisited; beats to the same chunk merge in the staging register.
-    reg                     sp_busy_reg;
-    reg  [BURST_W-1:0]      sp_burst_reg;
-    reg  [11:0]             sp_off_reg;
-    reg                     sp_in_piece_reg;
-    reg  [SLOT_W-1:0]       sp_slot_reg;
+  // ========================================================================
+  // Split of W beats into pieces
+  // ========================================================================
+  // A piece ends at a subsector boundary or where a WRAP burst wraps, so the
+  // 32-byte chunks of a piece are visited in increasing order and never
+  // revisited; beats to the same chunk merge in the staging register.
+  reg                   sp_busy_reg;
+  reg  [   BURST_W-1:0] sp_burst_reg;
+  reg  [          11:0] sp_off_reg;
+  reg                   sp_in_piece_reg;
+  reg  [    SLOT_W-1:0] sp_slot_reg;
 
-    wire                    aw_err;
-    wire [BURST_W-1:0]      cur_burst;
-    wire [11:0]             cur_off;
-    wire [11:0]             size_bytes;
-    wire [11:0]             off_aligned;
-    wire [12:0]             wrap_bytes;
-    wire [11:0]             wrap_base;
-    wire [12:0]             next_raw;
-    wire [11:0]             next_off;
-    wire                    wraps;
-    wire                    piece_end;
-    wire                    piece_new;
-    wire                    beat_ok;
-    wire                    beat_fire;
-    wire                    burst_start;
-    wire                    slot_room;
-    wire [SLOT_W-1:0]       beat_slot;
-    wire [2:0]              beat_chunk;
-    wire [BURSTS-1:0]       same_id;
-    wire [BURSTS-1:0]       new_dep_send;
-    wire [PART_IDX_W-1:0]   aw_pidx;
+  wire                  aw_err;
+  wire [   BURST_W-1:0] cur_burst;
+  wire [          11:0] cur_off;
+  wire [          11:0] size_bytes;
+  wire [          11:0] off_aligned;
+  wire [          12:0] wrap_bytes;
+  wire [          11:0] wrap_base;
+  wire [          12:0] next_raw;
+  wire [          11:0] next_off;
+  wire                  wraps;
+  wire                  piece_end;
+  wire                  piece_new;
+  wire                  beat_ok;
+  wire                  beat_fire;
+  wire                  burst_start;
+  wire                  slot_room;
+  wire [    SLOT_W-1:0] beat_slot;
+  wire [           2:0] beat_chunk;
+  wire [    BURSTS-1:0] same_id;
+  wire [    BURSTS-1:0] new_dep_send;
+  wire [PART_IDX_W-1:0] aw_pidx;
 
-    assign aw_err      = ({1'b0, aw_part} >= NUM_PART_V);
-    assign aw_pidx     = aw_part[PART_IDX_W-1:0];
-    assign cur_burst   = sp_busy_reg ? sp_burst_reg : b_free_idx;
-    assign cur_off     = sp_busy_reg ? sp_off_reg : aw_addr[11:0];
-    assign size_bytes  = 12'd1 << aw_size;
-    assign off_aligned = cur_off & ~(size_bytes - 12'd1);
-    assign wrap_bytes  = {1'b0, size_bytes} * ({5'd0, aw_len} + 13'd1);
-    assign wrap_base   = cur_off & ~(wrap_bytes[11:0] - 12'd1);
-    assign next_raw    = {1'b0, off_aligned} + {1'b0, size_bytes};
-    assign wraps       = (aw_burst == `GK_BURST_WRAP) && (next_raw == {1'b0, wrap_base} + wrap_bytes);
-    assign next_off    = (aw_burst == `GK_BURST_FIXED) ? cur_off
-                       : (wraps ? wrap_base : next_raw[11:0]);
-    assign piece_end   = s_wlast || wraps || (next_off[11:8] != cur_off[11:8]);
-    assign piece_new   = !sp_in_piece_reg;
-    assign slot_room   = s_free_valid
-                         && ((used_reg[aw_pidx] < RESERVE) || (shared_used_reg < SHARED));
-    assign beat_slot   = piece_new ? s_free_idx : sp_slot_reg;
-    assign beat_chunk  = cur_off[7:5];
+  assign aw_err = ({1'b0, aw_part} >= NUM_PART_V);
+  assign aw_pidx = aw_part[PART_IDX_W-1:0];
+  assign cur_burst = sp_busy_reg ? sp_burst_reg : b_free_idx;
+  assign cur_off = sp_busy_reg ? sp_off_reg : aw_addr[11:0];
+  assign size_bytes = 12'd1 << aw_size;
+  assign off_aligned = cur_off & ~(size_bytes - 12'd1);
+  assign wrap_bytes = {1'b0, size_bytes} * ({5'd0, aw_len} + 13'd1);
+  assign wrap_base = cur_off & ~(wrap_bytes[11:0] - 12'd1);
+  assign next_raw = {1'b0, off_aligned} + {1'b0, size_bytes};
+  assign wraps = (aw_burst == `GK_BURST_WRAP) && (next_raw == {1'b0, wrap_base} + wrap_bytes);
+  assign next_off = (aw_burst == `GK_BURST_FIXED) ? cur_off : (wraps ? wrap_base : next_raw[11:0]);
+  assign piece_end = s_wlast || wraps || (next_off[11:8] != cur_off[11:8]);
+  assign piece_new = !sp_in_piece_reg;
+  assign slot_room = s_free_valid && ((used_reg[aw_pidx] < RESERVE) || (shared_used_reg < SHARED));
+  assign beat_slot = piece_new ? s_free_idx : sp_slot_reg;
+  assign beat_chunk = cur_off[7:5];
 
-    // W is taken only after its AW, and a new piece needs a buffer slot
-    assign beat_ok     = aw_valid && !init_busy
+  // W is taken only after its AW, and a new piece needs a buffer slot
+  assign beat_ok     = aw_valid && !init_busy
                          && (sp_busy_reg || b_free_valid)
                          && (aw_err || !piece_new || slot_room);
-    assign s_wready    = beat_ok;
-    assign beat_fire   = s_wvalid && beat_ok;
-    assign burst_start = beat_fire && !sp_busy_reg;
-    assign aw_pop      = beat_fire && s_wlast;
+  assign s_wready = beat_ok;
+  assign beat_fire = s_wvalid && beat_ok;
+  assign burst_start = beat_fire && !sp_busy_reg;
+  assign aw_pop = beat_fire && s_wlast;
 
-    generate
-        for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_same
-            assign same_id[burst]      = b_valid_reg[burst] && (b_id_reg[burst] == aw_id);
-            assign new_dep_send[burst] = same_id[burst] && !b_sent_all[burst];
-        end
-    endgenerate
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            sp_busy_reg     <= 1'b0;
-            sp_in_piece_reg <= 1'b0;
-        end else if (beat_fire) begin
-            sp_busy_reg     <= !s_wlast;
-            sp_in_piece_reg <= !aw_err && !piece_end;
-        end
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_same
+      assign same_id[burst]      = b_valid_reg[burst] && (b_id_reg[burst] == aw_id);
+      assign new_dep_send[burst] = same_id[burst] && !b_sent_all[burst];
     end
+  endgenerate
 
-    always @(posedge clk) begin
-        if (beat_fire) begin
-            sp_burst_reg <= cur_burst;
-            sp_off_reg   <= next_off;
-            sp_slot_reg  <= beat_slot;
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sp_busy_reg     <= 1'b0;
+      sp_in_piece_reg <= 1'b0;
+    end else if (beat_fire) begin
+      sp_busy_reg     <= !s_wlast;
+      sp_in_piece_reg <= !aw_err && !piece_end;
     end
+  end
 
-    // ========================================================================
-    // Staging chunk and buffer writes
-    // ========================================================================
-    reg                     st_valid_reg;
-    reg                     st_end_reg;
-    reg  [SLOT_W-1:0]       st_slot_reg;
-    reg  [2:0]              st_chunk_reg;
-    reg  [HALF_W-1:0]       st_data_reg;
-    reg  [HALF_STRB_W-1:0]  st_strb_reg;
-    wire                    st_merge;
-    wire                    st_flush;
-    wire [HALF_W-1:0]       strb_bits;
-    wire                    piece_done;
-    wire [SLOT_W-1:0]       done_slot;
+  always @(posedge clk) begin
+    if (beat_fire) begin
+      sp_burst_reg <= cur_burst;
+      sp_off_reg   <= next_off;
+      sp_slot_reg  <= beat_slot;
+    end
+  end
 
-    genvar lane;
-    generate
-        for (lane = 0; lane < HALF_STRB_W; lane = lane + 1) begin : g_lane
-            assign strb_bits[lane*8 +: 8] = {8{s_wstrb[lane]}};
-        end
-    endgenerate
+  // ========================================================================
+  // Staging chunk and buffer writes
+  // ========================================================================
+  reg                    st_valid_reg;
+  reg                    st_end_reg;
+  reg  [     SLOT_W-1:0] st_slot_reg;
+  reg  [            2:0] st_chunk_reg;
+  reg  [     HALF_W-1:0] st_data_reg;
+  reg  [HALF_STRB_W-1:0] st_strb_reg;
+  wire                   st_merge;
+  wire                   st_flush;
+  wire [     HALF_W-1:0] strb_bits;
+  wire                   piece_done;
+  wire [     SLOT_W-1:0] done_slot;
 
-    assign st_merge   = beat_fire && !aw_err && st_valid_reg && !st_end_reg
+  genvar lane;
+  generate
+    for (lane = 0; lane < HALF_STRB_W; lane = lane + 1) begin : g_lane
+      assign strb_bits[lane*8+:8] = {8{s_wstrb[lane]}};
+    end
+  endgenerate
+
+  assign st_merge   = beat_fire && !aw_err && st_valid_reg && !st_end_reg
                         && (st_slot_reg == beat_slot) && (st_chunk_reg == beat_chunk);
-    assign st_flush   = st_valid_reg && (st_end_reg || (beat_fire && !st_merge));
-    assign piece_done = st_flush && st_end_reg;
-    assign done_slot  = st_slot_reg;
+  assign st_flush = st_valid_reg && (st_end_reg || (beat_fire && !st_merge));
+  assign piece_done = st_flush && st_end_reg;
+  assign done_slot = st_slot_reg;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            st_valid_reg <= 1'b0;
-            st_end_reg   <= 1'b0;
-        end else if (beat_fire && !aw_err) begin
-            st_valid_reg <= 1'b1;
-            st_end_reg   <= piece_end;
-        end else if (st_flush) begin
-            st_valid_reg <= 1'b0;
-            st_end_reg   <= 1'b0;
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_valid_reg <= 1'b0;
+      st_end_reg   <= 1'b0;
+    end else if (beat_fire && !aw_err) begin
+      st_valid_reg <= 1'b1;
+      st_end_reg   <= piece_end;
+    end else if (st_flush) begin
+      st_valid_reg <= 1'b0;
+      st_end_reg   <= 1'b0;
     end
+  end
 
-    always @(posedge clk) begin
-        if (beat_fire && !aw_err) begin
-            st_slot_reg  <= beat_slot;
-            st_chunk_reg <= beat_chunk;
-            if (st_merge) begin
-                st_data_reg <= (s_wdata & strb_bits) | (st_data_reg & ~strb_bits);
-                st_strb_reg <= st_strb_reg | s_wstrb;
-            end else begin
-                st_data_reg <= s_wdata & strb_bits;
-                st_strb_reg <= s_wstrb;
-            end
-        end
+  always @(posedge clk) begin
+    if (beat_fire && !aw_err) begin
+      st_slot_reg  <= beat_slot;
+      st_chunk_reg <= beat_chunk;
+      if (st_merge) begin
+        st_data_reg <= (s_wdata & strb_bits) | (st_data_reg & ~strb_bits);
+        st_strb_reg <= st_strb_reg | s_wstrb;
+      end else begin
+        st_data_reg <= s_wdata & strb_bits;
+        st_strb_reg <= s_wstrb;
+      end
     end
+  end
 
-    // Even chunks fill the low half of a 64-byte row, odd chunks the high half
-    wire [ROW_W-1:0]        flush_row;
-    wire [ROW_W-1:0]        rd_row;
-    wire [HALF_W-1:0]       rd_data_low;
-    wire [HALF_W-1:0]       rd_data_high;
-    wire [HALF_STRB_W-1:0]  rd_strb_low;
-    wire [HALF_STRB_W-1:0]  rd_strb_high;
-    reg  [1:0]              rd_written_reg;
+  // Even chunks fill the low half of a 64-byte row, odd chunks the high half
+  wire [      ROW_W-1:0] flush_row;
+  wire [      ROW_W-1:0] rd_row;
+  wire [     HALF_W-1:0] rd_data_low;
+  wire [     HALF_W-1:0] rd_data_high;
+  wire [HALF_STRB_W-1:0] rd_strb_low;
+  wire [HALF_STRB_W-1:0] rd_strb_high;
+  reg  [            1:0] rd_written_reg;
 
-    assign flush_row = {st_slot_reg, st_chunk_reg[2:1]};
-    assign rd_row    = {wdb_rd_tag[SLOT_W-1:0], wdb_rd_beat};
+  assign flush_row = {st_slot_reg, st_chunk_reg[2:1]};
+  assign rd_row    = {wdb_rd_tag[SLOT_W-1:0], wdb_rd_beat};
 
-    gk_ram_1r1w #(
-        .WIDTH  (HALF_W),
-        .DEPTH  (ROWS),
-        .ADDR_W (ROW_W)
-    ) u_data_low (
-        .clk   (clk),
-        .re    (wdb_rd_valid),
-        .raddr (rd_row),
-        .rdata (rd_data_low),
-        .we    (st_flush && !st_chunk_reg[0]),
-        .waddr (flush_row),
-        .wdata (st_data_reg)
-    );
+  gk_ram_1r1w #(
+      .WIDTH (HALF_W),
+      .DEPTH (ROWS),
+      .ADDR_W(ROW_W)
+  ) u_data_low (
+      .clk  (clk),
+      .re   (wdb_rd_valid),
+      .raddr(rd_row),
+      .rdata(rd_data_low),
+      .we   (st_flush && !st_chunk_reg[0]),
+      .waddr(flush_row),
+      .wdata(st_data_reg)
+  );
 
-    gk_ram_1r1w #(
-        .WIDTH  (HALF_W),
-        .DEPTH  (ROWS),
-        .ADDR_W (ROW_W)
-    ) u_data_high (
-        .clk   (clk),
-        .re    (wdb_rd_valid),
-        .raddr (rd_row),
-        .rdata (rd_data_high),
-        .we    (st_flush && st_chunk_reg[0]),
-        .waddr (flush_row),
-        .wdata (st_data_reg)
-    );
+  gk_ram_1r1w #(
+      .WIDTH (HALF_W),
+      .DEPTH (ROWS),
+      .ADDR_W(ROW_W)
+  ) u_data_high (
+      .clk  (clk),
+      .re   (wdb_rd_valid),
+      .raddr(rd_row),
+      .rdata(rd_data_high),
+      .we   (st_flush && st_chunk_reg[0]),
+      .waddr(flush_row),
+      .wdata(st_data_reg)
+  );
 
-    gk_ram_1r1w #(
-        .WIDTH  (HALF_STRB_W),
-        .DEPTH  (ROWS),
-        .ADDR_W (ROW_W)
-    ) u_strb_low (
-        .clk   (clk),
-        .re    (wdb_rd_valid),
-        .raddr (rd_row),
-        .rdata (rd_strb_low),
-        .we    (st_flush && !st_chunk_reg[0]),
-        .waddr (flush_row),
-        .wdata (st_strb_reg)
-    );
+  gk_ram_1r1w #(
+      .WIDTH (HALF_STRB_W),
+      .DEPTH (ROWS),
+      .ADDR_W(ROW_W)
+  ) u_strb_low (
+      .clk  (clk),
+      .re   (wdb_rd_valid),
+      .raddr(rd_row),
+      .rdata(rd_strb_low),
+      .we   (st_flush && !st_chunk_reg[0]),
+      .waddr(flush_row),
+      .wdata(st_strb_reg)
+  );
 
-    gk_ram_1r1w #(
-        .WIDTH  (HALF_STRB_W),
-        .DEPTH  (ROWS),
-        .ADDR_W (ROW_W)
-    ) u_strb_high (
-        .clk   (clk),
-        .re    (wdb_rd_valid),
-        .raddr (rd_row),
-        .rdata (rd_strb_high),
-        .we    (st_flush && st_chunk_reg[0]),
-        .waddr (flush_row),
-        .wdata (st_strb_reg)
-    );
+  gk_ram_1r1w #(
+      .WIDTH (HALF_STRB_W),
+      .DEPTH (ROWS),
+      .ADDR_W(ROW_W)
+  ) u_strb_high (
+      .clk  (clk),
+      .re   (wdb_rd_valid),
+      .raddr(rd_row),
+      .rdata(rd_strb_high),
+      .we   (st_flush && st_chunk_reg[0]),
+      .waddr(flush_row),
+      .wdata(st_strb_reg)
+  );
 
-    // Chunks that were never written read as strobe zero
-    always @(posedge clk) begin
-        if (wdb_rd_valid) begin
-            rd_written_reg <= {p_written_reg[wdb_rd_tag[SLOT_W-1:0]][{wdb_rd_beat, 1'b1}],
-                               p_written_reg[wdb_rd_tag[SLOT_W-1:0]][{wdb_rd_beat, 1'b0}]};
-        end
+  // Chunks that were never written read as strobe zero
+  always @(posedge clk) begin
+    if (wdb_rd_valid) begin
+      rd_written_reg <= {
+        p_written_reg[wdb_rd_tag[SLOT_W-1:0]][{wdb_rd_beat, 1'b1}],
+        p_written_reg[wdb_rd_tag[SLOT_W-1:0]][{wdb_rd_beat, 1'b0}]
+      };
     end
+  end
 
-    assign wdb_rd_data = {rd_data_high, rd_data_low};
-    assign wdb_rd_strb = {rd_strb_high & {HALF_STRB_W{rd_written_reg[1]}},
-                          rd_strb_low & {HALF_STRB_W{rd_written_reg[0]}}};
+  assign wdb_rd_data = {rd_data_high, rd_data_low};
+  assign wdb_rd_strb = {
+    rd_strb_high & {HALF_STRB_W{rd_written_reg[1]}}, rd_strb_low & {HALF_STRB_W{rd_written_reg[0]}}
+  };
 
-    // ========================================================================
-    // Partition queues and arbitration
-    // ========================================================================
-    reg  [NUM_PART-1:0]     q_busy_reg;
-    reg  [SLOT_W-1:0]       q_head_reg [0:NUM_PART-1];
-    reg  [SLOT_W-1:0]       q_tail_reg [0:NUM_PART-1];
+  // ========================================================================
+  // Partition queues and arbitration
+  // ========================================================================
+  reg  [  NUM_PART-1:0] q_busy_reg;
+  reg  [    SLOT_W-1:0] q_head_reg    [0:NUM_PART-1];
+  reg  [    SLOT_W-1:0] q_tail_reg    [0:NUM_PART-1];
 
-    wire [NUM_PART-1:0]     eligible;
-    wire [PART_IDX_W-1:0]   grant_idx;
-    wire [`GK_PART_W-1:0]   grant_part;
-    wire                    send_fire;
-    wire                    send_new;
-    wire [SLOT_W-1:0]       send_idx;
-    wire                    done_enqueue;
-    wire [`GK_PART_W-1:0]   done_part;
-    wire                    done_sendable;
+  wire [  NUM_PART-1:0] eligible;
+  wire [PART_IDX_W-1:0] grant_idx;
+  wire [`GK_PART_W-1:0] grant_part;
+  wire                  send_fire;
+  wire                  send_new;
+  wire [    SLOT_W-1:0] send_idx;
+  wire                  done_enqueue;
+  wire [`GK_PART_W-1:0] done_part;
+  wire                  done_sendable;
 
-    assign done_part     = p_part_reg[done_slot];
-    assign done_sendable = (b_dep_send_reg[p_burst_reg[done_slot]] == 0);
+  assign done_part     = p_part_reg[done_slot];
+  assign done_sendable = (b_dep_send_reg[p_burst_reg[done_slot]] == 0);
 
-    generate
-        for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
-            wire from_done = !q_busy_reg[part] && piece_done && (done_part == part);
-            wire sendable  = q_busy_reg[part] ? (b_dep_send_reg[p_burst_reg[q_head_reg[part]]] == 0)
+  generate
+    for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
+      wire from_done = !q_busy_reg[part] && piece_done && (done_part == part);
+      wire sendable  = q_busy_reg[part] ? (b_dep_send_reg[p_burst_reg[q_head_reg[part]]] == 0)
                                               : done_sendable;
-            assign want[part]     = (q_busy_reg[part] || from_done) && sendable;
-            assign eligible[part] = want[part] && port_ok[part];
-        end
-    endgenerate
+      assign want[part]     = (q_busy_reg[part] || from_done) && sendable;
+      assign eligible[part] = want[part] && port_ok[part];
+    end
+  endgenerate
 
-    gk_wrr_arb #(
-        .N        (NUM_PART),
-        .IDX_W    (PART_IDX_W),
-        .WEIGHT_W (`GK_WEIGHT_W)
-    ) u_part_arb (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (eligible),
-        .weight    (cfg_weight),
-        .advance   (send_fire),
-        .grant     (),
-        .grant_idx (grant_idx)
-    );
+  gk_wrr_arb #(
+      .N       (NUM_PART),
+      .IDX_W   (PART_IDX_W),
+      .WEIGHT_W(`GK_WEIGHT_W)
+  ) u_part_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (eligible),
+      .weight   (cfg_weight),
+      .advance  (send_fire),
+      .grant    (),
+      .grant_idx(grant_idx)
+  );
 
-    assign grant_part   = {{(`GK_PART_W-PART_IDX_W){1'b0}}, grant_idx};
-    assign send_fire    = (|eligible) && cand_take;
-    assign send_new     = send_fire && !q_busy_reg[grant_idx];
-    assign send_idx     = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : done_slot;
-    assign done_enqueue = piece_done && !send_new;
+  assign grant_part   = {{(`GK_PART_W - PART_IDX_W) {1'b0}}, grant_idx};
+  assign send_fire    = (|eligible) && cand_take;
+  assign send_new     = send_fire && !q_busy_reg[grant_idx];
+  assign send_idx     = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : done_slot;
+  assign done_enqueue = piece_done && !send_new;
 
-    // ========================================================================
-    // B order
-    // ========================================================================
-    wire [BURSTS-1:0]       b_eligible;
-    wire [BURST_W-1:0]      b_pick;
-    reg                     bout_valid_reg;
-    reg  [BURST_W-1:0]      bout_burst_reg;
-    wire                    bout_load;
-    wire                    bout_fire;
+  // ========================================================================
+  // B order
+  // ========================================================================
+  wire [ BURSTS-1:0] b_eligible;
+  wire [BURST_W-1:0] b_pick;
+  reg                bout_valid_reg;
+  reg  [BURST_W-1:0] bout_burst_reg;
+  wire               bout_load;
+  wire               bout_fire;
 
-    generate
-        for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_belig
-            assign b_eligible[burst] = b_complete[burst] && (b_dep_b_reg[burst] == 0)
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_belig
+      assign b_eligible[burst] = b_complete[burst] && (b_dep_b_reg[burst] == 0)
                                        && !(bout_valid_reg && bout_burst_reg == burst);
-        end
-    endgenerate
+    end
+  endgenerate
 
-    gk_rr_arb #(
-        .N     (BURSTS),
-        .IDX_W (BURST_W)
-    ) u_b_arb (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (b_eligible & {BURSTS{bout_load}}),
-        .advance   (bout_load && |b_eligible),
-        .grant     (),
-        .grant_idx (b_pick)
-    );
+  gk_rr_arb #(
+      .N    (BURSTS),
+      .IDX_W(BURST_W)
+  ) u_b_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (b_eligible & {BURSTS{bout_load}}),
+      .advance  (bout_load && |b_eligible),
+      .grant    (),
+      .grant_idx(b_pick)
+  );
 
-    assign bout_fire = s_bvalid && s_bready;
-    assign bout_load = !bout_valid_reg || bout_fire;
-    assign s_bvalid  = bout_valid_reg;
-    assign s_bid     = b_id_reg[bout_burst_reg];
-    assign s_bresp   = b_err_reg[bout_burst_reg] ? `GK_RESP_SLVERR : b_resp_reg[bout_burst_reg];
+  assign bout_fire = s_bvalid && s_bready;
+  assign bout_load = !bout_valid_reg || bout_fire;
+  assign s_bvalid  = bout_valid_reg;
+  assign s_bid     = b_id_reg[bout_burst_reg];
+  assign s_bresp   = b_err_reg[bout_burst_reg] ? `GK_RESP_SLVERR : b_resp_reg[bout_burst_reg];
 
-    // ========================================================================
-    // Control state
-    // ========================================================================
-    wire [BURST_W-1:0]      wdone_burst;
-    wire [`GK_PART_W-1:0]   wdone_part;
-    wire [BURST_W-1:0]      send_burst;
+  // ========================================================================
+  // Control state
+  // ========================================================================
+  wire [   BURST_W-1:0] wdone_burst;
+  wire [`GK_PART_W-1:0] wdone_part;
+  wire [   BURST_W-1:0] send_burst;
 
-    wire take_slot = beat_fire && !aw_err && piece_new;
+  wire                  take_slot = beat_fire && !aw_err && piece_new;
 
-    assign wdone_burst = p_burst_reg[wdone_tag[SLOT_W-1:0]];
-    assign wdone_part  = p_part_reg[wdone_tag[SLOT_W-1:0]];
-    assign send_burst  = p_burst_reg[send_idx];
+  assign wdone_burst = p_burst_reg[wdone_tag[SLOT_W-1:0]];
+  assign wdone_part  = p_part_reg[wdone_tag[SLOT_W-1:0]];
+  assign send_burst  = p_burst_reg[send_idx];
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            b_valid_reg      <= {BURSTS{1'b0}};
-            b_split_done_reg <= {BURSTS{1'b0}};
-            p_valid_reg      <= {SLOTS{1'b0}};
-            q_busy_reg       <= {NUM_PART{1'b0}};
-            bout_valid_reg   <= 1'b0;
-            shared_used_reg  <= {(SLOT_W+1){1'b0}};
-            for (index = 0; index < NUM_PART; index = index + 1) begin
-                used_reg[index] <= {(SLOT_W+1){1'b0}};
-            end
-            for (index = 0; index < BURSTS; index = index + 1) begin
-                b_pieces_reg[index] <= {CNT_W{1'b0}};
-                b_done_reg[index]   <= {CNT_W{1'b0}};
-                b_unsent_reg[index] <= {CNT_W{1'b0}};
-            end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg      <= {BURSTS{1'b0}};
+      b_split_done_reg <= {BURSTS{1'b0}};
+      p_valid_reg      <= {SLOTS{1'b0}};
+      q_busy_reg       <= {NUM_PART{1'b0}};
+      bout_valid_reg   <= 1'b0;
+      shared_used_reg  <= {(SLOT_W + 1) {1'b0}};
+      for (index = 0; index < NUM_PART; index = index + 1) begin
+        used_reg[index] <= {(SLOT_W + 1) {1'b0}};
+      end
+      for (index = 0; index < BURSTS; index = index + 1) begin
+        b_pieces_reg[index] <= {CNT_W{1'b0}};
+        b_done_reg[index]   <= {CNT_W{1'b0}};
+        b_unsent_reg[index] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      // Bursts
+      if (burst_start) begin
+        b_valid_reg[b_free_idx] <= 1'b1;
+      end
+      for (index = 0; index < BURSTS; index = index + 1) begin
+        if (burst_start && b_free_idx == index[BURST_W-1:0]) begin
+          b_split_done_reg[index] <= s_wlast;
+          b_pieces_reg[index]     <= {{(CNT_W - 1) {1'b0}}, !aw_err && piece_new};
+          b_done_reg[index]       <= {CNT_W{1'b0}};
+          b_unsent_reg[index]     <= {{(CNT_W - 1) {1'b0}}, !aw_err && piece_new};
         end else begin
-            // Bursts
-            if (burst_start) begin
-                b_valid_reg[b_free_idx] <= 1'b1;
-            end
-            for (index = 0; index < BURSTS; index = index + 1) begin
-                if (burst_start && b_free_idx == index[BURST_W-1:0]) begin
-                    b_split_done_reg[index] <= s_wlast;
-                    b_pieces_reg[index]     <= {{(CNT_W-1){1'b0}}, !aw_err && piece_new};
-                    b_done_reg[index]       <= {CNT_W{1'b0}};
-                    b_unsent_reg[index]     <= {{(CNT_W-1){1'b0}}, !aw_err && piece_new};
-                end else begin
-                    if (beat_fire && s_wlast && sp_burst_reg == index[BURST_W-1:0]) begin
-                        b_split_done_reg[index] <= 1'b1;
-                    end
-                    b_pieces_reg[index] <= b_pieces_reg[index]
+          if (beat_fire && s_wlast && sp_burst_reg == index[BURST_W-1:0]) begin
+            b_split_done_reg[index] <= 1'b1;
+          end
+          b_pieces_reg[index] <= b_pieces_reg[index]
                         + {{(CNT_W-1){1'b0}}, beat_fire && !aw_err && piece_new
                                               && cur_burst == index[BURST_W-1:0]};
-                    b_done_reg[index] <= b_done_reg[index]
+          b_done_reg[index] <= b_done_reg[index]
                         + {{(CNT_W-1){1'b0}}, wdone_valid && wdone_burst == index[BURST_W-1:0]};
-                    b_unsent_reg[index] <= b_unsent_reg[index]
+          b_unsent_reg[index] <= b_unsent_reg[index]
                         + {{(CNT_W-1){1'b0}}, beat_fire && !aw_err && piece_new
                                               && cur_burst == index[BURST_W-1:0]}
                         - {{(CNT_W-1){1'b0}}, send_fire && send_burst == index[BURST_W-1:0]};
-                end
-                b_dep_send_reg[index] <= b_dep_send_reg[index] & ~b_sent_all & b_valid_reg;
-                b_dep_b_reg[index]    <= b_dep_b_reg[index] & b_valid_reg;
-            end
-            if (burst_start) begin
-                b_dep_send_reg[b_free_idx] <= new_dep_send;
-                b_dep_b_reg[b_free_idx]    <= same_id;
-            end
-            if (bout_fire) begin
-                b_valid_reg[bout_burst_reg] <= 1'b0;
-                for (index = 0; index < BURSTS; index = index + 1) begin
-                    b_dep_b_reg[index][bout_burst_reg] <= 1'b0;
-                end
-            end
+        end
+        b_dep_send_reg[index] <= b_dep_send_reg[index] & ~b_sent_all & b_valid_reg;
+        b_dep_b_reg[index]    <= b_dep_b_reg[index] & b_valid_reg;
+      end
+      if (burst_start) begin
+        b_dep_send_reg[b_free_idx] <= new_dep_send;
+        b_dep_b_reg[b_free_idx]    <= same_id;
+      end
+      if (bout_fire) begin
+        b_valid_reg[bout_burst_reg] <= 1'b0;
+        for (index = 0; index < BURSTS; index = index + 1) begin
+          b_dep_b_reg[index][bout_burst_reg] <= 1'b0;
+        end
+      end
 
-            // Pieces
-            if (beat_fire && !aw_err && piece_new) begin
-                p_valid_reg[s_free_idx] <= 1'b1;
-            end
-            if (wdone_valid) begin
-                p_valid_reg[wdone_tag[SLOT_W-1:0]] <= 1'b0;
-            end
+      // Pieces
+      if (beat_fire && !aw_err && piece_new) begin
+        p_valid_reg[s_free_idx] <= 1'b1;
+      end
+      if (wdone_valid) begin
+        p_valid_reg[wdone_tag[SLOT_W-1:0]] <= 1'b0;
+      end
 
-            // Buffer reservation
-            for (index = 0; index < NUM_PART; index = index + 1) begin
-                used_reg[index] <= used_reg[index]
+      // Buffer reservation
+      for (index = 0; index < NUM_PART; index = index + 1) begin
+        used_reg[index] <= used_reg[index]
                     + {{SLOT_W{1'b0}}, beat_fire && !aw_err && piece_new && aw_part == index[`GK_PART_W-1:0]}
                     - {{SLOT_W{1'b0}}, wdone_valid && wdone_part == index[`GK_PART_W-1:0]};
-            end
-            // Shared use is the sum over partitions of their use above the reserve
-            if (!(take_slot && wdone_valid && aw_part == wdone_part)) begin
-                shared_used_reg <= shared_used_reg
+      end
+      // Shared use is the sum over partitions of their use above the reserve
+      if (!(take_slot && wdone_valid && aw_part == wdone_part)) begin
+        shared_used_reg <= shared_used_reg
                     + {{SLOT_W{1'b0}}, take_slot && used_reg[aw_pidx] >= RESERVE}
                     - {{SLOT_W{1'b0}}, wdone_valid && used_reg[wdone_part[PART_IDX_W-1:0]] > RESERVE};
-            end
+      end
 
-            // Partition queues
-            for (index = 0; index < NUM_PART; index = index + 1) begin
-                if (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]
+      // Partition queues
+      for (index = 0; index < NUM_PART; index = index + 1) begin
+        if (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]
                     && q_head_reg[index] == q_tail_reg[index]) begin
-                    q_busy_reg[index] <= 1'b0;
-                end
-                if (done_enqueue && done_part == index[`GK_PART_W-1:0]) begin
-                    q_busy_reg[index] <= 1'b1;
-                end
-            end
-
-            if (bout_load) begin
-                bout_valid_reg <= |b_eligible;
-            end
+          q_busy_reg[index] <= 1'b0;
         end
+        if (done_enqueue && done_part == index[`GK_PART_W-1:0]) begin
+          q_busy_reg[index] <= 1'b1;
+        end
+      end
+
+      if (bout_load) begin
+        bout_valid_reg <= |b_eligible;
+      end
+    end
+  end
+
+  // ========================================================================
+  // Table payloads
+  // ========================================================================
+  always @(posedge clk) begin
+    if (burst_start) begin
+      b_id_reg[b_free_idx]   <= aw_id;
+      b_err_reg[b_free_idx]  <= aw_err;
+      b_resp_reg[b_free_idx] <= `GK_RESP_OKAY;
+    end
+    if (wdone_valid && wdone_resp[1]) begin
+      b_resp_reg[wdone_burst] <= `GK_RESP_SLVERR;
     end
 
-    // ========================================================================
-    // Table payloads
-    // ========================================================================
-    always @(posedge clk) begin
-        if (burst_start) begin
-            b_id_reg[b_free_idx]   <= aw_id;
-            b_err_reg[b_free_idx]  <= aw_err;
-            b_resp_reg[b_free_idx] <= `GK_RESP_OKAY;
-        end
-        if (wdone_valid && wdone_resp[1]) begin
-            b_resp_reg[wdone_burst] <= `GK_RESP_SLVERR;
-        end
+    if (beat_fire && !aw_err) begin
+      if (piece_new) begin
+        p_burst_reg[s_free_idx]   <= cur_burst;
+        p_ssaddr_reg[s_free_idx]  <= {aw_addr[`GK_ADDR_W-1:12], cur_off[11:8]};
+        p_part_reg[s_free_idx]    <= aw_part;
+        p_first_reg[s_free_idx]   <= cur_off[7:6];
+        p_last_reg[s_free_idx]    <= cur_off[7:6];
+        p_written_reg[s_free_idx] <= 8'd0;
+        p_full_reg[s_free_idx]    <= 8'd0;
+      end else begin
+        p_last_reg[sp_slot_reg] <= cur_off[7:6];
+      end
+    end
+    if (st_flush) begin
+      p_written_reg[st_slot_reg][st_chunk_reg] <= 1'b1;
+      p_full_reg[st_slot_reg][st_chunk_reg]    <= &st_strb_reg;
+    end
 
-        if (beat_fire && !aw_err) begin
-            if (piece_new) begin
-                p_burst_reg[s_free_idx]   <= cur_burst;
-                p_ssaddr_reg[s_free_idx]  <= {aw_addr[`GK_ADDR_W-1:12], cur_off[11:8]};
-                p_part_reg[s_free_idx]    <= aw_part;
-                p_first_reg[s_free_idx]   <= cur_off[7:6];
-                p_last_reg[s_free_idx]    <= cur_off[7:6];
-                p_written_reg[s_free_idx] <= 8'd0;
-                p_full_reg[s_free_idx]    <= 8'd0;
-            end else begin
-                p_last_reg[sp_slot_reg]   <= cur_off[7:6];
-            end
-        end
-        if (st_flush) begin
-            p_written_reg[st_slot_reg][st_chunk_reg] <= 1'b1;
-            p_full_reg[st_slot_reg][st_chunk_reg]    <= &st_strb_reg;
-        end
-
-        for (index = 0; index < NUM_PART; index = index + 1) begin
-            if (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]) begin
-                q_head_reg[index] <= p_lnext_reg[q_head_reg[index]];
-            end
-            if (done_enqueue && done_part == index[`GK_PART_W-1:0]) begin
-                if (!q_busy_reg[index] || (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]
+    for (index = 0; index < NUM_PART; index = index + 1) begin
+      if (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]) begin
+        q_head_reg[index] <= p_lnext_reg[q_head_reg[index]];
+      end
+      if (done_enqueue && done_part == index[`GK_PART_W-1:0]) begin
+        if (!q_busy_reg[index] || (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]
                                            && q_head_reg[index] == q_tail_reg[index])) begin
-                    q_head_reg[index] <= done_slot;
-                end else begin
-                    p_lnext_reg[q_tail_reg[index]] <= done_slot;
-                end
-                q_tail_reg[index] <= done_slot;
-            end
+          q_head_reg[index] <= done_slot;
+        end else begin
+          p_lnext_reg[q_tail_reg[index]] <= done_slot;
         end
-
-        if (bout_load && |b_eligible) begin
-            bout_burst_reg <= b_pick;
-        end
+        q_tail_reg[index] <= done_slot;
+      end
     end
 
-    // A piece whose last chunk is flushed in this cycle is offered with that
-    // chunk's full bit taken from the staging register
-    wire [7:0] offer_full = p_full_reg[send_idx]
+    if (bout_load && |b_eligible) begin
+      bout_burst_reg <= b_pick;
+    end
+  end
+
+  // A piece whose last chunk is flushed in this cycle is offered with that
+  // chunk's full bit taken from the staging register
+  wire [7:0] offer_full = p_full_reg[send_idx]
                             | ((q_busy_reg[grant_idx] || !(&st_strb_reg)) ? 8'd0 : (8'd1 << st_chunk_reg));
 
-    assign cand_valid      = |eligible;
-    assign cand_tag        = {{(`GK_PORT_TAG_W-SLOT_W){1'b0}}, send_idx};
-    assign cand_ssaddr     = p_ssaddr_reg[send_idx];
-    assign cand_part       = grant_part;
-    assign cand_beat_first = p_first_reg[send_idx];
-    assign cand_beat_last  = p_last_reg[send_idx];
-    assign cand_full       = &offer_full;
+  assign cand_valid      = |eligible;
+  assign cand_tag        = {{(`GK_PORT_TAG_W - SLOT_W) {1'b0}}, send_idx};
+  assign cand_ssaddr     = p_ssaddr_reg[send_idx];
+  assign cand_part       = grant_part;
+  assign cand_beat_first = p_first_reg[send_idx];
+  assign cand_beat_last  = p_last_reg[send_idx];
+  assign cand_full       = &offer_full;
 
-    assign idle = !aw_valid && !(|b_valid_reg) && !st_valid_reg;
+  assign idle            = !aw_valid && !(|b_valid_reg) && !st_valid_reg;
 
 endmodule

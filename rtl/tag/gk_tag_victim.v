@@ -68,7 +68,7 @@ module gk_tag_victim #(
   reg  [WAYS-1:0] chosen_class;
 
   // A requester at its maximum replaces only its own sectors
-  wire capped = class_bit(at_max, part);
+  wire            capped = class_bit(at_max, part);
 
   always @(*) begin
     if (capped) begin

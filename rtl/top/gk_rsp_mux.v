@@ -4,56 +4,56 @@
 `include "gk_defs.vh"
 
 module gk_rsp_mux #(
-    parameter SOURCES   = 2,
-    parameter SRC_W     = 1
+    parameter SOURCES = 2,
+    parameter SRC_W   = 1
 ) (
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // ------------------------------------------------------------------------
     // Sources
     // ------------------------------------------------------------------------
-    input  wire [SOURCES-1:0]                    in_valid,
-    output wire [SOURCES-1:0]                    in_ready,
-    input  wire [SOURCES*`GK_PORT_TAG_W-1:0]     in_tag,
-    input  wire [SOURCES*`GK_BEAT_W-1:0]         in_beat,
-    input  wire [SOURCES*`GK_MP_DATA_W-1:0]      in_data,
-    input  wire [SOURCES-1:0]                    in_poison,
-    input  wire [SOURCES*2-1:0]                  in_resp,
+    input  wire [               SOURCES-1:0] in_valid,
+    output wire [               SOURCES-1:0] in_ready,
+    input  wire [SOURCES*`GK_PORT_TAG_W-1:0] in_tag,
+    input  wire [    SOURCES*`GK_BEAT_W-1:0] in_beat,
+    input  wire [ SOURCES*`GK_MP_DATA_W-1:0] in_data,
+    input  wire [               SOURCES-1:0] in_poison,
+    input  wire [             SOURCES*2-1:0] in_resp,
 
     // ------------------------------------------------------------------------
     // Reorder buffer
     // ------------------------------------------------------------------------
-    output wire                                  out_valid,
-    input  wire                                  out_ready,
-    output wire [`GK_PORT_TAG_W-1:0]             out_tag,
-    output wire [`GK_BEAT_W-1:0]                 out_beat,
-    output wire [`GK_MP_DATA_W-1:0]              out_data,
-    output wire                                  out_poison,
-    output wire [1:0]                            out_resp
+    output wire                      out_valid,
+    input  wire                      out_ready,
+    output wire [`GK_PORT_TAG_W-1:0] out_tag,
+    output wire [    `GK_BEAT_W-1:0] out_beat,
+    output wire [ `GK_MP_DATA_W-1:0] out_data,
+    output wire                      out_poison,
+    output wire [               1:0] out_resp
 );
 
-    wire [SOURCES-1:0] grant;
-    wire [SRC_W-1:0]   grant_idx;
+  wire [SOURCES-1:0] grant;
+  wire [  SRC_W-1:0] grant_idx;
 
-    gk_rr_arb #(
-        .N      (SOURCES),
-        .IDX_W  (SRC_W)
-    ) u_arb (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .req       (in_valid),
-        .advance   (out_valid & out_ready),
-        .grant     (grant),
-        .grant_idx (grant_idx)
-    );
+  gk_rr_arb #(
+      .N    (SOURCES),
+      .IDX_W(SRC_W)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (in_valid),
+      .advance  (out_valid & out_ready),
+      .grant    (grant),
+      .grant_idx(grant_idx)
+  );
 
-    assign in_ready   = grant & {SOURCES{out_ready}};
-    assign out_valid  = |in_valid;
-    assign out_tag    = in_tag[grant_idx*`GK_PORT_TAG_W +: `GK_PORT_TAG_W];
-    assign out_beat   = in_beat[grant_idx*`GK_BEAT_W +: `GK_BEAT_W];
-    assign out_data   = in_data[grant_idx*`GK_MP_DATA_W +: `GK_MP_DATA_W];
-    assign out_poison = in_poison[grant_idx];
-    assign out_resp   = in_resp[grant_idx*2 +: 2];
+  assign in_ready   = grant & {SOURCES{out_ready}};
+  assign out_valid  = |in_valid;
+  assign out_tag    = in_tag[grant_idx*`GK_PORT_TAG_W +: `GK_PORT_TAG_W];
+  assign out_beat   = in_beat[grant_idx*`GK_BEAT_W +: `GK_BEAT_W];
+  assign out_data   = in_data[grant_idx*`GK_MP_DATA_W +: `GK_MP_DATA_W];
+  assign out_poison = in_poison[grant_idx];
+  assign out_resp   = in_resp[grant_idx*2 +: 2];
 
 endmodule

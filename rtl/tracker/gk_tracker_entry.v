@@ -126,46 +126,46 @@ module gk_tracker_entry #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  reg [        2:0] state_reg;
-  reg               head_reg;
-  reg               has_next_reg;
+  reg [2:0] state_reg;
+  reg head_reg;
+  reg has_next_reg;
   reg [ENTRY_W-1:0] next_reg;
   reg [ENTRY_W-1:0] rnext_reg;
-  reg               inflight_reg;
+  reg inflight_reg;
   reg [TIMER_W-1:0] timer_reg;
 
-  reg [        2:0] state_next;
-  reg               head_next;
-  reg               has_next_next;
+  reg [2:0] state_next;
+  reg head_next;
+  reg has_next_next;
   reg [ENTRY_W-1:0] next_next;
-  reg               inflight_next;
+  reg inflight_next;
   reg [TIMER_W-1:0] timer_next;
 
-  reg                write_reg;
+  reg write_reg;
   reg [SSADDR_W-1:0] ssaddr_reg;
-  reg [  PART_W-1:0] part_reg;
-  reg [         1:0] port_reg;
-  reg [   TAG_W-1:0] tag_reg;
-  reg [  BEAT_W-1:0] first_reg;
-  reg [  BEAT_W-1:0] last_reg;
-  reg                full_reg;
+  reg [PART_W-1:0] part_reg;
+  reg [1:0] port_reg;
+  reg [TAG_W-1:0] tag_reg;
+  reg [BEAT_W-1:0] first_reg;
+  reg [BEAT_W-1:0] last_reg;
+  reg full_reg;
 
-  wire [  BANK_W-1:0] bank_index = ssaddr_reg[SUB_W+:BANK_W];
+  wire [BANK_W-1:0] bank_index = ssaddr_reg[SUB_W+:BANK_W];
   wire [SECTOR_W-1:0] sector = ssaddr_reg[SSADDR_W-1:SUB_W];
-  wire [   SET_W-1:0] set = ssaddr_reg[SUB_W+:SET_W];
+  wire [SET_W-1:0] set = ssaddr_reg[SUB_W+:SET_W];
 
   // ==========================================================================
   // Own bank's buses
   // ==========================================================================
-  wire [ ENTRY_W-1:0] bank_dec_entry = dec_entry[bank_index*ENTRY_W+:ENTRY_W];
-  wire [   DEC_W-1:0] bank_dec_kind = dec_kind[bank_index*DEC_W+:DEC_W];
-  wire [   RPL_W-1:0] bank_dec_reason = dec_reason[bank_index*RPL_W+:RPL_W];
+  wire [ENTRY_W-1:0] bank_dec_entry = dec_entry[bank_index*ENTRY_W+:ENTRY_W];
+  wire [DEC_W-1:0] bank_dec_kind = dec_kind[bank_index*DEC_W+:DEC_W];
+  wire [RPL_W-1:0] bank_dec_reason = dec_reason[bank_index*RPL_W+:RPL_W];
   wire [SECTOR_W-1:0] bank_dec_sector = dec_sector[bank_index*SECTOR_W+:SECTOR_W];
-  wire [ ENTRY_W-1:0] bank_wake_entry = wake_entry[bank_index*ENTRY_W+:ENTRY_W];
-  wire [ ENTRY_W-1:0] bank_issue_entry = issue_entry[bank_index*ENTRY_W+:ENTRY_W];
-  wire [ ENTRY_W-1:0] bank_rlink_tail = rlink_tail[bank_index*ENTRY_W+:ENTRY_W];
-  wire [ ENTRY_W-1:0] bank_rlink_entry = rlink_entry[bank_index*ENTRY_W+:ENTRY_W];
-  wire [ ENTRY_W-1:0] bank_srch_entry = srch_entry[bank_index*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] bank_wake_entry = wake_entry[bank_index*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] bank_issue_entry = issue_entry[bank_index*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] bank_rlink_tail = rlink_tail[bank_index*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] bank_rlink_entry = rlink_entry[bank_index*ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] bank_srch_entry = srch_entry[bank_index*ENTRY_W+:ENTRY_W];
   wire [SECTOR_W-1:0] bank_srch_sector = srch_sector[bank_index*SECTOR_W+:SECTOR_W];
 
   // ==========================================================================
@@ -195,17 +195,17 @@ module gk_tracker_entry #(
   // ==========================================================================
   // Allocation select
   // ==========================================================================
-  reg                my_alloc;
-  reg                alloc_write_sel;
-  reg [SSADDR_W-1:0] alloc_ssaddr_sel;
-  reg [  PART_W-1:0] alloc_part_sel;
-  reg [         1:0] alloc_port_sel;
-  reg [   TAG_W-1:0] alloc_tag_sel;
-  reg [  BEAT_W-1:0] alloc_first_sel;
-  reg [  BEAT_W-1:0] alloc_last_sel;
-  reg                alloc_full_sel;
+  reg                    my_alloc;
+  reg                    alloc_write_sel;
+  reg     [SSADDR_W-1:0] alloc_ssaddr_sel;
+  reg     [  PART_W-1:0] alloc_part_sel;
+  reg     [         1:0] alloc_port_sel;
+  reg     [   TAG_W-1:0] alloc_tag_sel;
+  reg     [  BEAT_W-1:0] alloc_first_sel;
+  reg     [  BEAT_W-1:0] alloc_last_sel;
+  reg                    alloc_full_sel;
 
-  integer sp;
+  integer                sp;
   always @(*) begin
     my_alloc         = 1'b0;
     alloc_write_sel  = 1'b0;
