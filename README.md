@@ -70,7 +70,7 @@ object files of the unchanged modules.
 
 The whole `.ci/run` has not been timed on a clean clone of this version.
 The previous version took 25 minutes on an 8-core machine; this one runs
-more top-level tests (85 runs), so it takes longer than the ten-minute aim.
+more top-level tests (84 runs), so it takes longer than the ten-minute aim.
 
 ## Features
 
