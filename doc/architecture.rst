@@ -280,9 +280,13 @@ partition, valid, dirty, poison and pin bits, the tracker entry that holds
 the pin, and a leave bit with the state the entry takes after its
 read-out. Every bank compares the address of its T4 lookup with all 64
 entries, and the match and entry number are registered into T5 beside the
-tag compare, so the read-hit path gains no stage. At T5 the bank drops a
-match on an entry that changed address at the last edge, and treats a
-pinned or leaving entry as busy. An NT fill of the same subsector decided
+tag compare, so the read-hit path gains no stage. A leaving entry matches
+both its old subsector and the one that will take it, so a lookup of the
+incoming subsector finds the entry busy and cannot place a second copy
+while the old data is read out. At T5 the bank drops a match on an entry
+that a clean replacement gave a new address at the last edge, and treats a
+pinned or leaving entry as busy. The end of a read-out changes no match,
+because the fill that takes the entry still pins it. An NT fill of the same subsector decided
 by an older lookup of the bank in T6 or the two shadow stages also counts
 as busy, because the tracker's chain does not show it yet.
 
@@ -291,9 +295,31 @@ as busy, because the tracker's chain does not show it yet.
 
 The T5 decision adds three outcomes: an NT hit, which pins its entry, an
 NT fill and a replay while the entry is busy. A sector miss goes to the NT
-buffer when its hint is non-temporal or when a second copy of the victim
-choice, run with no way busy, finds no candidate. The hint is read from
-the bank's slice at T1 and carried to T5.
+buffer when its hint is non-temporal or when victim choice finds no
+candidate, whether because no class holds one or because every candidate
+way is busy, so no miss replays for capacity without end. The hint is read
+from the bank's slice at T1 and carried to T5. At T5 it is replaced by the
+newest write to its table entry that the read could not see, taken from a
+six-entry history of the slice's writes and the displacement write still
+waiting, so a piece sees the hint written by the piece ahead of it. A miss
+whose hint turns temporal at T5 has asked for no capacity approval and
+replays once.
+
+The same T4 compare also reports, per bank, the first entry that holds any
+subsector of the lookup's sector. A lookup that would install its sector
+while such an entry exists (or while an older lookup of the bank in T6 or
+the shadow stages has just placed one) does not install. It visits that
+entry through its bank's entry visit port, as maintenance does, and
+replays with its chain place kept. A dirty or poisoned entry is written
+back through a one-subsector record under a maintenance entry number,
+charged to the requester, and a clean one is invalidated. Each pass
+removes one entry, and no new entry of the sector can appear meanwhile,
+because the lookup holds the sector's chain. Writing the subsector back
+was chosen over moving it into the new way: a move needs a copy from the
+NT store into near memory and a second subsector update in the
+installing row write, while the write-back reuses the maintenance path,
+and the refill's far read already waits for the record. Bank 0's
+maintenance visit wins over another bank's visit of the same entry.
 
 A true LRU order is kept in a 64 by 64 age matrix. Each cycle the next
 replacement candidate is registered: the lowest invalid entry, otherwise

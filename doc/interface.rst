@@ -342,18 +342,19 @@ Poisoned-set miss Set poison flag set, and the piece is none of the hits above N
 
 A sector miss is placed in the NT buffer when the hint of the sector for
 the requesting partition is non-temporal, or when the victim order finds no
-candidate way even with every way counted as free. A miss whose candidates
-are all busy replays until one is free. Otherwise a victim way is chosen,
+candidate way. A miss whose candidate ways are all busy therefore goes to
+the NT buffer and does not wait for a way. Otherwise a victim way is chosen,
 its sector is evicted, and the new sector is installed in that way with
 every subsector absent except the one being filled. A subsector miss always
 fills the main array, whatever the hint.
 
-A sector may be installed in the main array while one of its subsectors is
-held in the NT buffer. That subsector stays in the NT buffer, clean or
-dirty, and is absent in the new way, so its lookups are NT hits and no read
-can find two copies. When the entry is displaced, a dirty or poisoned
-subsector is written back, and its next lookup is a subsector miss whose
-far read waits for that write-back.
+A sector is installed in the main array only when none of its subsectors is
+held in the NT buffer. Before the installation, every buffered subsector of
+the sector leaves the NT buffer: a dirty or poisoned one is written back to
+far memory, charged to the installing partition, and a clean one is dropped
+with no far write. The hint table is not changed. The subsector is then
+absent in the new way, and its next lookup is a subsector miss whose far
+read waits for that write-back, so no read can find two copies.
 
 A fill brings one subsector from far memory. For a read piece the
 subsector becomes clean and the piece is answered from the fill. For a
@@ -550,8 +551,8 @@ Same-ID reads in different partition queues               Leave the port in AR o
 Lookup refused for capacity, record, NT slot or credit    Replays and keeps its place at the head of its chain, so no younger piece to the sector passes it
 Piece whose subsector is still being moved                Replays until that fill, write or read-out has ended
 Victim choice against a sector in use                     A way owned by a chain head, chosen by an older lookup, or holding data in motion is never a victim
-Sector miss whose candidate ways are all busy             Replays until a way is free. It does not go to the NT buffer.
-Sector installed while one of its subsectors is buffered  The subsector stays in the NT buffer and absent in the way. Its lookups are NT hits.
+Sector miss whose candidate ways are all busy             Filled into the NT buffer
+Sector installed while one of its subsectors is buffered  The buffered subsector is written back (dirty or poisoned) or dropped (clean) before the install
 Eviction while another subsector of the sector is filling The way is busy until the fill ends, so it is not chosen as a victim
 Read hit, then an eviction of the same way                The near write of the new sector waits until the read has returned its data
 Refill of a sector whose write-back is pending            The far read waits until the far write of that subsector is acknowledged

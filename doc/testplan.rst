@@ -13,7 +13,10 @@ latency, backpressure, reordering and error injection, and programs the
 block through an APB4 master. Expected values come from the transaction-level
 reference model over DPI, which is written from the interface specification.
 In exact mode one request is outstanding and the model predicts every hit,
-miss, victim, write-back and counter. In concurrent mode the model checks
+miss, victim, write-back and counter. The next request is sent only after
+every near write of the last one has been acknowledged, because a way is
+busy until then and a miss whose candidate ways are all busy goes to the NT
+buffer, which the sequential model does not predict. In concurrent mode the model checks
 every returned byte against the values that the ordering rules allow, and a
 whole-cache clean ends the test with a comparison of far memory against the
 model's image.
@@ -171,8 +174,15 @@ rule of the specification that it checks, and the builds it runs in.
      - nt_refill_displace, l3_nt_displace_write, rc2_hint_recover
      - large, small
      - A dirty NT entry is displaced while its sector refills into the main
-       array, and a full write displaces a dirty entry. Reads return the
-       written data and the final image matches the model
+       array, and a full write displaces a dirty entry. The installation
+       writes back the buffered subsector first. Reads return the written
+       data and the final image matches the model
+   * - Sector miss whose candidate ways are all busy
+     - nt_all_busy
+     - large, small
+     - A miss in a one-way partition while the fill of that way is in flight
+       is placed in the NT buffer, and the installed sector stays. Hit and
+       miss counts follow the placement rule and the final image matches
    * - Memory errors, poison, partition ID out of range, interrupt
      - errors
      - large, small

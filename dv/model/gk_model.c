@@ -954,6 +954,21 @@ static void nt_displace(int slot, int charged, struct lookup *result)
   memset(entry, 0, sizeof *entry);
 }
 
+/* a sector is installed only with none of its subsectors buffered: each one
+ * is written back if dirty or poisoned, charged to the installing partition,
+ * and dropped */
+static void nt_flush_sector(u64 sector, int charged)
+{
+  for (int slot = 0; slot < NT_ENTRIES; slot++) {
+    struct nt_entry *entry = &m.nt[slot];
+    if (!entry->valid || (entry->subsector >> 4) != sector)
+      continue;
+    if (entry->dirty || entry->poison)
+      far_write_back(entry->subsector, charged, GK_CAUSE_NT_EVICT, entry->poison);
+    memset(entry, 0, sizeof *entry);
+  }
+}
+
 /* ----------------------------------------------------------------------------
  * Burst decomposition
  * ------------------------------------------------------------------------- */
@@ -1354,6 +1369,7 @@ static void piece_lookup(struct request *request, const struct piece *piece)
     return;
   }
 
+  nt_flush_sector(sector, part);
   struct way *entry = &set->way[victim];
   result->field[GK_LF_KIND] = GK_KIND_SECTOR_MISS;
   result->field[GK_LF_WAY] = (u64)victim;

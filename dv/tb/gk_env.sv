@@ -80,6 +80,7 @@ class gk_env;
   bit                layout_checked;
   int                near_rd_mark;
   int                near_wr_mark;
+  int                near_b_mark;
 
   function new(bit small_build, int num_sp, int num_np, int num_parts, int ways, int way_bits,
                int set_bits, virtual gk_ctrl_if ctrl);
@@ -379,7 +380,26 @@ class gk_env;
       check_far_reads(rd_mark, txn.sprint());
       check_near_ops(expected, txn.sprint());
       if (int'(txn.part) < num_parts) check_lookup_counts(int'(txn.part), txn.sprint());
+      wait_near_writes();
     end
+  endtask
+
+  // A way stays busy until the near write into it is acknowledged, and a
+  // miss that finds every candidate way busy goes to the NT buffer. The next
+  // exact request therefore waits for every near B.
+  task automatic wait_near_writes();
+    longint start = gk_tb::cycle;
+    bit     open  = 1'b1;
+    while (open && gk_tb::cycle - start < 4000) begin
+      open = 1'b0;
+      if (near_b_mark > near.wr_log.size()) near_b_mark = 0;
+      while (near_b_mark < near.wr_log.size() && near.wr_log[near_b_mark].t_done != 0)
+        near_b_mark++;
+      for (int index = near_b_mark; index < near.wr_log.size(); index++)
+        if (near.wr_log[index].t_done == 0) open = 1'b1;
+      if (open) @(posedge ctrl.clk);
+    end
+    wait_cycles(8);
   endtask
 
   // --------------------------------------------------------------------------

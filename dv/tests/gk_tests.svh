@@ -46,6 +46,7 @@
 `include "gk_test_b2b_victims.sv"
 `include "gk_test_m1_nt_read_write.sv"
 `include "gk_test_nt_refill_displace.sv"
+`include "gk_test_nt_all_busy.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -99,6 +100,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("b2b_victims", gk_test_b2b_victims)
     `GK_TEST_CASE("m1_nt_read_write", gk_test_m1_nt_read_write)
     `GK_TEST_CASE("nt_refill_displace", gk_test_nt_refill_displace)
+    `GK_TEST_CASE("nt_all_busy", gk_test_nt_all_busy)
     default: return null;
   endcase
 endfunction

@@ -4,7 +4,8 @@
 module gk_nt_buffer_chk #(
     parameter int BANKS   = 4,
     parameter int ENTRIES = 64,
-    parameter int SLOT_W  = 6
+    parameter int SLOT_W  = 6,
+    parameter int ADDR_W  = 40
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -12,6 +13,10 @@ module gk_nt_buffer_chk #(
     input logic [      SLOT_W-1:0] grant_slot,
     input logic [       BANKS-1:0] take_valid,
     input logic [BANKS*SLOT_W-1:0] t5_slot,
+    input logic [BANKS*ADDR_W-1:0] fill_ssaddr,
+    input logic [      ADDR_W-1:0] addr_reg      [ENTRIES],
+    input logic [      ADDR_W-1:0] new_addr_reg  [ENTRIES],
+    input logic [     ENTRIES-1:0] new_valid_reg,
     input logic [     ENTRIES-1:0] valid_reg,
     input logic [     ENTRIES-1:0] dirty_reg,
     input logic [     ENTRIES-1:0] poison_reg,
@@ -37,6 +42,27 @@ module gk_nt_buffer_chk #(
 
   assert property ((|fill_grant) |-> !pin_reg[grant_slot] && !leave_reg[grant_slot])
   else $error("NT buffer: fill granted a pinned or leaving entry %0d", grant_slot);
+
+  // A subsector is never placed in a second entry, counting the subsector
+  // that a leaving entry will take
+  logic [ENTRIES-1:0] fill_present;
+
+  always_comb begin
+    fill_present = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (fill_grant[bank]) begin
+        for (int slot = 0; slot < ENTRIES; slot++) begin
+          fill_present[slot] = (valid_reg[slot] &&
+                                (addr_reg[slot] == fill_ssaddr[bank*ADDR_W+:ADDR_W])) ||
+                               (leave_reg[slot] && new_valid_reg[slot] &&
+                                (new_addr_reg[slot] == fill_ssaddr[bank*ADDR_W+:ADDR_W]));
+        end
+      end
+    end
+  end
+
+  assert property (fill_present == '0)
+  else $error("NT buffer: fill of a subsector already held, entries %h", fill_present);
 
   generate
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -113,7 +139,8 @@ endmodule
 bind gk_nt_buffer gk_nt_buffer_chk #(
     .BANKS  (BANKS),
     .ENTRIES(`GK_NT_ENTRIES),
-    .SLOT_W (`GK_NT_W)
+    .SLOT_W (`GK_NT_W),
+    .ADDR_W (`GK_SSADDR_W)
 ) u_nt_buffer_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -121,6 +148,10 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .grant_slot    (grant_slot),
     .take_valid    (take_valid),
     .t5_slot       (t5_slot),
+    .fill_ssaddr   (fill_ssaddr),
+    .addr_reg      (u_tags.addr_reg),
+    .new_addr_reg  (u_tags.new_addr_reg),
+    .new_valid_reg (u_tags.new_valid_reg),
     .valid_reg     (u_tags.valid_reg),
     .dirty_reg     (u_tags.dirty_reg),
     .poison_reg    (u_tags.poison_reg),

@@ -44,6 +44,7 @@ module gk_tag_bank_chk #(
     input logic              t5_way_change,
     input logic              t5_maint,
     input logic              t6_maint,
+    input logic              t6_flush,
 
     input logic queue_push,
     input logic queue_room,
@@ -87,7 +88,11 @@ module gk_tag_bank_chk #(
   a_stream_is_nr :
   assert property (dec_valid |-> ((dec_kind == `GK_DEC_STREAM) == nr_valid));
   a_dispatch_is_fe :
-  assert property (dec_valid |-> ((dec_kind == `GK_DEC_DISPATCH) == fe_valid));
+  assert property (dec_valid |-> ((dec_kind == `GK_DEC_DISPATCH) == (fe_valid && !t6_flush)));
+  // A write-back of a buffered subsector ahead of an install is sent while
+  // the lookup itself replays
+  a_flush_replays :
+  assert property (t6_flush |-> fe_valid && dec_valid && (dec_kind == `GK_DEC_REPLAY));
   a_dispatch_needs_lookup :
   assert property (nr_valid || (fe_valid && !t6_maint) |-> dec_valid);
   a_install_granted :
@@ -166,6 +171,7 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .t5_way_change(u_resolve.decide_way_change),
     .t5_maint     (u_resolve.decide_maint || u_resolve.u_decide.fixup),
     .t6_maint     (t6_valid_reg && u_resolve.t6_maint_reg),
+    .t6_flush     (t6_valid_reg && u_resolve.t6_flush_reg),
     .queue_push   (u_front.queue_push),
     .queue_room   (u_front.u_queue.match_found || u_front.u_queue.free_found),
     .err_load     (t6_valid_reg && t6_err_load_reg),

@@ -18,6 +18,8 @@ module gk_nt_tags #(
     input  wire [BANKS*`GK_SSADDR_W-1:0] probe_ssaddr,
     output reg  [             BANKS-1:0] probe_match,
     output wire [      BANKS*SLOT_W-1:0] probe_slot,
+    output reg  [             BANKS-1:0] probe_sector_match,
+    output wire [      BANKS*SLOT_W-1:0] probe_sector_slot,
 
     // ------------------------------------------------------------------------
     // Entry state seen at T5
@@ -47,18 +49,20 @@ module gk_nt_tags #(
     output wire                          grant_wb_poison,
 
     // ------------------------------------------------------------------------
-    // Maintenance visit of one entry (bank 0, T5)
+    // Visits of one entry per bank at T5: maintenance, or the write-back of
+    // a buffered subsector before its sector is installed
     // ------------------------------------------------------------------------
-    input  wire [      SLOT_W-1:0] maint_slot,
-    output wire                    maint_valid,
-    output wire [`GK_SSADDR_W-1:0] maint_ssaddr,
-    output wire [  `GK_PART_W-1:0] maint_part,
-    output wire                    maint_dirty,
-    output wire                    maint_poison,
-    output wire                    maint_busy,
-    input  wire                    maint_take,
-    input  wire                    maint_clean,
-    input  wire                    maint_inval,
+    input  wire [      BANKS*SLOT_W-1:0] maint_slot,
+    input  wire [             BANKS-1:0] maint_visit,
+    output reg  [             BANKS-1:0] maint_valid,
+    output reg  [BANKS*`GK_SSADDR_W-1:0] maint_ssaddr,
+    output reg  [  BANKS*`GK_PART_W-1:0] maint_part,
+    output reg  [             BANKS-1:0] maint_dirty,
+    output reg  [             BANKS-1:0] maint_poison,
+    output reg  [             BANKS-1:0] maint_busy,
+    input  wire [             BANKS-1:0] maint_take,
+    input  wire [             BANKS-1:0] maint_clean,
+    input  wire [             BANKS-1:0] maint_inval,
 
     // ------------------------------------------------------------------------
     // Completions
@@ -122,15 +126,33 @@ module gk_nt_tags #(
   // ==========================================================================
   // Probes
   // ==========================================================================
+  // A leaving entry also answers for the subsector that will take it, so a
+  // lookup of that subsector sees it busy instead of placing a second copy
+  // while the old data is read out. The sector match finds the buffered
+  // subsectors of a sector about to be installed in the main array.
+  localparam SUB_W = `GK_SUB_W;
+
   reg [BANKS*ENTRIES-1:0] probe_hits;
+  reg [BANKS*ENTRIES-1:0] sector_hits;
+  reg [     SSADDR_W-1:0] probe_addr;
+  reg                     old_sector;
+  reg                     new_sector;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      probe_addr = probe_ssaddr[bank*SSADDR_W+:SSADDR_W];
       for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
-        probe_hits[bank*ENTRIES+slot] = valid_reg[slot] &&
-            (addr_reg[slot] == probe_ssaddr[bank*SSADDR_W+:SSADDR_W]);
+        old_sector = valid_reg[slot] &&
+            (addr_reg[slot][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
+        new_sector = leave_reg[slot] && new_valid_reg[slot] &&
+            (new_addr_reg[slot][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
+        sector_hits[bank*ENTRIES+slot] = old_sector || new_sector;
+        probe_hits[bank*ENTRIES+slot] =
+            (old_sector && (addr_reg[slot][SUB_W-1:0] == probe_addr[SUB_W-1:0])) ||
+            (new_sector && (new_addr_reg[slot][SUB_W-1:0] == probe_addr[SUB_W-1:0]));
       end
-      probe_match[bank] = |probe_hits[bank*ENTRIES+:ENTRIES];
+      probe_match[bank]        = |probe_hits[bank*ENTRIES+:ENTRIES];
+      probe_sector_match[bank] = |sector_hits[bank*ENTRIES+:ENTRIES];
     end
   end
 
@@ -145,6 +167,15 @@ module gk_nt_tags #(
           .in   (probe_hits[gbank*ENTRIES+:ENTRIES]),
           .valid(),
           .idx  (probe_slot[gbank*SLOT_W+:SLOT_W])
+      );
+
+      gk_prio_enc #(
+          .N    (ENTRIES),
+          .IDX_W(SLOT_W)
+      ) u_sector_enc (
+          .in   (sector_hits[gbank*ENTRIES+:ENTRIES]),
+          .valid(),
+          .idx  (probe_sector_slot[gbank*SLOT_W+:SLOT_W])
       );
       /* verilator lint_on PINCONNECTEMPTY */
     end
@@ -169,8 +200,10 @@ module gk_nt_tags #(
         excluded = excluded | (one_hot << t5_slot[bank*SLOT_W+:SLOT_W]);
       end
     end
-    if (maint_take) begin
-      excluded = excluded | (one_hot << maint_slot);
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (maint_take[bank]) begin
+        excluded = excluded | (one_hot << maint_slot[bank*SLOT_W+:SLOT_W]);
+      end
     end
   end
 
@@ -221,7 +254,10 @@ module gk_nt_tags #(
   // Grant
   // ==========================================================================
   // One fill per cycle is given the candidate, in rotating bank order. A
-  // candidate that a lookup in T5 has matched is kept for that lookup.
+  // candidate that a lookup in T5 has matched is kept for that lookup, and
+  // one taken by a visit is withheld. A visit that takes nothing must not
+  // block, or a lookup that wants an NT fill and finds its own sector in
+  // the LRU entry would replay forever.
   reg [`GK_BANK_W-1:0] rotate_reg;
   reg                  cand_blocked;
   reg                  granted;
@@ -229,9 +265,12 @@ module gk_nt_tags #(
   reg [`GK_BANK_W-1:0] scan;
 
   always @(*) begin
-    cand_blocked = pin_reg[cand_slot_reg] || leave_reg[cand_slot_reg] || maint_take;
+    cand_blocked = pin_reg[cand_slot_reg] || leave_reg[cand_slot_reg];
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (t5_match[bank] && (t5_slot[bank*SLOT_W+:SLOT_W] == cand_slot_reg)) begin
+        cand_blocked = 1'b1;
+      end
+      if (maint_take[bank] && (maint_slot[bank*SLOT_W+:SLOT_W] == cand_slot_reg)) begin
         cand_blocked = 1'b1;
       end
     end
@@ -279,19 +318,34 @@ module gk_nt_tags #(
   end
 
   // ==========================================================================
-  // Maintenance view
+  // Visit view
   // ==========================================================================
-  assign maint_valid  = valid_reg[maint_slot];
-  assign maint_ssaddr = addr_reg[maint_slot];
-  assign maint_part   = part_reg[maint_slot];
-  assign maint_dirty  = dirty_reg[maint_slot];
-  assign maint_poison = poison_reg[maint_slot];
-  assign maint_busy   = pin_reg[maint_slot] || leave_reg[maint_slot] || changed_reg[maint_slot];
+  // Only bank 0 visits for maintenance and a bank writes back only entries of
+  // its own sets, so a lower bank wins when two visits name one entry.
+  reg     [SLOT_W-1:0] view_slot;
+  integer              other;
+
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      view_slot = maint_slot[bank*SLOT_W+:SLOT_W];
+      maint_valid[bank] = valid_reg[view_slot];
+      maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr_reg[view_slot];
+      maint_part[bank*PART_W+:PART_W] = part_reg[view_slot];
+      maint_dirty[bank] = dirty_reg[view_slot];
+      maint_poison[bank] = poison_reg[view_slot];
+      maint_busy[bank] = pin_reg[view_slot] || leave_reg[view_slot] || changed_reg[view_slot];
+      for (other = 0; other < bank; other = other + 1) begin
+        if (maint_visit[other] && (maint_slot[other*SLOT_W+:SLOT_W] == view_slot)) begin
+          maint_busy[bank] = 1'b1;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // State update
   // ==========================================================================
-  wire maint_wb = maint_dirty || maint_poison;
+  wire [BANKS-1:0] maint_wb = maint_dirty | maint_poison;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -314,13 +368,14 @@ module gk_nt_tags #(
         end
       end
 
-      // Read-out of a leaving entry finished
+      // Read-out of a leaving entry finished. A probe of either address stays
+      // good: the fill that takes the entry still pins it, and a cleaned
+      // entry keeps its address.
       if (rdo_done_valid && leave_reg[rdo_done_slot]) begin
-        leave_reg[rdo_done_slot]   <= 1'b0;
-        valid_reg[rdo_done_slot]   <= new_valid_reg[rdo_done_slot];
-        dirty_reg[rdo_done_slot]   <= new_dirty_reg[rdo_done_slot];
-        poison_reg[rdo_done_slot]  <= new_poison_reg[rdo_done_slot];
-        changed_reg[rdo_done_slot] <= 1'b1;
+        leave_reg[rdo_done_slot]  <= 1'b0;
+        valid_reg[rdo_done_slot]  <= new_valid_reg[rdo_done_slot];
+        dirty_reg[rdo_done_slot]  <= new_dirty_reg[rdo_done_slot];
+        poison_reg[rdo_done_slot] <= new_poison_reg[rdo_done_slot];
       end
 
       // Hits
@@ -352,16 +407,19 @@ module gk_nt_tags #(
         end
       end
 
-      // Maintenance
-      if (maint_take) begin
-        if (maint_clean && maint_wb) begin
-          leave_reg[maint_slot]      <= 1'b1;
-          new_valid_reg[maint_slot]  <= !maint_inval && !maint_poison;
-          new_dirty_reg[maint_slot]  <= 1'b0;
-          new_poison_reg[maint_slot] <= 1'b0;
-        end else if (maint_inval) begin
-          valid_reg[maint_slot]   <= 1'b0;
-          changed_reg[maint_slot] <= 1'b1;
+      // Visits
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (maint_take[bank]) begin
+          if (maint_clean[bank] && maint_wb[bank]) begin
+            leave_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
+            new_valid_reg[maint_slot[bank*SLOT_W+:SLOT_W]]  <= !maint_inval[bank] &&
+                !maint_poison[bank];
+            new_dirty_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b0;
+            new_poison_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b0;
+          end else if (maint_inval[bank]) begin
+            valid_reg[maint_slot[bank*SLOT_W+:SLOT_W]]   <= 1'b0;
+            changed_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
+          end
         end
       end
 
@@ -398,9 +456,11 @@ module gk_nt_tags #(
         part_reg[cand_slot_reg] <= fill_part[grant_bank*PART_W+:PART_W];
       end
     end
-    if (maint_take && maint_clean && maint_wb) begin
-      new_addr_reg[maint_slot] <= addr_reg[maint_slot];
-      new_part_reg[maint_slot] <= part_reg[maint_slot];
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (maint_take[bank] && maint_clean[bank] && maint_wb[bank]) begin
+        new_addr_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= addr_reg[maint_slot[bank*SLOT_W+:SLOT_W]];
+        new_part_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= part_reg[maint_slot[bank*SLOT_W+:SLOT_W]];
+      end
     end
   end
 

@@ -125,6 +125,8 @@ module gk_tag_bank #(
     output wire [  `GK_SSADDR_W-1:0] ntp_ssaddr,
     input  wire                      ntp_match,
     input  wire [      `GK_NT_W-1:0] ntp_slot,
+    input  wire                      ntp_sector_match,
+    input  wire [      `GK_NT_W-1:0] ntp_sector_slot,
     input  wire [`GK_NT_ENTRIES-1:0] nt_state_valid,
     input  wire [`GK_NT_ENTRIES-1:0] nt_state_busy,
     input  wire [`GK_NT_ENTRIES-1:0] nt_state_changed,
@@ -147,6 +149,7 @@ module gk_tag_bank #(
     input  wire [  `GK_SECTOR_W-1:0] hint_displace_sector,
     input  wire [    `GK_PART_W-1:0] hint_displace_part,
     output wire [      `GK_NT_W-1:0] nt_maint_slot,
+    output wire                      nt_maint_visit,
     input  wire                      nt_maint_valid,
     input  wire [  `GK_SSADDR_W-1:0] nt_maint_ssaddr,
     input  wire [    `GK_PART_W-1:0] nt_maint_part,
@@ -251,8 +254,10 @@ module gk_tag_bank #(
   wire t5_cap_req_reg;
   wire t5_cap_victim_valid_reg;
   wire [`GK_PART_W-1:0] t5_cap_victim_part_reg;
-  wire t5_victim_any_reg;
   wire t5_hint_reg;
+  wire hint_recheck_hit;
+  wire hint_recheck_nt;
+  wire t5_hint = hint_recheck_hit ? hint_recheck_nt : t5_hint_reg;
   wire t5_nt_match_reg;
   wire [`GK_NT_W-1:0] t5_nt_slot_reg;
   wire t5_plru_touch;
@@ -355,40 +360,44 @@ module gk_tag_bank #(
       .I_PART    (I_PART),
       .I_INTERNAL(I_INTERNAL)
   ) u_front (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_busy      (init_busy),
-      .lk_valid       (lk_valid),
-      .lk_ready       (lk_ready),
-      .lk_info        (lk_info),
-      .spclr_valid    (spclr_valid),
-      .spclr_set      (spclr_set),
-      .mreq_valid     (mreq_valid || fix_inject_valid),
-      .mreq_ready     (front_mreq_ready),
-      .mreq_info      (fix_inject_valid ? fix_inject_info : mreq_info),
-      .retry_clear    (decide_repend),
-      .retry_set      (t5_info_reg[I_SECTOR+:SET_W]),
-      .t4_valid       (t4_valid_reg),
-      .t5_valid       (t5_valid_reg),
-      .update_valid   (t6_valid_reg),
-      .row_index      (t6_row),
-      .row_write      (t6_row_write_reg),
-      .row_data       (t6_row_reg),
-      .plru_write     (t6_plru_write_reg),
-      .plru_data      (t6_plru_reg),
-      .hint_write     (t6_hint_write_reg),
-      .hint_sector    (fe_wb_sector[`GK_SECTOR_W-1:2]),
-      .hint_part      (t6_hint_part_reg),
-      .hint_value     (t6_hint_nt_reg),
-      .displace_valid (hint_displace_valid && (hint_displace_sector[`GK_BANK_W-1:0] == BANK_ID)),
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_busy(init_busy),
+      .lk_valid(lk_valid),
+      .lk_ready(lk_ready),
+      .lk_info(lk_info),
+      .spclr_valid(spclr_valid),
+      .spclr_set(spclr_set),
+      .mreq_valid(mreq_valid || fix_inject_valid),
+      .mreq_ready(front_mreq_ready),
+      .mreq_info(fix_inject_valid ? fix_inject_info : mreq_info),
+      .retry_clear(decide_repend),
+      .retry_set(t5_info_reg[I_SECTOR+:SET_W]),
+      .t4_valid(t4_valid_reg),
+      .t5_valid(t5_valid_reg),
+      .update_valid(t6_valid_reg),
+      .row_index(t6_row),
+      .row_write(t6_row_write_reg),
+      .row_data(t6_row_reg),
+      .plru_write(t6_plru_write_reg),
+      .plru_data(t6_plru_reg),
+      .hint_write(t6_hint_write_reg),
+      .hint_sector(fe_wb_sector[`GK_SECTOR_W-1:2]),
+      .hint_part(t6_hint_part_reg),
+      .hint_value(t6_hint_nt_reg),
+      .displace_valid(hint_displace_valid && (hint_displace_sector[`GK_BANK_W-1:0] == BANK_ID)),
       .displace_sector(hint_displace_sector[`GK_SECTOR_W-1:2]),
-      .displace_part  (hint_displace_part),
-      .t3_valid_reg   (t3_valid_reg),
-      .t3_info_reg    (t3_info_reg),
-      .t3_row_reg     (t3_row_reg),
-      .t3_err_reg     (t3_err_reg),
-      .t3_plru_reg    (t3_plru_reg),
-      .t3_hint_reg    (t3_hint_reg)
+      .displace_part(hint_displace_part),
+      .t3_valid_reg(t3_valid_reg),
+      .t3_info_reg(t3_info_reg),
+      .t3_row_reg(t3_row_reg),
+      .t3_err_reg(t3_err_reg),
+      .t3_plru_reg(t3_plru_reg),
+      .t3_hint_reg(t3_hint_reg),
+      .hint_recheck_sector(t5_info_reg[I_SECTOR+2+:`GK_SECTOR_W-2]),
+      .hint_recheck_part(t5_info_reg[I_PART+:`GK_PART_W]),
+      .hint_recheck_hit(hint_recheck_hit),
+      .hint_recheck_nt(hint_recheck_nt)
   );
 
   assign srch_valid  = t3_valid_reg && !t3_info_reg[I_INTERNAL];
@@ -467,7 +476,6 @@ module gk_tag_bank #(
       .t5_cap_req_reg         (t5_cap_req_reg),
       .t5_cap_victim_valid_reg(t5_cap_victim_valid_reg),
       .t5_cap_victim_part_reg (t5_cap_victim_part_reg),
-      .t5_victim_any_reg      (t5_victim_any_reg),
       .t5_hint_reg            (t5_hint_reg),
       .t5_nt_match_reg        (t5_nt_match_reg),
       .t5_nt_slot_reg         (t5_nt_slot_reg)
@@ -479,6 +487,8 @@ module gk_tag_bank #(
   wire nt_hit;
   wire nt_busy;
   wire nt_maint_in_scope;
+  wire nt_sector_held;
+  wire nt_flush_free;
 
   assign nt_req_write = nt_take_write;
 
@@ -496,6 +506,8 @@ module gk_tag_bank #(
       .t5_nt_match_reg   (t5_nt_match_reg),
       .t5_nt_slot_reg    (t5_nt_slot_reg),
       .t6_valid_reg      (t6_valid_reg),
+      .ntp_sector_match  (ntp_sector_match),
+      .ntp_sector_slot   (ntp_sector_slot),
       .nt_state_valid    (nt_state_valid),
       .nt_state_busy     (nt_state_busy),
       .nt_state_changed  (nt_state_changed),
@@ -506,6 +518,7 @@ module gk_tag_bank #(
       .nt_req            (nt_req),
       .nt_grant          (nt_grant),
       .nt_grant_slot     (nt_grant_slot),
+      .nt_maint_take     (nt_maint_take),
       .nt_hit            (nt_hit),
       .nt_busy           (nt_busy),
       .nt_t5_match       (nt_t5_match),
@@ -515,7 +528,10 @@ module gk_tag_bank #(
       .nt_take_full      (nt_take_full),
       .nt_req_ssaddr     (nt_req_ssaddr),
       .nt_req_part       (nt_req_part),
+      .nt_sector_held    (nt_sector_held),
+      .nt_flush_free     (nt_flush_free),
       .nt_maint_slot     (nt_maint_slot),
+      .nt_maint_visit    (nt_maint_visit),
       .nt_maint_in_scope (nt_maint_in_scope),
       .nt_maint_clean    (nt_maint_clean),
       .nt_maint_inval    (nt_maint_inval),
@@ -535,7 +551,8 @@ module gk_tag_bank #(
       .WAY_W  (WAY_W),
       .ENTRY_W(ENTRY_W),
       .INFO_W (INFO_W),
-      .DROW_W (DROW_W)
+      .DROW_W (DROW_W),
+      .MAINT_ENTRY(MAINT_ENTRY)
   ) u_resolve (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -562,8 +579,7 @@ module gk_tag_bank #(
       .t5_cap_req_reg         (t5_cap_req_reg),
       .t5_cap_victim_valid_reg(t5_cap_victim_valid_reg),
       .t5_cap_victim_part_reg (t5_cap_victim_part_reg),
-      .t5_victim_any_reg      (t5_victim_any_reg),
-      .t5_hint_reg            (t5_hint_reg),
+      .t5_hint_reg            (t5_hint),
       .nt_hit                 (nt_hit),
       .nt_busy                (nt_busy),
       .nt_take                (nt_take),
@@ -580,6 +596,8 @@ module gk_tag_bank #(
       .nt_m_ssaddr            (nt_maint_ssaddr),
       .nt_m_part              (nt_maint_part),
       .nt_m_take              (nt_maint_take),
+      .nt_sector_held         (nt_sector_held),
+      .nt_flush_free          (nt_flush_free),
       .cap_charge_valid       (cap_charge_valid),
       .cap_charge_part        (cap_charge_part),
       .cap_charge_victim_valid(cap_charge_victim_valid),

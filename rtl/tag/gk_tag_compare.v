@@ -85,7 +85,6 @@ module gk_tag_compare #(
     output reg                     t5_cap_req_reg,
     output reg                     t5_cap_victim_valid_reg,
     output reg  [  `GK_PART_W-1:0] t5_cap_victim_part_reg,
-    output reg                     t5_victim_any_reg,
     output reg                     t5_hint_reg,
     output reg                     t5_nt_match_reg,
     output reg  [    `GK_NT_W-1:0] t5_nt_slot_reg
@@ -299,31 +298,6 @@ module gk_tag_compare #(
       .way      (t4_victim_way)
   );
 
-  // The same choice with no way busy tells a miss that only waits for a busy
-  // way from one that has no candidate at all and goes to the NT buffer
-  wire t4_victim_any;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  gk_tag_victim #(
-      .WAYS    (WAYS),
-      .WAY_W   (WAY_W),
-      .NUM_PART(NUM_PART)
-  ) u_victim_any (
-      .present  (t4_present),
-      .owner    (t4_owner),
-      .busy     ({WAYS{1'b0}}),
-      .waymask  (cfg_waymask[t4_part*WAYS+:WAYS]),
-      .part     (t4_part),
-      .over_max (t4_over_max),
-      .at_max   (t4_at_max),
-      .above_min(t4_above_min),
-      .below_min(t4_below_min),
-      .plru     (t4_pick_plru),
-      .found    (t4_victim_any),
-      .way      ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   // ==========================================================================
   // T4: capacity request for T5
   // ==========================================================================
@@ -365,7 +339,6 @@ module gk_tag_compare #(
     t5_cap_req_reg <= t4_cap_req;
     t5_cap_victim_valid_reg <= t4_present[t4_victim_way];
     t5_cap_victim_part_reg <= t4_owner[t4_victim_way*`GK_PART_W+:`GK_PART_W];
-    t5_victim_any_reg <= t4_victim_any;
     t5_hint_reg <= t4_hint_reg;
     t5_nt_match_reg <= ntp_match;
     t5_nt_slot_reg <= ntp_slot;

@@ -30,7 +30,6 @@ module gk_tag_decide #(
     input wire [                             WAY_W-1:0] hit_way,
     input wire                                          victim_found,
     input wire [                             WAY_W-1:0] victim_way,
-    input wire                                          victim_any,
 
     // ------------------------------------------------------------------------
     // Hazards and resources
@@ -77,6 +76,9 @@ module gk_tag_decide #(
     input  wire [`GK_SSADDR_W-1:0] nt_m_ssaddr,
     input  wire [  `GK_PART_W-1:0] nt_m_part,
     output wire                    nt_m_take,
+    input  wire                    nt_sector_held,
+    input  wire                    nt_flush_free,
+    output wire                    flush,
 
     // ------------------------------------------------------------------------
     // Capacity approval
@@ -200,8 +202,6 @@ module gk_tag_decide #(
   wire nt_m_block = nt_m_busy || (nt_m_wb && !fe_credit_ok);
   wire [`GK_SUBS-1:0] nt_m_bit = {{(`GK_SUBS - 1) {1'b0}}, 1'b1} << nt_m_ssaddr[`GK_SUB_W-1:0];
 
-  assign nt_m_take = nt_m_act && !nt_m_block;
-  wire nt_m_dispatch = nt_m_take && nt_m_wb;
 
   assign maint_retry     = (maint_act && maint_block) || (nt_m_act && nt_m_block);
   assign maint_drop      = maint_do && maint_gone;
@@ -254,8 +254,20 @@ module gk_tag_decide #(
   wire want_nt_access = open_path && nt_here && !nt_busy;
   wire want_around = open_path && !nt_here && set_poisoned && !(hit && (sub_held || busy_sub));
   wire sector_miss = open_path && !hit && !nt_here && !set_poisoned;
-  wire want_install = sector_miss && victim_found && !miss_hint_nt;
-  wire want_nt_fill = sector_miss && (miss_hint_nt || !victim_any);
+  wire want_place = sector_miss && victim_found && !miss_hint_nt;
+  wire want_install = want_place && !nt_sector_held;
+  wire want_flush = want_place && nt_sector_held;
+  wire want_nt_fill = sector_miss && (miss_hint_nt || !victim_found);
+
+  // A sector is installed only when none of its subsectors is buffered. The
+  // lookup writes back or drops one buffered subsector per pass and replays.
+  wire flush_wb = nt_m_dirty || nt_m_poison;
+  wire nt_flush = want_flush && nt_flush_free && nt_m_valid && !nt_m_busy &&
+      (!flush_wb || fe_credit_ok);
+  assign flush = nt_flush && flush_wb;
+
+  assign nt_m_take = (nt_m_act && !nt_m_block) || nt_flush;
+  wire nt_m_dispatch = nt_m_take && nt_m_wb;
 
   assign cap_req_valid        = want_install && fe_credit_ok;
   assign cap_req_victim_valid = victim_present;
@@ -270,7 +282,7 @@ module gk_tag_decide #(
   wire nt_op = nt_take || nt_fill;
 
   assign dispatch = ((want_hit_dispatch || want_around) && fe_credit_ok) || install ||
-      nt_op || maint_dispatch || nt_m_dispatch;
+      nt_op || maint_dispatch || nt_m_dispatch || flush;
 
   // ==========================================================================
   // Decision kind
@@ -282,13 +294,13 @@ module gk_tag_decide #(
       dec_kind = `GK_DEC_CHAIN;
     end else if (stream) begin
       dec_kind = `GK_DEC_STREAM;
-    end else if (dispatch) begin
+    end else if (dispatch && !flush) begin
       dec_kind = `GK_DEC_DISPATCH;
     end else if (open_path && nt_here) begin
       dec_reason = `GK_RPL_RESOURCE;
     end else if (open_path && hit && busy_sub) begin
       dec_reason = `GK_RPL_INFLIGHT;
-    end else if (want_nt_fill) begin
+    end else if (want_nt_fill || want_flush) begin
       dec_reason = `GK_RPL_RESOURCE;
     end else if (want_install || sector_miss) begin
       dec_reason = (want_install && !fe_credit_ok) ? `GK_RPL_RESOURCE : `GK_RPL_CAPACITY;
@@ -303,6 +315,8 @@ module gk_tag_decide #(
       fe_op = maint_nt ? `GK_FE_NT_CLEAN : `GK_FE_NONE;
     end else if (nt_here) begin
       fe_op = write ? `GK_FE_NT_WRITE_HIT : `GK_FE_NT_READ_HIT;
+    end else if (want_flush) begin
+      fe_op = `GK_FE_NT_CLEAN;
     end else if (want_nt_fill) begin
       fe_op = !write ? `GK_FE_NT_READ_FILL : full ? `GK_FE_NT_WRITE_FULL : `GK_FE_NT_WRITE_FILL;
     end else if (want_around) begin
@@ -334,13 +348,15 @@ module gk_tag_decide #(
   // record of one subsector, charged to the requester.
   wire [`GK_SUBS-1:0] nt_wb_bit = {{(`GK_SUBS - 1) {1'b0}}, 1'b1} << nt_wb_ssaddr[`GK_SUB_W-1:0];
 
+  wire nt_entry_out = nt_visit || want_flush;
+
   assign wb_valid = (install && (|victim_dirty_subs)) || maint_dispatch || (nt_fill && nt_wb) ||
-      nt_m_dispatch;
+      nt_m_dispatch || flush;
   assign wb_sector = nt_fill ? nt_wb_ssaddr[`GK_SUB_W+:`GK_SECTOR_W] :
-      nt_visit ? nt_m_ssaddr[`GK_SUB_W+:`GK_SECTOR_W] : {out_bits[0+:TAG_W], set};
-  assign wb_mask = nt_fill ? nt_wb_bit : nt_visit ? nt_m_bit : out_dirty_subs;
+      nt_entry_out ? nt_m_ssaddr[`GK_SUB_W+:`GK_SECTOR_W] : {out_bits[0+:TAG_W], set};
+  assign wb_mask = nt_fill ? nt_wb_bit : nt_entry_out ? nt_m_bit : out_dirty_subs;
   assign wb_poison = nt_fill ? (nt_wb_poison ? nt_wb_bit : {`GK_SUBS{1'b0}}) :
-      nt_visit ? (nt_m_poison ? nt_m_bit : {`GK_SUBS{1'b0}}) :
+      nt_entry_out ? (nt_m_poison ? nt_m_bit : {`GK_SUBS{1'b0}}) :
       (out_dirty_subs & ~out_valid_subs);
   assign wb_part = nt_visit ? nt_m_part : maint ? maint_owner : part;
 
@@ -352,7 +368,7 @@ module gk_tag_decide #(
   wire sets_valid = dispatch && !want_around && ((fe_op == `GK_FE_READ_FILL) ||
                                                  (fe_op == `GK_FE_WRITE_FILL) ||
                                                  (fe_op == `GK_FE_WRITE_FULL));
-  wire sets_dirty = dispatch && !want_around && !nt_op && write;
+  wire sets_dirty = dispatch && !want_around && !nt_op && !flush && write;
 
   wire [WAY_BITS-1:0] old_bits = hit ? hit_bits : victim_bits;
   reg [WAY_BITS-1:0] new_bits;

@@ -60,7 +60,15 @@ module gk_tag_front #(
     output reg [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] t3_row_reg,
     output reg [                           15*WAYS+1:0] t3_err_reg,
     output reg [                              WAYS-2:0] t3_plru_reg,
-    output reg                                          t3_hint_reg
+    output reg                                          t3_hint_reg,
+
+    // ------------------------------------------------------------------------
+    // Hint recheck at T5
+    // ------------------------------------------------------------------------
+    input  wire [`GK_SECTOR_W-1:2] hint_recheck_sector,
+    input  wire [  `GK_PART_W-1:0] hint_recheck_part,
+    output wire                    hint_recheck_hit,
+    output wire                    hint_recheck_nt
 );
 
   // ==========================================================================
@@ -224,7 +232,11 @@ module gk_tag_front #(
       .probe_valid    (t1_load),
       .probe_sector   (t1_info[I_SECTOR+2+:`GK_SECTOR_W-2]),
       .probe_part     (t1_info[I_PART+:`GK_PART_W]),
-      .probe_nt       (hint_nt)
+      .probe_nt       (hint_nt),
+      .recheck_sector (hint_recheck_sector),
+      .recheck_part   (hint_recheck_part),
+      .recheck_hit    (hint_recheck_hit),
+      .recheck_nt     (hint_recheck_nt)
   );
 
   // ==========================================================================

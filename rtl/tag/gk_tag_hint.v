@@ -34,7 +34,15 @@ module gk_tag_hint (
     input  wire                    probe_valid,
     input  wire [`GK_SECTOR_W-1:2] probe_sector,
     input  wire [  `GK_PART_W-1:0] probe_part,
-    output wire                    probe_nt
+    output wire                    probe_nt,
+
+    // ------------------------------------------------------------------------
+    // Recheck at T5 against the writes the probe did not see
+    // ------------------------------------------------------------------------
+    input  wire [`GK_SECTOR_W-1:2] recheck_sector,
+    input  wire [  `GK_PART_W-1:0] recheck_part,
+    output reg                     recheck_hit,
+    output reg                     recheck_nt
 );
 
   // ==========================================================================
@@ -83,6 +91,62 @@ module gk_tag_hint (
       update_sector, update_part
   ) : displace_index_reg;
   wire write_value = !clear_valid && update_valid && update_nt;
+
+  // ==========================================================================
+  // Recent writes
+  // ==========================================================================
+  // The probe is answered from the table as it was five cycles before T5.
+  // The newest write to the entry since then, or a displacement still
+  // waiting, decides instead, so a piece sees the hint written by the piece
+  // ahead of it.
+  localparam HISTORY = 6;
+  localparam INDEX_W = `GK_HINT_SLICE_W;
+
+  reg     [HISTORY-1:0] history_valid_reg;
+  reg     [HISTORY-1:0] history_value_reg;
+  reg     [INDEX_W-1:0] history_index_reg [0:HISTORY-1];
+  integer               age;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      history_valid_reg <= {HISTORY{1'b0}};
+    end else begin
+      history_valid_reg <= {history_valid_reg[HISTORY-2:0], write_enable};
+    end
+  end
+
+  always @(posedge clk) begin
+    history_value_reg    <= {history_value_reg[HISTORY-2:0], write_value};
+    history_index_reg[0] <= write_index;
+    for (age = 1; age < HISTORY; age = age + 1) begin
+      history_index_reg[age] <= history_index_reg[age-1];
+    end
+  end
+
+  wire [INDEX_W-1:0] recheck_index = hint_index(recheck_sector, recheck_part);
+
+  always @(*) begin
+    recheck_hit = 1'b0;
+    recheck_nt  = 1'b0;
+    for (age = HISTORY - 1; age >= 0; age = age - 1) begin
+      if (history_valid_reg[age] && (history_index_reg[age] == recheck_index)) begin
+        recheck_hit = 1'b1;
+        recheck_nt  = history_value_reg[age];
+      end
+    end
+    if (displace_pend_reg && (displace_index_reg == recheck_index)) begin
+      recheck_hit = 1'b1;
+      recheck_nt  = 1'b0;
+    end
+    if (write_enable && (write_index == recheck_index)) begin
+      recheck_hit = 1'b1;
+      recheck_nt  = write_value;
+    end
+    if (displace_valid && (hint_index(displace_sector, displace_part) == recheck_index)) begin
+      recheck_hit = 1'b1;
+      recheck_nt  = 1'b0;
+    end
+  end
 
   gk_ram_1r1w #(
       .WIDTH (1),

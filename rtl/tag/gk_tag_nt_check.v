@@ -21,6 +21,8 @@ module gk_tag_nt_check #(
     input wire                t5_nt_match_reg,
     input wire [`GK_NT_W-1:0] t5_nt_slot_reg,
     input wire                t6_valid_reg,
+    input wire                ntp_sector_match,
+    input wire [`GK_NT_W-1:0] ntp_sector_slot,
 
     // ------------------------------------------------------------------------
     // NT buffer state and the walk's range
@@ -39,6 +41,7 @@ module gk_tag_nt_check #(
     input wire                nt_req,
     input wire                nt_grant,
     input wire [`GK_NT_W-1:0] nt_grant_slot,
+    input wire                nt_maint_take,
 
     // ------------------------------------------------------------------------
     // Results
@@ -52,7 +55,10 @@ module gk_tag_nt_check #(
     output wire                    nt_take_full,
     output wire [`GK_SSADDR_W-1:0] nt_req_ssaddr,
     output wire [  `GK_PART_W-1:0] nt_req_part,
+    output wire                    nt_sector_held,
+    output wire                    nt_flush_free,
     output wire [    `GK_NT_W-1:0] nt_maint_slot,
+    output wire                    nt_maint_visit,
     output reg                     nt_maint_in_scope,
     output wire                    nt_maint_clean,
     output wire                    nt_maint_inval,
@@ -90,7 +96,7 @@ module gk_tag_nt_check #(
 
   always @(posedge clk) begin
     t6_sub_reg     <= t5_sub;
-    t6_slot_reg    <= nt_req ? nt_grant_slot : t5_mnt ? t5_mslot : t5_nt_slot_reg;
+    t6_slot_reg    <= nt_req ? nt_grant_slot : nt_maint_take ? nt_maint_slot : t5_nt_slot_reg;
     shadow_sub_reg <= {shadow_sub_reg[0+:`GK_SUB_W], t6_sub_reg};
   end
 
@@ -111,8 +117,28 @@ module gk_tag_nt_check #(
   wire t5_present = t5_nt_match_reg && nt_state_valid[t5_nt_slot_reg] &&
       !nt_state_changed[t5_nt_slot_reg];
 
-  assign nt_hit        = t5_present || t5_recent;
-  assign nt_busy       = nt_state_busy[t5_nt_slot_reg] || t5_recent;
+  assign nt_hit  = t5_present || t5_recent;
+  assign nt_busy = nt_state_busy[t5_nt_slot_reg] || t5_recent;
+
+  // ==========================================================================
+  // T5: buffered subsectors of the sector
+  // ==========================================================================
+  // A lookup about to install its sector writes back one buffered subsector
+  // of that sector per pass, and replays until none is left. The entry found
+  // by the T4 probe is visited through this bank's visit port.
+  reg                t5_sector_match_reg;
+  reg [`GK_NT_W-1:0] t5_sector_slot_reg;
+
+  always @(posedge clk) begin
+    t5_sector_match_reg <= ntp_sector_match;
+    t5_sector_slot_reg  <= ntp_sector_slot;
+  end
+
+  wire t5_sector_recent = (t5_same_sector_reg[0] && t6_fill_reg) ||
+      (t5_same_sector_reg[1] && shadow_fill_reg[0]) || (t5_same_sector_reg[2] && shadow_fill_reg[1]);
+
+  assign nt_sector_held = t5_sector_match_reg || t5_sector_recent;
+  assign nt_flush_free  = t5_sector_match_reg && !t5_sector_recent;
 
   assign nt_t5_match   = t5_valid_reg && !t5_internal && t5_nt_match_reg;
   assign nt_t5_slot    = t5_nt_slot_reg;
@@ -134,8 +160,9 @@ module gk_tag_nt_check #(
     endcase
   end
 
-  assign nt_maint_slot  = t5_mslot;
-  assign nt_maint_clean = (t5_op == `GK_OP_CLEAN) || (t5_op == `GK_OP_CLEAN_INVAL);
-  assign nt_maint_inval = (t5_op == `GK_OP_INVAL) || (t5_op == `GK_OP_CLEAN_INVAL);
+  assign nt_maint_slot  = t5_mnt ? t5_mslot : t5_sector_slot_reg;
+  assign nt_maint_visit = t5_valid_reg && (t5_mnt || (!t5_internal && t5_sector_match_reg));
+  assign nt_maint_clean = !t5_internal || (t5_op == `GK_OP_CLEAN) || (t5_op == `GK_OP_CLEAN_INVAL);
+  assign nt_maint_inval = !t5_internal || (t5_op == `GK_OP_INVAL) || (t5_op == `GK_OP_CLEAN_INVAL);
 
 endmodule

@@ -9,7 +9,8 @@ module gk_tag_resolve #(
     parameter WAY_W   = `GK_WAY_W,
     parameter ENTRY_W = `GK_TRK_W,
     parameter INFO_W  = 80,
-    parameter DROW_W  = 961
+    parameter DROW_W  = 961,
+    parameter MAINT_ENTRY = `GK_TRK - 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -35,7 +36,6 @@ module gk_tag_resolve #(
     input wire                  t5_cap_req_reg,
     input wire                  t5_cap_victim_valid_reg,
     input wire [`GK_PART_W-1:0] t5_cap_victim_part_reg,
-    input wire                  t5_victim_any_reg,
     input wire                  t5_hint_reg,
 
     // ------------------------------------------------------------------------
@@ -57,6 +57,8 @@ module gk_tag_resolve #(
     input  wire [`GK_SSADDR_W-1:0] nt_m_ssaddr,
     input  wire [  `GK_PART_W-1:0] nt_m_part,
     output wire                    nt_m_take,
+    input  wire                    nt_sector_held,
+    input  wire                    nt_flush_free,
 
     // ------------------------------------------------------------------------
     // Capacity approval, credits and error reporting room
@@ -161,6 +163,7 @@ module gk_tag_resolve #(
   reg [`GK_FE_OP_W-1:0] t6_fe_op_reg;
   reg [WAY_W-1:0] t6_way_reg;
   reg t6_maint_reg;
+  reg t6_flush_reg;
   reg t6_mretry_reg;
   reg t6_mdrop_reg;
   reg [`GK_PART_W-1:0] t6_wb_part_reg;
@@ -298,6 +301,7 @@ module gk_tag_resolve #(
   wire [`GK_SUBS-1:0] decide_wb_poison;
   wire [`GK_PART_W-1:0] decide_wb_part;
   wire decide_maint;
+  wire decide_flush;
   wire decide_maint_retry;
   wire decide_maint_drop;
   wire [`GK_PART_W-1:0] decide_maint_drop_part;
@@ -352,7 +356,6 @@ module gk_tag_resolve #(
       .hit_way             (t5_hit_way),
       .victim_found        (t5_victim_found_reg),
       .victim_way          (t5_victim_way_reg),
-      .victim_any          (t5_victim_any_reg),
       .chain               (t5_chain),
       .busy_sub            (t5_busy_sub),
       .stale               (t5_stale),
@@ -383,6 +386,9 @@ module gk_tag_resolve #(
       .nt_m_ssaddr         (nt_m_ssaddr),
       .nt_m_part           (nt_m_part),
       .nt_m_take           (nt_m_take),
+      .nt_sector_held      (nt_sector_held),
+      .nt_flush_free       (nt_flush_free),
+      .flush               (decide_flush),
       .cap_req_valid       (decide_cap_want),
       .cap_req_victim_valid(decide_victim_valid),
       .cap_req_victim_part (decide_victim_part),
@@ -497,6 +503,7 @@ module gk_tag_resolve #(
     t6_claim_reg <= t5_maint ? (one << t5_mway) :
         (t5_internal || nt_take || nt_req) ? {WAYS{1'b0}} : t5_claim_final;
     t6_maint_reg <= decide_maint;
+    t6_flush_reg <= decide_flush;
     t6_mretry_reg <= decide_maint_retry;
     t6_mdrop_reg <= decide_maint_drop;
     t6_mdrop_part_reg <= decide_maint_drop_part;
@@ -550,6 +557,14 @@ module gk_tag_resolve #(
     shadow_sector_reg <= t6_sector;
   end
 
+  // A write-back ahead of an install is sent under a maintenance entry
+  // number, because the lookup itself replays and its entry must not see
+  // the completion. It is not counted as a hit or a miss.
+  localparam integer MAINT_ENTRY_I = MAINT_ENTRY;
+  wire [ENTRY_W-1:0] t6_fe_entry = t6_flush_reg ? MAINT_ENTRY_I[ENTRY_W-1:0] :
+      t6_info_reg[I_ENTRY+:ENTRY_W];
+  wire t6_counted = t6_dispatch_reg && !t6_flush_reg;
+
   // ==========================================================================
   // Outputs to the tracker, schedulers and fill engine
   // ==========================================================================
@@ -568,7 +583,7 @@ module gk_tag_resolve #(
   assign nr_tag             = t6_info_reg[I_TAG+:`GK_PORT_TAG_W];
 
   assign fe_valid           = t6_valid_reg && t6_dispatch_reg;
-  assign fe_entry           = t6_info_reg[I_ENTRY+:ENTRY_W];
+  assign fe_entry           = t6_fe_entry;
   assign fe_op              = t6_fe_op_reg;
   assign fe_ssaddr          = t6_info_reg[I_SSADDR+:`GK_SSADDR_W];
   assign fe_part            = t6_info_reg[I_PART+:`GK_PART_W];
@@ -588,7 +603,7 @@ module gk_tag_resolve #(
   assign mrsp_set           = t6_info_reg[I_SECTOR+:SET_W];
   assign mrsp_way           = t6_info_reg[I_TAG+:WAY_W];
 
-  assign mon_valid          = t6_lookup && (t6_stream_reg || t6_dispatch_reg);
+  assign mon_valid          = t6_lookup && (t6_stream_reg || t6_counted);
   assign mon_part           = t6_info_reg[I_PART+:`GK_PART_W];
   assign mon_hit            = mon_valid && t6_mon_hit_reg;
   assign mon_miss           = mon_valid && !t6_mon_hit_reg;

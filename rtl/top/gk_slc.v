@@ -494,6 +494,8 @@ module gk_slc (
   wire [   BANKS*`GK_SSADDR_W-1:0] ntp_ssaddr;
   wire [                BANKS-1:0] ntp_match;
   wire [       BANKS*`GK_NT_W-1:0] ntp_slot;
+  wire [                BANKS-1:0] ntp_sector_match;
+  wire [       BANKS*`GK_NT_W-1:0] ntp_sector_slot;
   wire [       `GK_NT_ENTRIES-1:0] nt_state_valid;
   wire [       `GK_NT_ENTRIES-1:0] nt_state_busy;
   wire [       `GK_NT_ENTRIES-1:0] nt_state_changed;
@@ -515,24 +517,18 @@ module gk_slc (
   wire                             nt_hint_valid;
   wire [         `GK_SECTOR_W-1:0] nt_hint_sector;
   wire [           `GK_PART_W-1:0] nt_hint_part;
-  wire [             `GK_NT_W-1:0] nt_maint_slot;
-  wire                             nt_maint_valid;
-  wire [         `GK_SSADDR_W-1:0] nt_maint_ssaddr;
-  wire [           `GK_PART_W-1:0] nt_maint_part;
-  wire                             nt_maint_dirty;
-  wire                             nt_maint_poison;
-  wire                             nt_maint_busy;
-  wire                             nt_maint_take;
-  // Banks other than 0 never visit the NT buffer
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       BANKS*`GK_NT_W-1:0] nt_maint_slot_bank;
-  wire [                BANKS-1:0] nt_maint_take_bank;
-  wire [                BANKS-1:0] nt_maint_clean_bank;
-  wire [                BANKS-1:0] nt_maint_inval_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       BANKS*`GK_NT_W-1:0] nt_maint_slot;
+  wire [                BANKS-1:0] nt_maint_visit;
+  wire [                BANKS-1:0] nt_maint_valid;
+  wire [   BANKS*`GK_SSADDR_W-1:0] nt_maint_ssaddr;
+  wire [     BANKS*`GK_PART_W-1:0] nt_maint_part;
+  wire [                BANKS-1:0] nt_maint_dirty;
+  wire [                BANKS-1:0] nt_maint_poison;
+  wire [                BANKS-1:0] nt_maint_busy;
+  wire [                BANKS-1:0] nt_maint_take;
   wire                             mreq_nt;
-  wire                             nt_maint_clean;
-  wire                             nt_maint_inval;
+  wire [                BANKS-1:0] nt_maint_clean;
+  wire [                BANKS-1:0] nt_maint_inval;
   wire                             fe_nw_valid;
   wire                             fe_nw_ready;
   wire [          `GK_NEAR_AW-1:0] fe_nw_addr;
@@ -853,6 +849,8 @@ module gk_slc (
           .ntp_ssaddr             (ntp_ssaddr[bank*`GK_SSADDR_W+:`GK_SSADDR_W]),
           .ntp_match              (ntp_match[bank]),
           .ntp_slot               (ntp_slot[bank*`GK_NT_W+:`GK_NT_W]),
+          .ntp_sector_match       (ntp_sector_match[bank]),
+          .ntp_sector_slot        (ntp_sector_slot[bank*`GK_NT_W+:`GK_NT_W]),
           .nt_state_valid         (nt_state_valid),
           .nt_state_busy          (nt_state_busy),
           .nt_state_changed       (nt_state_changed),
@@ -874,16 +872,17 @@ module gk_slc (
           .hint_displace_valid    (nt_hint_valid),
           .hint_displace_sector   (nt_hint_sector),
           .hint_displace_part     (nt_hint_part),
-          .nt_maint_slot          (nt_maint_slot_bank[bank*`GK_NT_W+:`GK_NT_W]),
-          .nt_maint_valid         (nt_maint_valid),
-          .nt_maint_ssaddr        (nt_maint_ssaddr),
-          .nt_maint_part          (nt_maint_part),
-          .nt_maint_dirty         (nt_maint_dirty),
-          .nt_maint_poison        (nt_maint_poison),
-          .nt_maint_busy          (nt_maint_busy),
-          .nt_maint_take          (nt_maint_take_bank[bank]),
-          .nt_maint_clean         (nt_maint_clean_bank[bank]),
-          .nt_maint_inval         (nt_maint_inval_bank[bank]),
+          .nt_maint_slot          (nt_maint_slot[bank*`GK_NT_W+:`GK_NT_W]),
+          .nt_maint_visit         (nt_maint_visit[bank]),
+          .nt_maint_valid         (nt_maint_valid[bank]),
+          .nt_maint_ssaddr        (nt_maint_ssaddr[bank*`GK_SSADDR_W+:`GK_SSADDR_W]),
+          .nt_maint_part          (nt_maint_part[bank*`GK_PART_W+:`GK_PART_W]),
+          .nt_maint_dirty         (nt_maint_dirty[bank]),
+          .nt_maint_poison        (nt_maint_poison[bank]),
+          .nt_maint_busy          (nt_maint_busy[bank]),
+          .nt_maint_take          (nt_maint_take[bank]),
+          .nt_maint_clean         (nt_maint_clean[bank]),
+          .nt_maint_inval         (nt_maint_inval[bank]),
           .mon_valid              (mon_valid[bank]),
           .mon_part               (mon_part[bank*`GK_PART_W+:`GK_PART_W]),
           .mon_hit                (mon_hit[bank]),
@@ -1177,96 +1176,93 @@ module gk_slc (
       .s_ro_data  (nt_ro_data)
   );
 
-  // Only bank 0 visits the NT buffer for maintenance
-  assign nt_maint_slot  = nt_maint_slot_bank[0+:`GK_NT_W];
-  assign nt_maint_take  = nt_maint_take_bank[0];
-  assign nt_maint_clean = nt_maint_clean_bank[0];
-  assign nt_maint_inval = nt_maint_inval_bank[0];
-
   gk_nt_buffer #(
       .NUM_SP (NUM_SP),
       .BANKS  (BANKS),
       .ENTRY_W(ENTRY_W)
   ) u_nt (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .probe_ssaddr   (ntp_ssaddr),
-      .probe_match    (ntp_match),
-      .probe_slot     (ntp_slot),
-      .state_valid    (nt_state_valid),
-      .state_busy     (nt_state_busy),
-      .state_changed  (nt_state_changed),
-      .t5_match       (nt_t5_match),
-      .t5_slot        (nt_t5_slot),
-      .t5_entry       (nt_t5_entry),
-      .take_valid     (nt_take),
-      .take_write     (nt_take_write),
-      .take_full      (nt_take_full),
-      .fill_req       (nt_req),
-      .fill_ssaddr    (nt_req_ssaddr),
-      .fill_part      (nt_req_part),
-      .fill_write     (nt_req_write),
-      .fill_grant     (nt_grant),
-      .grant_slot     (nt_grant_slot),
-      .grant_wb       (nt_grant_wb),
-      .grant_wb_ssaddr(nt_grant_wb_ssaddr),
-      .grant_wb_poison(nt_grant_wb_poison),
-      .hint_valid     (nt_hint_valid),
-      .hint_sector    (nt_hint_sector),
-      .hint_part      (nt_hint_part),
-      .maint_slot     (nt_maint_slot),
-      .maint_valid    (nt_maint_valid),
-      .maint_ssaddr   (nt_maint_ssaddr),
-      .maint_part     (nt_maint_part),
-      .maint_dirty    (nt_maint_dirty),
-      .maint_poison   (nt_maint_poison),
-      .maint_busy     (nt_maint_busy),
-      .maint_take     (nt_maint_take),
-      .maint_clean    (nt_maint_clean),
-      .maint_inval    (nt_maint_inval),
-      .wc_valid       (nt_wc_valid),
-      .wc_ready       (nt_wc_ready),
-      .wc_buf         (nt_wc_buf),
-      .wc_slot        (nt_wc_slot),
-      .wc_first       (nt_wc_first),
-      .wc_last        (nt_wc_last),
-      .wd_valid       (nt_wd_valid),
-      .wd_ready       (nt_wd_ready),
-      .wd_data        (nt_wd_data),
-      .wd_strb        (nt_wd_strb),
-      .wb_valid       (nt_wb_valid),
-      .wb_buf         (nt_wb_buf),
-      .rc_valid       (nt_rc_valid),
-      .rc_ready       (nt_rc_ready),
-      .rc_buf         (nt_rc_buf),
-      .rc_slot        (nt_rc_slot),
-      .ro_valid       (nt_ro_valid),
-      .ro_ready       (nt_ro_ready),
-      .ro_buf         (nt_ro_buf),
-      .ro_beat        (nt_ro_beat),
-      .ro_data        (nt_ro_data),
-      .hc_valid       (ntr_valid),
-      .hc_ready       (ntr_ready),
-      .hc_slot        (ntr_slot),
-      .hc_port        (ntr_port),
-      .hc_tag         (ntr_tag),
-      .hc_first       (ntr_beat_first),
-      .hc_last        (ntr_beat_last),
-      .hc_entry       (ntr_entry),
-      .hr_valid       (ntd_port_valid),
-      .hr_ready       (ntd_port_ready),
-      .hr_tag         (ntd_port_tag),
-      .hr_beat        (ntd_port_beat),
-      .hr_data        (ntd_port_data),
-      .hr_poison      (ntd_port_poison),
-      .hr_resp        (ntd_port_resp),
-      .fe_done_valid  (fe_done_valid),
-      .poison_valid   (nt_poison_valid),
-      .poison_slot    (nt_poison_slot),
-      .fe_done_entry  (fe_done_entry),
-      .done_valid     (done_valid),
-      .done_entry     (done_entry),
-      .idle           (nt_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .probe_ssaddr      (ntp_ssaddr),
+      .probe_match       (ntp_match),
+      .probe_slot        (ntp_slot),
+      .probe_sector_match(ntp_sector_match),
+      .probe_sector_slot (ntp_sector_slot),
+      .state_valid       (nt_state_valid),
+      .state_busy        (nt_state_busy),
+      .state_changed     (nt_state_changed),
+      .t5_match          (nt_t5_match),
+      .t5_slot           (nt_t5_slot),
+      .t5_entry          (nt_t5_entry),
+      .take_valid        (nt_take),
+      .take_write        (nt_take_write),
+      .take_full         (nt_take_full),
+      .fill_req          (nt_req),
+      .fill_ssaddr       (nt_req_ssaddr),
+      .fill_part         (nt_req_part),
+      .fill_write        (nt_req_write),
+      .fill_grant        (nt_grant),
+      .grant_slot        (nt_grant_slot),
+      .grant_wb          (nt_grant_wb),
+      .grant_wb_ssaddr   (nt_grant_wb_ssaddr),
+      .grant_wb_poison   (nt_grant_wb_poison),
+      .hint_valid        (nt_hint_valid),
+      .hint_sector       (nt_hint_sector),
+      .hint_part         (nt_hint_part),
+      .maint_slot        (nt_maint_slot),
+      .maint_visit       (nt_maint_visit),
+      .maint_valid       (nt_maint_valid),
+      .maint_ssaddr      (nt_maint_ssaddr),
+      .maint_part        (nt_maint_part),
+      .maint_dirty       (nt_maint_dirty),
+      .maint_poison      (nt_maint_poison),
+      .maint_busy        (nt_maint_busy),
+      .maint_take        (nt_maint_take),
+      .maint_clean       (nt_maint_clean),
+      .maint_inval       (nt_maint_inval),
+      .wc_valid          (nt_wc_valid),
+      .wc_ready          (nt_wc_ready),
+      .wc_buf            (nt_wc_buf),
+      .wc_slot           (nt_wc_slot),
+      .wc_first          (nt_wc_first),
+      .wc_last           (nt_wc_last),
+      .wd_valid          (nt_wd_valid),
+      .wd_ready          (nt_wd_ready),
+      .wd_data           (nt_wd_data),
+      .wd_strb           (nt_wd_strb),
+      .wb_valid          (nt_wb_valid),
+      .wb_buf            (nt_wb_buf),
+      .rc_valid          (nt_rc_valid),
+      .rc_ready          (nt_rc_ready),
+      .rc_buf            (nt_rc_buf),
+      .rc_slot           (nt_rc_slot),
+      .ro_valid          (nt_ro_valid),
+      .ro_ready          (nt_ro_ready),
+      .ro_buf            (nt_ro_buf),
+      .ro_beat           (nt_ro_beat),
+      .ro_data           (nt_ro_data),
+      .hc_valid          (ntr_valid),
+      .hc_ready          (ntr_ready),
+      .hc_slot           (ntr_slot),
+      .hc_port           (ntr_port),
+      .hc_tag            (ntr_tag),
+      .hc_first          (ntr_beat_first),
+      .hc_last           (ntr_beat_last),
+      .hc_entry          (ntr_entry),
+      .hr_valid          (ntd_port_valid),
+      .hr_ready          (ntd_port_ready),
+      .hr_tag            (ntd_port_tag),
+      .hr_beat           (ntd_port_beat),
+      .hr_data           (ntd_port_data),
+      .hr_poison         (ntd_port_poison),
+      .hr_resp           (ntd_port_resp),
+      .fe_done_valid     (fe_done_valid),
+      .poison_valid      (nt_poison_valid),
+      .poison_slot       (nt_poison_slot),
+      .fe_done_entry     (fe_done_entry),
+      .done_valid        (done_valid),
+      .done_entry        (done_entry),
+      .idle              (nt_idle)
   );
 
   // ------------------------------------------------------------------------

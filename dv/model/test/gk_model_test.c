@@ -1167,6 +1167,29 @@ static void test_nt_rules(void)
   CHECK(gk_model_commit() == 1, "partition 3 at most one sector");
   read32(3, a);
   CHECK(read32(3, a + 0x1000) == GK_KIND_NT_FILL, "no candidate, so the NT buffer");
+
+  /* a sector installed while one of its subsectors is buffered writes that
+   * subsector back first, charged to the installing partition */
+  setup(GK_BUILD_SMALL, 16);
+  confine(0, 0x01);
+  read32(0, a);
+  read32(0, b);
+  handle = write_beats(0, 0, 1, a, 0, 0x64, 0xFFFFFFFF);
+  gk_model_exec(handle);
+  CHECK(gk_model_lookup_field(0, GK_LF_KIND) == GK_KIND_NT_FILL, "a.0 written into the NT buffer");
+  gk_model_done(handle);
+  int far_before = gk_model_far_count();
+  CHECK(read32(1, a + 0x100) == GK_KIND_SECTOR_MISS, "partition 1 installs a");
+  CHECK(gk_model_nt_lookup(a) < 0, "a.0 left the NT buffer");
+  int written = 0;
+  for (int op = far_before; op < gk_model_far_count(); op++)
+    if (gk_model_far_field(op, GK_FF_WRITE) == 1) {
+      written++;
+      CHECK(gk_model_far_field(op, GK_FF_ADDR) == a && gk_model_far_field(op, GK_FF_PART) == 1 &&
+            gk_model_far_field(op, GK_FF_CAUSE) == GK_CAUSE_NT_EVICT, "a.0 written back");
+    }
+  CHECK(written == 1, "one write-back");
+  CHECK(read32(1, a) == GK_KIND_SUB_MISS, "a.0 is now a subsector miss");
 }
 
 int main(void)

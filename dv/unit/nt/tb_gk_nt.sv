@@ -48,6 +48,18 @@ module tb_gk_nt;
   logic [3:0] maint_part;
   logic maint_dirty, maint_poison, maint_busy;
   logic maint_take, maint_clean, maint_inval;
+  // Only bank 0 visits entries here
+  logic [BANKS-1:0] view_valid, view_dirty, view_poison, view_busy;
+  logic [BANKS*SSADDR_W-1:0] view_ssaddr;
+  logic [BANKS*4-1:0] view_part;
+  logic [BANKS-1:0] probe_sector_match;
+  logic [BANKS*SLOT_W-1:0] probe_sector_slot;
+  assign maint_valid  = view_valid[0];
+  assign maint_dirty  = view_dirty[0];
+  assign maint_poison = view_poison[0];
+  assign maint_busy   = view_busy[0];
+  assign maint_ssaddr = view_ssaddr[0+:SSADDR_W];
+  assign maint_part   = view_part[0+:4];
   logic wc_valid, wc_ready;
   logic [BUF_W-1:0] wc_buf;
   logic [SLOT_W-1:0] wc_slot;
@@ -113,16 +125,19 @@ module tb_gk_nt;
       .hint_valid     (hint_valid),
       .hint_sector    (hint_sector),
       .hint_part      (hint_part),
-      .maint_slot     (maint_slot),
-      .maint_valid    (maint_valid),
-      .maint_ssaddr   (maint_ssaddr),
-      .maint_part     (maint_part),
-      .maint_dirty    (maint_dirty),
-      .maint_poison   (maint_poison),
-      .maint_busy     (maint_busy),
-      .maint_take     (maint_take),
-      .maint_clean    (maint_clean),
-      .maint_inval    (maint_inval),
+      .probe_sector_match(probe_sector_match),
+      .probe_sector_slot (probe_sector_slot),
+      .maint_slot     ({{((BANKS - 1) * SLOT_W){1'b0}}, maint_slot}),
+      .maint_visit    ({{(BANKS - 1){1'b0}}, maint_take}),
+      .maint_valid    (view_valid),
+      .maint_ssaddr   (view_ssaddr),
+      .maint_part     (view_part),
+      .maint_dirty    (view_dirty),
+      .maint_poison   (view_poison),
+      .maint_busy     (view_busy),
+      .maint_take     ({{(BANKS - 1){1'b0}}, maint_take}),
+      .maint_clean    ({{(BANKS - 1){1'b0}}, maint_clean}),
+      .maint_inval    ({{(BANKS - 1){1'b0}}, maint_inval}),
       .wc_valid       (wc_valid),
       .wc_ready       (wc_ready),
       .wc_buf         (wc_buf),
@@ -379,6 +394,11 @@ module tb_gk_nt;
       #0.1;
       check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(slot), "leaving entry still matched");
       check(state_busy[slot], "leaving entry busy");
+      // The incoming subsector and its sector find the entry as well
+      probe_ssaddr[0+:SSADDR_W] = addr;
+      #0.1;
+      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(slot), "incoming subsector matched");
+      check(probe_sector_match[0], "incoming sector matched");
       store_read_out(slot, old_data);
       cycles(1);
     end

@@ -430,13 +430,16 @@
              kind_count[`GK_DEC_REPLAY]);
     $display("replays: inflight %0d capacity %0d resource %0d", reason_count[`GK_RPL_INFLIGHT],
              reason_count[`GK_RPL_CAPACITY], reason_count[`GK_RPL_RESOURCE]);
+    $display("NT fills with no candidate way: %0d", no_candidate_count);
     $display("forwarding: queue %0d T4 %0d T5 %0d hit rechecks %0d", seen_queue_forward,
              seen_t4_forward, seen_t5_forward, seen_recheck);
     $display("same-set distance 1..8: %0d %0d %0d %0d %0d %0d %0d %0d", distance_count[1],
              distance_count[2], distance_count[3], distance_count[4], distance_count[5],
              distance_count[6], distance_count[7], distance_count[8]);
     for (int d = 1; d <= 8; d++) if (distance_count[d] == 0) fail($sformatf("no distance %0d", d));
-    if (reason_count[`GK_RPL_INFLIGHT] == 0 || reason_count[`GK_RPL_CAPACITY] == 0 ||
+    // A miss with no candidate way goes to the NT buffer, so capacity
+    // replays come only from refused approvals and are rare here
+    if (reason_count[`GK_RPL_INFLIGHT] == 0 || no_candidate_count == 0 ||
         reason_count[`GK_RPL_RESOURCE] == 0 || kind_count[`GK_DEC_CHAIN] == 0)
       fail("a decision kind or replay reason never occurred");
     if (seen_queue_forward == 0 || seen_t4_forward == 0 || seen_t5_forward == 0 || seen_recheck == 0)

@@ -229,6 +229,8 @@ module tb_gk_tag_bank;
       .ntp_ssaddr          (),
       .ntp_match           (1'b0),
       .ntp_slot            ('0),
+      .ntp_sector_match    (1'b0),
+      .ntp_sector_slot     ('0),
       .nt_state_valid      ('0),
       .nt_state_busy       ('0),
       .nt_state_changed    ('0),
@@ -251,6 +253,7 @@ module tb_gk_tag_bank;
       .hint_displace_sector('0),
       .hint_displace_part  ('0),
       .nt_maint_slot       (),
+      .nt_maint_visit      (),
       .nt_maint_valid      (1'b0),
       .nt_maint_ssaddr     ('0),
       .nt_maint_part       ('0),
@@ -388,6 +391,7 @@ module tb_gk_tag_bank;
   int       seen_t4_forward = 0;
   int       seen_recheck = 0;
   int       reason_count[4];
+  int       no_candidate_count;
   int       distance_count[9];
   int       queue_full_seen = 0;
 
@@ -625,9 +629,10 @@ module tb_gk_tag_bank;
     int              victim;
     logic            chain;
     logic            nt_recent;
+    logic            nt_recent_sector;
     int              hint_at;
     logic            hint_nt;
-    int              victim_any;
+    logic            hint_stale;
     logic            write = (l.op == `GK_OP_WRITE);
     logic            nr_ok;
     logic            fe_ok;
@@ -680,8 +685,11 @@ module tb_gk_tag_bank;
     // The hint was read at T1, and a miss hinted non-temporal asks for no
     // capacity at T4
     hint_at = hint_index({l.tag, set_of(row)}, l.part);
-    hint_nt = (m_hint_cyc[hint_at] < n - 5) ? m_hint[hint_at] : m_hint_prev[hint_at];
-    h.asked = (hit4 < 0) && (victim >= 0) && !m_flag[row] && (l.head || !l.chain) && !hint_nt;
+    // The capacity request at T4 sees the hint read at T1, and the decision
+    // at T5 sees the newest write to it
+    hint_stale = (m_hint_cyc[hint_at] < n - 5) ? m_hint[hint_at] : m_hint_prev[hint_at];
+    hint_nt = m_hint[hint_at];
+    h.asked = (hit4 < 0) && (victim >= 0) && !m_flag[row] && (l.head || !l.chain) && !hint_stale;
     if (h.asked) begin
       h.asked_victim      = present(view[victim]);
       h.asked_victim_part = int'(view[victim].part);
@@ -713,14 +721,17 @@ module tb_gk_tag_bank;
 
     // An NT fill of this subsector one to three lookups ahead is not yet in
     // the chain, so the lookup replays
+    // An install waits while a subsector of its sector may be buffered
     nt_recent = 1'b0;
+    nt_recent_sector = 1'b0;
     foreach (history[i]) begin
       int d = l.issue - history[i].issue;
       if (d >= 1 && d <= 3 && history[i].row == row && history[i].tag == l.tag &&
-          history[i].sub == l.sub && history[i].nt_fill)
-        nt_recent = 1'b1;
+          history[i].nt_fill) begin
+        nt_recent_sector = 1'b1;
+        if (history[i].sub == l.sub) nt_recent = 1'b1;
+      end
     end
-    victim_any = choose_victim(view, '0, l.part, view_occ, view_plru);
 
     if (chain) begin
       e.kind = `GK_DEC_CHAIN;
@@ -749,7 +760,8 @@ module tb_gk_tag_bank;
         e.op   = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
         e.way  = victim >= 0 ? victim : 0;
       end
-    end else if (hint_nt || victim_any < 0) begin
+    end else if (hint_nt || victim < 0) begin
+      if (fe_ok && !hint_nt) no_candidate_count++;
       if (fe_ok) begin
         e.kind    = `GK_DEC_DISPATCH;
         e.op      = !write ? `GK_FE_NT_READ_FILL : l.full ? `GK_FE_NT_WRITE_FULL : `GK_FE_NT_WRITE_FILL;
@@ -757,9 +769,7 @@ module tb_gk_tag_bank;
         h.nt_fill = 1'b1;
         h.claim_final = '0;
       end
-    end else if (victim < 0) begin
-      e.reason = `GK_RPL_CAPACITY;
-    end else if (!fe_ok) begin
+    end else if (!fe_ok || nt_recent_sector) begin
       e.reason = `GK_RPL_RESOURCE;
     end else if (!h.asked || !approve(m_occ, l.part, present(seq[victim]), int'(seq[victim].part))) begin
       e.reason = `GK_RPL_CAPACITY;
@@ -866,7 +876,8 @@ module tb_gk_tag_bank;
       if (!fe_valid || fe_op != e.op || fe_ssaddr != ssaddr_of(l) || fe_part != 4'(l.part) ||
           fe_tag != 7'(l.ptag) || fe_port != 2'(l.port) || fe_entry != ENTRY_W'(l.entry))
         fail($sformatf("fill fields: op %0d, expected %0d", fe_op, e.op));
-      if (e.op != `GK_FE_POISON_READ && e.op != FE_WRITE_AROUND && fe_way != WAY_W'(e.way))
+      if (e.op != `GK_FE_POISON_READ && e.op != FE_WRITE_AROUND && !e.op[`GK_FE_NT_BIT] &&
+          fe_way != WAY_W'(e.way))
         fail($sformatf("fill way %0d, expected %0d", fe_way, e.way));
       if (fe_wb_valid != e.wb_valid ||
           (e.wb_valid && (fe_wb_mask != e.wb_mask || fe_wb_poison != e.wb_poison ||
