@@ -440,10 +440,10 @@ for a fix-up. The fill engine sends one fix-up at a time, naming the
 subsector and the way, to the bank of the set. The bank enters it as an
 internal lookup through the maintenance input of its front, and at T5
 turns the subsector of that way into poisoned (valid 0, dirty 1) when the
-way still holds the sector. The buffer keeps its tracker entry, and its
-subsector stays busy for the record search, until the bank reports the
-fix-up decided at T6. Every later lookup of the sector therefore chains
-behind it and sees the poisoned state. A fix-up meets an unreported ECC
+way still holds the sector. The buffer stays live, and its subsector
+stays busy for the record search, until the bank reports the fix-up
+decided at T6. A later lookup of the subsector therefore replays until
+then and sees the poisoned state. A fix-up meets an unreported ECC
 event in the row the same way a poison clear does, and is entered again.
 
 An NT fill whose far data carries an error or poison sends no fix-up,

@@ -642,7 +642,9 @@ Tracker reserves
 
 Each piece holds one tracker entry from its allocation, when the bank
 arbiter grants it, until it is done. A read hit is done when it is
-dispatched to near memory. Every other piece is done when the fill and
+dispatched to near memory, and a read miss that fills the main array is
+done when its far read is issued. Both return their data through the
+port's reorder buffer. Every other piece is done when the fill and
 eviction engine reports it complete. The pool that partitions can use is
 TRACKERS.POOL, which is the number of entries less the two that the
 maintenance engine reserves. The shared part of the pool is the pool less

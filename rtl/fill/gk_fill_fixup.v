@@ -38,7 +38,7 @@ module gk_fill_fixup #(
   // One fix-up at a time
   // ==========================================================================
   // Far data errors are rare, so fix-ups are sent one after the other. The
-  // buffer keeps its tracker entry until the bank has decided the row
+  // buffer keeps its subsector busy until the bank has decided the row
   // update, so no later lookup of the sector can read the subsector valid.
   reg                 request_reg;
   reg                 wait_reg;

@@ -215,6 +215,7 @@ module gk_fill_table #(
   reg     [    BUFS-1:0] rel_pend_reg;
   reg     [    BUFS-1:0] fix_pend_reg;
   reg     [    BUFS-1:0] data_reg;
+  reg     [    BUFS-1:0] early_reg;
   reg     [    OP_W-1:0] op_mem                         [0:BUFS-1];
   reg     [    BUFS-1:0] nt_reg;
   reg     [`GK_NT_W-1:0] nt_slot_mem                    [0:BUFS-1];
@@ -357,6 +358,7 @@ module gk_fill_table #(
       fix_pend_reg   <= {BUFS{1'b0}};
       nt_reg         <= {BUFS{1'b0}};
       data_reg       <= {BUFS{1'b0}};
+      early_reg      <= {BUFS{1'b0}};
       for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
         stored_reg[buffer] <= {BEATS{1'b0}};
         poison_reg[buffer] <= {BEATS{1'b0}};
@@ -399,7 +401,7 @@ module gk_fill_table #(
           rel_pend_reg[buffer] <= 1'b1;
           if (is_write(op_mem[buffer])) begin
             wdone_pend_reg[buffer] <= 1'b1;
-          end else begin
+          end else if (!early_reg[buffer]) begin
             done_pend_reg[buffer] <= 1'b1;
           end
           if (nb_err[buffer]) begin
@@ -436,8 +438,13 @@ module gk_fill_table #(
           data_reg[buffer] <= 1'b0;
         end
 
-        // Allocation by a dispatch or a far issue
+        // Allocation by a dispatch or a far issue. A main-array read fill
+        // reports its tracker entry done at once, because its data reaches
+        // the slave port by port tag and the buffer guards the way. An NT
+        // fill keeps the entry, which holds the pin of its NT buffer slot.
         if (alloc_valid && (free_low == buffer[BUF_W-1:0])) begin
+          early_reg[buffer]     <= (alloc_op == `GK_FE_READ_FILL);
+          done_pend_reg[buffer] <= (alloc_op == `GK_FE_READ_FILL);
           busy_reg[buffer]      <= 1'b1;
           data_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b0;
@@ -460,6 +467,7 @@ module gk_fill_table #(
           wb_reg[buffer]        <= 1'b1;
           link_reg[buffer]      <= 1'b0;
           nt_reg[buffer]        <= 1'b0;
+          early_reg[buffer]     <= 1'b0;
           frd_pend_reg[buffer]  <= 1'b0;
           copy_pend_reg[buffer] <= 1'b0;
           nw_sent_reg[buffer]   <= 1'b0;
