@@ -387,6 +387,19 @@ was acknowledged, about 60 cycles more with near memory at 60 cycles, and
 the far port was 69 % used. The entries left after the data slots are
 released cover the near write latency of about 17 fills.
 
+A main-array read fill reports its tracker entry done when it is placed
+in the table, because its data reaches the slave port by port tag and the
+table entry guards the way from then on. The tracker entry is then held
+for about 10 cycles from allocation to placement, plus the wait for
+tokens, so the tracker holds mainly the fills that wait for the
+regulator. Held to the near write acknowledgement, about 235 cycles with
+near memory at 60 cycles, the entries would have to cover 235 / 4.4 = 53
+fills in flight at 90 % of the far port, one fill starting every 4.4
+cycles, and the 30 entries of the small build gave 37.5 %. Write fills
+keep their entry until the near write is acknowledged, because the write
+completes only then, and NT fills keep it because it holds the pin of
+their NT buffer slot.
+
 6.2 Regulation
 --------------
 
@@ -398,7 +411,10 @@ register stages, so every rate of a commit takes effect in the same
 cycle, two cycles after the commit. A commit keeps every bucket and every
 deficit counter, and a bucket above the new cap is cut to it in the next
 cycle. In each cycle a bucket gains its share, is cut to the cap, and pays
-the cost if its partition is granted, with a floor of zero.
+the cost if its partition is granted, with a floor of zero. Whether the
+new value holds the cost is found for both outcomes before the grant and
+registered beside the bucket, so the grant path starts at that register
+and holds no token compare.
 
 The candidates are the partitions with work in the batch's direction
 whose bucket holds the cost. When none of them has tokens, or in a forced

@@ -41,13 +41,13 @@ module gk_far_regulator #(
   // Share arithmetic
   // ==========================================================================
   // Two register stages, so every rate of a commit takes effect in one cycle:
-  // the sum first, then the cost, the cap and each bucket's gain less cost.
+  // the sum first, then the cap, each bucket's gain less cost and the
+  // eligibility against the cost.
   reg        [SHARE_W-1:0] stage_share_reg                                [0:NUM_PART-1];
   reg        [  SUM_W-1:0] sum_reg;
   reg        [  SUM_W-1:0] sum_next;
   reg        [SHARE_W-1:0] share_reg                                      [0:NUM_PART-1];
   reg signed [    TOK_W:0] lean_reg                                       [0:NUM_PART-1];
-  reg        [  TOK_W-1:0] cost_reg;
   reg        [  TOK_W-1:0] cap_reg;
   reg        [  TOK_W-1:0] cap_less_cost_reg;
   wire       [  TOK_W-1:0] sum_wide = {{(TOK_W - SUM_W) {1'b0}}, sum_reg};
@@ -62,7 +62,6 @@ module gk_far_regulator #(
   always @(posedge clk) begin
     if (!rst_n) begin
       sum_reg           <= {SUM_W{1'b0}};
-      cost_reg          <= {TOK_W{1'b0}};
       cap_reg           <= {TOK_W{1'b0}};
       cap_less_cost_reg <= {TOK_W{1'b0}};
       for (part = 0; part < NUM_PART; part = part + 1) begin
@@ -72,7 +71,6 @@ module gk_far_regulator #(
       end
     end else begin
       sum_reg           <= sum_next;
-      cost_reg          <= sum_wide << 2;
       cap_reg           <= sum_wide << 6;
       cap_less_cost_reg <= (sum_wide << 6) - (sum_wide << 2);
       for (part = 0; part < NUM_PART; part = part + 1) begin
@@ -92,9 +90,9 @@ module gk_far_regulator #(
   // ==========================================================================
   reg [TOK_W-1:0] bucket_reg[0:NUM_PART-1];
   reg [DEF_W-1:0] deficit_reg[0:NUM_PART-1];
-  reg [NUM_PART-1:0] eligible_vec;
+  reg [NUM_PART-1:0] eligible_reg;
   reg [NUM_PART-1:0] funded;
-  wire [NUM_PART-1:0] eligible_work = work & eligible_vec;
+  wire [NUM_PART-1:0] eligible_work = work & eligible_reg;
   wire [NUM_PART-1:0] candidate = (ignore_tokens || !(|eligible_work)) ? work : eligible_work;
 
   // A share-0 candidate is funded only when every candidate has share 0,
@@ -103,7 +101,6 @@ module gk_far_regulator #(
   always @(*) begin
     zero_only = 1'b1;
     for (part = 0; part < NUM_PART; part = part + 1) begin
-      eligible_vec[part] = (bucket_reg[part] >= cost_reg);
       if (candidate[part] && (share_reg[part] != {SHARE_W{1'b0}})) begin
         zero_only = 1'b0;
       end
@@ -114,7 +111,7 @@ module gk_far_regulator #(
     end
   end
 
-  assign eligible = eligible_vec;
+  assign eligible = eligible_reg;
 
   // ==========================================================================
   // Deficit round robin
@@ -182,12 +179,17 @@ module gk_far_regulator #(
   // Token buckets
   // ==========================================================================
   // Gain, cap, then the cost of a transfer issued in the cycle, floored at
-  // zero. Both outcomes come from one add so the grant only steers a mux.
-  reg        [  TOK_W:0] gained;
-  reg signed [TOK_W+1:0] spent;
-  reg                    over_cap;
-  reg        [TOK_W-1:0] keep_value [0:NUM_PART-1];
-  reg        [TOK_W-1:0] spend_value[0:NUM_PART-1];
+  // zero. Both outcomes and their eligibility against the next cost are
+  // found before the grant, so the grant only steers a mux and the compare
+  // stays off the grant path.
+  reg        [     TOK_W:0] gained;
+  reg signed [   TOK_W+1:0] spent;
+  reg                       over_cap;
+  reg        [   TOK_W-1:0] keep_value                [0:NUM_PART-1];
+  reg        [   TOK_W-1:0] spend_value               [0:NUM_PART-1];
+  reg        [NUM_PART-1:0] keep_eligible;
+  reg        [NUM_PART-1:0] spend_eligible;
+  wire       [   TOK_W-1:0] cost_next = sum_wide << 2;
 
   always @(*) begin
     for (part = 0; part < NUM_PART; part = part + 1) begin
@@ -202,17 +204,27 @@ module gk_far_regulator #(
       end else begin
         spend_value[part] = spent[TOK_W-1:0];
       end
+      keep_eligible[part]  = (keep_value[part] >= cost_next);
+      spend_eligible[part] = (spend_value[part] >= cost_next);
     end
   end
 
+  // Empty buckets against a zero cost after reset are eligible
   always @(posedge clk) begin
     if (!rst_n) begin
+      eligible_reg <= {NUM_PART{1'b1}};
       for (part = 0; part < NUM_PART; part = part + 1) begin
         bucket_reg[part] <= {TOK_W{1'b0}};
       end
     end else begin
       for (part = 0; part < NUM_PART; part = part + 1) begin
-        bucket_reg[part] <= (grant_valid && rr_grant[part]) ? spend_value[part] : keep_value[part];
+        if (grant_valid && rr_grant[part]) begin
+          bucket_reg[part]   <= spend_value[part];
+          eligible_reg[part] <= spend_eligible[part];
+        end else begin
+          bucket_reg[part]   <= keep_value[part];
+          eligible_reg[part] <= keep_eligible[part];
+        end
       end
     end
   end
