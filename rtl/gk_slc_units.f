@@ -14,6 +14,7 @@ rtl/port/gk_port_rd_order.v
 rtl/port/gk_port_rd_out.v
 rtl/port/gk_port_rd_slots.v
 rtl/port/gk_port_wr.v
+rtl/port/gk_port_wr_data.v
 rtl/port/gk_slave_port.v
 rtl/tracker/gk_tracker.v
 rtl/tracker/gk_tracker_entry.v

@@ -32,7 +32,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/gk_port_rd.v" -match "*rsp_tag*"
 lint_off -rule UNUSEDSIGNAL -file "*/gk_port_rd_intake.v" -match "*piece_last_off*"
 
 // Write tags are five bits inside the seven-bit port tag field; the top bits are always zero
-lint_off -rule UNUSEDSIGNAL -file "*/gk_port_wr.v" -match "*wdb_rd_tag*"
+lint_off -rule UNUSEDSIGNAL -file "*/gk_port_wr_data.v" -match "*wdb_rd_tag*"
 lint_off -rule UNUSEDSIGNAL -file "*/gk_port_wr.v" -match "*wdone_tag*"
 
 // The maintenance engine is not built yet (README known issues), so its command is not consumed

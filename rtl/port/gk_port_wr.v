@@ -72,14 +72,10 @@ module gk_port_wr #(
   localparam BURST_W = 4;
   localparam SLOTS = 32;
   localparam SLOT_W = 5;
-  localparam ROWS = SLOTS * 4;
-  localparam ROW_W = SLOT_W + 2;
   localparam RESERVE = 1;
   localparam SHARED = SLOTS - RESERVE * NUM_PART;
   localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
   localparam CNT_W = 6;
-  localparam HALF_W = `GK_SP_DATA_W;
-  localparam HALF_STRB_W = `GK_SP_STRB_W;
   localparam AW_W = `GK_ID_W + `GK_ADDR_W + 8 + 3 + 2 + `GK_PART_W;
   localparam [`GK_PART_W:0] NUM_PART_V = NUM_PART;
 
@@ -144,8 +140,6 @@ module gk_port_wr #(
   reg  [  `GK_PART_W-1:0] p_part_reg       [ 0:SLOTS-1];
   reg  [  `GK_BEAT_W-1:0] p_first_reg      [ 0:SLOTS-1];
   reg  [  `GK_BEAT_W-1:0] p_last_reg       [ 0:SLOTS-1];
-  reg  [             7:0] p_written_reg    [ 0:SLOTS-1];
-  reg  [             7:0] p_full_reg       [ 0:SLOTS-1];
   reg  [      SLOT_W-1:0] p_lnext_reg      [ 0:SLOTS-1];
 
   generate
@@ -270,142 +264,41 @@ module gk_port_wr #(
   end
 
   // ========================================================================
-  // Staging chunk and buffer writes
+  // Staging chunk and write data buffer
   // ========================================================================
-  reg                    st_valid_reg;
-  reg                    st_end_reg;
-  reg  [     SLOT_W-1:0] st_slot_reg;
-  reg  [            2:0] st_chunk_reg;
-  reg  [     HALF_W-1:0] st_data_reg;
-  reg  [HALF_STRB_W-1:0] st_strb_reg;
-  wire                   st_merge;
-  wire                   st_flush;
-  wire [     HALF_W-1:0] strb_bits;
-  wire                   piece_done;
-  wire [     SLOT_W-1:0] done_slot;
+  wire              piece_done;
+  wire [SLOT_W-1:0] done_slot;
+  wire              st_valid;
+  wire [SLOT_W-1:0] send_idx;
+  wire              send_queued;
 
-  genvar lane;
-  generate
-    for (lane = 0; lane < HALF_STRB_W; lane = lane + 1) begin : g_lane
-      assign strb_bits[lane*8+:8] = {8{s_wstrb[lane]}};
-    end
-  endgenerate
-
-  assign st_merge   = beat_fire && !aw_err && st_valid_reg && !st_end_reg
-                        && (st_slot_reg == beat_slot) && (st_chunk_reg == beat_chunk);
-  assign st_flush = st_valid_reg && (st_end_reg || (beat_fire && !st_merge));
-  assign piece_done = st_flush && st_end_reg;
-  assign done_slot = st_slot_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      st_valid_reg <= 1'b0;
-      st_end_reg   <= 1'b0;
-    end else if (beat_fire && !aw_err) begin
-      st_valid_reg <= 1'b1;
-      st_end_reg   <= piece_end;
-    end else if (st_flush) begin
-      st_valid_reg <= 1'b0;
-      st_end_reg   <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (beat_fire && !aw_err) begin
-      st_slot_reg  <= beat_slot;
-      st_chunk_reg <= beat_chunk;
-      if (st_merge) begin
-        st_data_reg <= (s_wdata & strb_bits) | (st_data_reg & ~strb_bits);
-        st_strb_reg <= st_strb_reg | s_wstrb;
-      end else begin
-        st_data_reg <= s_wdata & strb_bits;
-        st_strb_reg <= s_wstrb;
-      end
-    end
-  end
-
-  // Even chunks fill the low half of a 64-byte row, odd chunks the high half
-  wire [      ROW_W-1:0] flush_row;
-  wire [      ROW_W-1:0] rd_row;
-  wire [     HALF_W-1:0] rd_data_low;
-  wire [     HALF_W-1:0] rd_data_high;
-  wire [HALF_STRB_W-1:0] rd_strb_low;
-  wire [HALF_STRB_W-1:0] rd_strb_high;
-  reg  [            1:0] rd_written_reg;
-
-  assign flush_row = {st_slot_reg, st_chunk_reg[2:1]};
-  assign rd_row    = {wdb_rd_tag[SLOT_W-1:0], wdb_rd_beat};
-
-  gk_ram_1r1w #(
-      .WIDTH (HALF_W),
-      .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
-  ) u_data_low (
-      .clk  (clk),
-      .re   (wdb_rd_valid),
-      .raddr(rd_row),
-      .rdata(rd_data_low),
-      .we   (st_flush && !st_chunk_reg[0]),
-      .waddr(flush_row),
-      .wdata(st_data_reg)
+  gk_port_wr_data #(
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W)
+  ) u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_fire    (beat_fire),
+      .aw_err       (aw_err),
+      .piece_new    (piece_new),
+      .piece_end    (piece_end),
+      .free_slot    (s_free_idx),
+      .beat_slot    (beat_slot),
+      .beat_chunk   (beat_chunk),
+      .s_wdata      (s_wdata),
+      .s_wstrb      (s_wstrb),
+      .staging_valid(st_valid),
+      .piece_done   (piece_done),
+      .done_slot    (done_slot),
+      .send_idx     (send_idx),
+      .send_queued  (send_queued),
+      .send_full    (cand_full),
+      .wdb_rd_valid (wdb_rd_valid),
+      .wdb_rd_tag   (wdb_rd_tag),
+      .wdb_rd_beat  (wdb_rd_beat),
+      .wdb_rd_data  (wdb_rd_data),
+      .wdb_rd_strb  (wdb_rd_strb)
   );
-
-  gk_ram_1r1w #(
-      .WIDTH (HALF_W),
-      .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
-  ) u_data_high (
-      .clk  (clk),
-      .re   (wdb_rd_valid),
-      .raddr(rd_row),
-      .rdata(rd_data_high),
-      .we   (st_flush && st_chunk_reg[0]),
-      .waddr(flush_row),
-      .wdata(st_data_reg)
-  );
-
-  gk_ram_1r1w #(
-      .WIDTH (HALF_STRB_W),
-      .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
-  ) u_strb_low (
-      .clk  (clk),
-      .re   (wdb_rd_valid),
-      .raddr(rd_row),
-      .rdata(rd_strb_low),
-      .we   (st_flush && !st_chunk_reg[0]),
-      .waddr(flush_row),
-      .wdata(st_strb_reg)
-  );
-
-  gk_ram_1r1w #(
-      .WIDTH (HALF_STRB_W),
-      .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
-  ) u_strb_high (
-      .clk  (clk),
-      .re   (wdb_rd_valid),
-      .raddr(rd_row),
-      .rdata(rd_strb_high),
-      .we   (st_flush && st_chunk_reg[0]),
-      .waddr(flush_row),
-      .wdata(st_strb_reg)
-  );
-
-  // Chunks that were never written read as strobe zero
-  always @(posedge clk) begin
-    if (wdb_rd_valid) begin
-      rd_written_reg <= {
-        p_written_reg[wdb_rd_tag[SLOT_W-1:0]][{wdb_rd_beat, 1'b1}],
-        p_written_reg[wdb_rd_tag[SLOT_W-1:0]][{wdb_rd_beat, 1'b0}]
-      };
-    end
-  end
-
-  assign wdb_rd_data = {rd_data_high, rd_data_low};
-  assign wdb_rd_strb = {
-    rd_strb_high & {HALF_STRB_W{rd_written_reg[1]}}, rd_strb_low & {HALF_STRB_W{rd_written_reg[0]}}
-  };
 
   // ========================================================================
   // Partition queues and arbitration
@@ -419,7 +312,6 @@ module gk_port_wr #(
   wire [`GK_PART_W-1:0] grant_part;
   wire                  send_fire;
   wire                  send_new;
-  wire [    SLOT_W-1:0] send_idx;
   wire                  done_enqueue;
   wire [`GK_PART_W-1:0] done_part;
   wire                  done_sendable;
@@ -456,6 +348,7 @@ module gk_port_wr #(
   assign send_new     = send_fire && !q_busy_reg[grant_idx];
   assign send_idx     = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : done_slot;
   assign done_enqueue = piece_done && !send_new;
+  assign send_queued  = q_busy_reg[grant_idx];
 
   // ========================================================================
   // B order
@@ -613,20 +506,14 @@ module gk_port_wr #(
 
     if (beat_fire && !aw_err) begin
       if (piece_new) begin
-        p_burst_reg[s_free_idx]   <= cur_burst;
-        p_ssaddr_reg[s_free_idx]  <= {aw_addr[`GK_ADDR_W-1:12], cur_off[11:8]};
-        p_part_reg[s_free_idx]    <= aw_part;
-        p_first_reg[s_free_idx]   <= cur_off[7:6];
-        p_last_reg[s_free_idx]    <= cur_off[7:6];
-        p_written_reg[s_free_idx] <= 8'd0;
-        p_full_reg[s_free_idx]    <= 8'd0;
+        p_burst_reg[s_free_idx]  <= cur_burst;
+        p_ssaddr_reg[s_free_idx] <= {aw_addr[`GK_ADDR_W-1:12], cur_off[11:8]};
+        p_part_reg[s_free_idx]   <= aw_part;
+        p_first_reg[s_free_idx]  <= cur_off[7:6];
+        p_last_reg[s_free_idx]   <= cur_off[7:6];
       end else begin
         p_last_reg[sp_slot_reg] <= cur_off[7:6];
       end
-    end
-    if (st_flush) begin
-      p_written_reg[st_slot_reg][st_chunk_reg] <= 1'b1;
-      p_full_reg[st_slot_reg][st_chunk_reg]    <= &st_strb_reg;
     end
 
     for (index = 0; index < NUM_PART; index = index + 1) begin
@@ -649,19 +536,13 @@ module gk_port_wr #(
     end
   end
 
-  // A piece whose last chunk is flushed in this cycle is offered with that
-  // chunk's full bit taken from the staging register
-  wire [7:0] offer_full = p_full_reg[send_idx]
-                            | ((q_busy_reg[grant_idx] || !(&st_strb_reg)) ? 8'd0 : (8'd1 << st_chunk_reg));
-
   assign cand_valid      = |eligible;
   assign cand_tag        = {{(`GK_PORT_TAG_W - SLOT_W) {1'b0}}, send_idx};
   assign cand_ssaddr     = p_ssaddr_reg[send_idx];
   assign cand_part       = grant_part;
   assign cand_beat_first = p_first_reg[send_idx];
   assign cand_beat_last  = p_last_reg[send_idx];
-  assign cand_full       = &offer_full;
 
-  assign idle            = !aw_valid && !(|b_valid_reg) && !st_valid_reg;
+  assign idle            = !aw_valid && !(|b_valid_reg) && !st_valid;
 
 endmodule
