@@ -11,8 +11,10 @@ rtl/lib/gk_wrr_arb.v
 rtl/port/gk_port_rd.v
 rtl/port/gk_port_rd_intake.v
 rtl/port/gk_port_rd_order.v
+rtl/port/gk_port_rd_queues.v
 rtl/port/gk_port_rd_out.v
 rtl/port/gk_port_rd_slots.v
+rtl/port/gk_port_rd_space.v
 rtl/port/gk_port_wr.v
 rtl/port/gk_port_wr_data.v
 rtl/port/gk_slave_port.v

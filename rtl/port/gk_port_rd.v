@@ -71,11 +71,9 @@ module gk_port_rd #(
   localparam SLOTS = 128;
   localparam SLOT_W = 7;
   localparam RESERVE = 4;
-  localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
   localparam CNT_W = 8;
   localparam BEATS_W = 9;
 
-  integer index;
   genvar part;
 
   // ========================================================================
@@ -200,19 +198,20 @@ module gk_port_rd #(
   endgenerate
 
   // ========================================================================
-  // Partition queues (linked lists through the piece table)
+  // Partition queues and ingress arbitration
   // ========================================================================
-  reg  [           NUM_PART-1:0] q_busy_reg;
-  reg  [            PIECE_W-1:0] q_head_reg   [0:NUM_PART-1];
-  reg  [            PIECE_W-1:0] q_tail_reg   [0:NUM_PART-1];
-
-  wire [           NUM_PART-1:0] eligible;
-  wire [         PART_IDX_W-1:0] grant_idx;
+  wire [         `GK_PART_W-1:0] grant_part;
   wire                           send_new;
   wire [            PIECE_W-1:0] send_idx;
   wire                           new_enqueue;
   wire [         `GK_PART_W-1:0] new_part;
   wire                           new_sendable;
+  wire [                    2:0] new_need;
+  wire [   NUM_PART*PIECE_W-1:0] queued_head;
+  wire [         NUM_PART*3-1:0] queued_need;
+  wire [           NUM_PART-1:0] queued_sendable;
+  wire                           link_valid;
+  wire [            PIECE_W-1:0] link_idx;
 
   wire                           offer_new;
   wire                           send_fire;
@@ -223,62 +222,65 @@ module gk_port_rd #(
 
   assign new_part     = ar_part;
   assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : (new_dep_send == 0));
+  assign new_need     = {1'b0, new_last} - {1'b0, new_first} + 3'd1;
 
   generate
-    for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
-      wire [PIECE_W-1:0] head;
-      wire [        2:0] need;
-      wire               from_new;
-      wire               sendable;
+    for (part = 0; part < NUM_PART; part = part + 1) begin : g_head
+      wire [PIECE_W-1:0] head = queued_head[part*PIECE_W+:PIECE_W];
 
-      assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
-      assign head = q_busy_reg[part] ? q_head_reg[part] : new_idx;
-      assign need     = q_busy_reg[part] ? ({1'b0, p_last_reg[head]} - {1'b0, p_first_reg[head]} + 3'd1)
-                                               : ({1'b0, new_last} - {1'b0, new_first} + 3'd1);
-      assign sendable = q_busy_reg[part] ? b_send_clear[p_burst_reg[head]] : new_sendable;
-      assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
-                                && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]);
-      assign eligible[part] = want[part] && port_ok[part];
+      assign queued_need[part*3+:3] = {1'b0, p_last_reg[head]} - {1'b0, p_first_reg[head]} + 3'd1;
+      assign queued_sendable[part]  = b_send_clear[p_burst_reg[head]];
     end
   endgenerate
 
-  gk_wrr_arb #(
-      .N       (NUM_PART),
-      .IDX_W   (PART_IDX_W),
-      .WEIGHT_W(`GK_WEIGHT_W)
-  ) u_part_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (eligible),
-      .weight   (cfg_weight),
-      .advance  (send_fire),
-      .grant    (),
-      .grant_idx(grant_idx)
+  gk_port_rd_queues #(
+      .NUM_PART(NUM_PART),
+      .PIECE_W (PIECE_W),
+      .SLOT_W  (SLOT_W)
+  ) u_queues (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_weight     (cfg_weight),
+      .port_ok        (port_ok),
+      .want           (want),
+      .new_valid      (new_valid),
+      .new_part       (new_part),
+      .new_idx        (new_idx),
+      .new_need       (new_need),
+      .new_sendable   (new_sendable),
+      .queued_head    (queued_head),
+      .send_next      (p_lnext_reg[send_idx]),
+      .link_valid     (link_valid),
+      .link_idx       (link_idx),
+      .queued_need    (queued_need),
+      .queued_sendable(queued_sendable),
+      .stage_count    (stage_count),
+      .room           (room),
+      .cand_take      (cand_take),
+      .cand_valid     (cand_valid),
+      .grant_part     (grant_part),
+      .offer_new      (offer_new),
+      .send_fire      (send_fire),
+      .send_new       (send_new),
+      .send_idx       (send_idx),
+      .new_enqueue    (new_enqueue)
   );
 
-  wire [`GK_PART_W-1:0] grant_part = {{(`GK_PART_W - PART_IDX_W) {1'b0}}, grant_idx};
-
-  assign offer_new   = !q_busy_reg[grant_idx];
-  assign send_new    = send_fire && offer_new;
-  assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
-  assign new_enqueue = new_valid && !send_new;
-
   wire [2:0] send_need = {1'b0, p_last_reg[send_idx]} - {1'b0, p_first_reg[send_idx]} + 3'd1;
-  wire [2:0] sent_need = send_new ? ({1'b0, new_last} - {1'b0, new_first} + 3'd1) : send_need;
-  assign send_fire = (|eligible) && cand_take;
+  wire [2:0] sent_need = send_new ? new_need : send_need;
 
   // Output sequencer state, used by the release logic below
-  reg                o_busy_reg;
-  reg  [BURST_W-1:0] o_burst_reg;
-  reg  [PIECE_W-1:0] o_piece_reg;
-  reg  [        7:0] o_off_reg;
-  reg  [BEATS_W-1:0] o_piece_left_reg;
-  reg  [BEATS_W-1:0] o_burst_left_reg;
-  wire               o_issue;
-  wire               o_piece_end;
-  wire               o_burst_end;
-  wire               o_start;
-  wire               o_switch;
+  reg o_busy_reg;
+  reg [BURST_W-1:0] o_burst_reg;
+  reg [PIECE_W-1:0] o_piece_reg;
+  reg [7:0] o_off_reg;
+  reg [BEATS_W-1:0] o_piece_left_reg;
+  reg [BEATS_W-1:0] o_burst_left_reg;
+  wire o_issue;
+  wire o_piece_end;
+  wire o_burst_end;
+  wire o_start;
+  wire o_switch;
   wire [BURST_W-1:0] o_start_burst;
 
   gk_port_rd_order #(
@@ -362,7 +364,6 @@ module gk_port_rd #(
       p_valid_reg    <= {PIECES{1'b0}};
       p_sent_reg     <= {PIECES{1'b0}};
       p_has_next_reg <= {PIECES{1'b0}};
-      q_busy_reg     <= {NUM_PART{1'b0}};
       s_rcvd_reg     <= {SLOTS{1'b0}};
     end else begin
       // Burst start
@@ -387,18 +388,6 @@ module gk_port_rd #(
       end
       if (o_piece_end) begin
         p_valid_reg[o_piece_reg] <= 1'b0;
-      end
-
-      // Partition queues
-      for (index = 0; index < NUM_PART; index = index + 1) begin
-        if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
-          if (q_head_reg[index] == q_tail_reg[index]) begin
-            q_busy_reg[index] <= 1'b0;
-          end
-        end
-        if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
-          q_busy_reg[index] <= 1'b1;
-        end
       end
 
       // Slot staging
@@ -452,25 +441,13 @@ module gk_port_rd #(
     if (send_fire) begin
       p_slots_reg[send_idx] <= stage_slots;
     end
-
-    for (index = 0; index < NUM_PART; index = index + 1) begin
-      if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
-        q_head_reg[index] <= p_lnext_reg[q_head_reg[index]];
-      end
-      if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
-        if (!q_busy_reg[index] || (send_fire && grant_part == index[`GK_PART_W-1:0]
-                                           && q_head_reg[index] == q_tail_reg[index])) begin
-          q_head_reg[index] <= new_idx;
-        end else begin
-          p_lnext_reg[q_tail_reg[index]] <= new_idx;
-        end
-        q_tail_reg[index] <= new_idx;
-      end
+    if (link_valid) begin
+      p_lnext_reg[link_idx] <= new_idx;
     end
+
   end
 
   // A piece split in this cycle is offered before its table entry is written
-  assign cand_valid      = |eligible;
   assign cand_tag        = {{(`GK_PORT_TAG_W - PIECE_W) {1'b0}}, send_idx};
   assign cand_ssaddr     = offer_new ? new_ssaddr : p_ssaddr_reg[send_idx];
   assign cand_part       = grant_part;

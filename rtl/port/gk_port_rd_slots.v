@@ -37,37 +37,18 @@ module gk_port_rd_slots #(
     output wire [NUM_PART*(SLOT_W+1)-1:0] room
 );
 
-  localparam SHARED = SLOTS - RESERVE * NUM_PART;
-  localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
-  localparam COUNT_W = SLOT_W + 1;
-
-  integer index;
-  genvar part;
-
-  function automatic [COUNT_W-1:0] above_reserve;
-    input [COUNT_W-1:0] used;
-    begin
-      above_reserve = (used > RESERVE) ? (used - RESERVE) : {COUNT_W{1'b0}};
-    end
-  endfunction
-
-  function automatic [COUNT_W-1:0] reserve_left;
-    input [COUNT_W-1:0] used;
-    begin
-      reserve_left = (used < RESERVE) ? (RESERVE - used) : {COUNT_W{1'b0}};
-    end
-  endfunction
+  integer              index;
 
   // ==========================================================================
   // Free slots, staged four deep
   // ==========================================================================
-  reg  [ SLOTS-1:0] s_free_reg;
-  reg  [SLOT_W-1:0] stage_reg        [0:3];
-  reg  [       2:0] stage_cnt_reg;
-  reg  [SLOT_W-1:0] stage_next       [0:3];
-  wire              free_slot_valid;
-  wire [       2:0] stage_after_send;
-  wire [       1:0] stage_slot;
+  reg     [ SLOTS-1:0] s_free_reg;
+  reg     [SLOT_W-1:0] stage_reg        [0:3];
+  reg     [       2:0] stage_cnt_reg;
+  reg     [SLOT_W-1:0] stage_next       [0:3];
+  wire                 free_slot_valid;
+  wire    [       2:0] stage_after_send;
+  wire    [       1:0] stage_slot;
 
   gk_prio_enc #(
       .N    (SLOTS),
@@ -129,53 +110,21 @@ module gk_port_rd_slots #(
   // ==========================================================================
   // Space per partition
   // ==========================================================================
-  reg  [COUNT_W-1:0] used_reg        [0:NUM_PART-1];
-  reg  [COUNT_W-1:0] shared_used_reg;
-  wire [COUNT_W-1:0] rsv_left_send;
-  wire [COUNT_W-1:0] shared_take;
-  wire [COUNT_W-1:0] shared_give;
-  wire [COUNT_W-1:0] release_used;
-  wire [COUNT_W-1:0] same_new;
-
-  assign rsv_left_send = reserve_left(used_reg[send_part[PART_IDX_W-1:0]]);
-  assign shared_take = ({5'd0, send_need} > rsv_left_send) ? ({5'd0, send_need} - rsv_left_send)
-                                                           : {COUNT_W{1'b0}};
-  assign release_used = used_reg[release_part[PART_IDX_W-1:0]];
-  assign shared_give = (release_used > RESERVE)
-                       ? (((release_used - RESERVE) < {5'd0, release_need})
-                          ? (release_used - RESERVE) : {5'd0, release_need})
-                       : {COUNT_W{1'b0}};
-  assign same_new = release_used + {5'd0, send_need} - {5'd0, release_need};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shared_used_reg <= {COUNT_W{1'b0}};
-      for (index = 0; index < NUM_PART; index = index + 1) begin
-        used_reg[index] <= {(SLOT_W + 1) {1'b0}};
-      end
-    end else begin
-      for (index = 0; index < NUM_PART; index = index + 1) begin
-        used_reg[index] <= used_reg[index]
-            + ((send && send_part == index[`GK_PART_W-1:0]) ? {5'd0, send_need} : {COUNT_W{1'b0}})
-            - ((release_valid && release_part == index[`GK_PART_W-1:0])
-               ? {5'd0, release_need} : {COUNT_W{1'b0}});
-      end
-      // Shared use is the sum over partitions of their use above the reserve
-      if (send && release_valid && send_part == release_part) begin
-        shared_used_reg <= shared_used_reg + above_reserve(same_new) - above_reserve(release_used);
-      end else begin
-        shared_used_reg <= shared_used_reg + (send ? shared_take : {COUNT_W{1'b0}})
-                           - (release_valid ? shared_give : {COUNT_W{1'b0}});
-      end
-    end
-  end
-
-  generate
-    for (part = 0; part < NUM_PART; part = part + 1) begin : g_room
-      assign room[part*COUNT_W+:COUNT_W] = reserve_left(
-          used_reg[part]
-      ) + (SHARED - shared_used_reg);
-    end
-  endgenerate
+  gk_port_rd_space #(
+      .NUM_PART(NUM_PART),
+      .SLOTS   (SLOTS),
+      .SLOT_W  (SLOT_W),
+      .RESERVE (RESERVE)
+  ) u_space (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .send         (send),
+      .send_part    (send_part),
+      .send_need    (send_need),
+      .release_valid(release_valid),
+      .release_part (release_part),
+      .release_need (release_need),
+      .room         (room)
+  );
 
 endmodule
