@@ -69,8 +69,9 @@ boundaries and where a WRAP burst wraps. Addresses therefore only increase
 inside a piece. AXI forbids an INCR burst from crossing 4 KiB, so every
 piece of a burst belongs to one sector.
 
-Read pieces wait in one linked list per partition, threaded through a
-64-entry piece table. A weighted round robin over the partitions picks the
+Read bursts take one of 48 burst entries and their pieces one of 64 piece
+entries. The pieces wait in one linked list per partition, threaded
+through the piece table. A weighted round robin over the partitions picks the
 piece sent to the tracker. A partition is eligible when its head piece's
 burst has no older burst of the same ID still sending, the port holds a
 tracker token of the partition, and it has reorder space. The reorder
@@ -476,7 +477,7 @@ Structure                         Entries  Note
 ================================= ======== ==========================================
 Request skid per port             2        Pieces loaded for the tracker
 Read pieces per port              64       Tags of the reorder buffer
-Read bursts per port              32
+Read bursts per port              48
 Reorder slots per port            128      64 bytes each, 4 reserved per partition
 Write buffer slots per port       32       256 bytes each, 1 reserved per partition
 Write bursts per port             16
@@ -514,7 +515,7 @@ full upstream bandwidth and what the design provides.
 =============================== ============================= ========== =========== ===========
 Resource                        Held                          64 B reads 256 B reads Provided
 =============================== ============================= ========== =========== ===========
-Read bursts per slave port      AR handshake to last R beat   38         11          32
+Read bursts per slave port      AR handshake to last R beat   38         11          48
 Read pieces per slave port      AR handshake to last R beat   38         11          64
 Reorder slots per slave port    Piece sent to last R beat     38         42          128
 Tracker entries (all ports)     Piece taken to near AR        14         4           126, 30
@@ -524,9 +525,12 @@ Near read numbers per near port Near AR to last beat returned 62         16     
 
 A partition that runs alone may use its 4 reserved reorder slots and the
 shared ones, 68 slots in the large build and 100 in the small build, which
-covers the need. The 32-entry burst table is short of the 38 bursts that
-64-byte reads need, which limits them to 32 / 76 x 2 beats, about 84 % of
-upstream bandwidth, in both builds.
+covers the need. A burst table of 32 entries limited 64-byte reads to
+32 / 76 x 2 beats, about 84 % of upstream bandwidth, so the table holds 48
+bursts. That is the 38 of a 76-cycle hit with a quarter in hand for hits
+that wait at a busy bank or near port, and it keeps 64-byte reads at full
+rate up to a hit latency of 96 cycles. The 64-entry piece table already
+covers 48 single-piece bursts.
 
 Beats from the two near ports that target one slave port in the same cycle
 are merged into its reorder buffer, which takes one 64-byte beat per

@@ -465,7 +465,7 @@ port's requests are shared by its partitions. They are listed below.
 Table               Entries Held
 =================== ======= ======================================================
 AR intake queue     2       From the AR handshake until the AR is split
-Read burst table    32      From the first piece of a burst until its last R beat
+Read burst table    48      From the first piece of a burst until its last R beat
 Read piece table    64      From the split of a piece until its last R beat
 AW intake queue     2       From the AW handshake until its last W beat
 Write burst table   16      From the first W beat of a burst until its B
@@ -495,7 +495,7 @@ A partition is therefore never stopped by another partition's queued misses
 when the upstream keeps the following limit at each port, which AXI gives
 the port no means to enforce on one partition alone.
 
-* At most 32 read bursts and 64 read pieces are outstanding, counted from
+* At most 48 read bursts and 64 read pieces are outstanding, counted from
   the AR handshake to the last R beat.
 * At most 16 write bursts are outstanding, counted from the AW handshake to
   the B handshake, and the write pieces whose data is buffered fit the
@@ -503,9 +503,16 @@ the port no means to enforce on one partition alone.
   the pieces above that.
 
 A partition that keeps within a share of these limits that the upstream
-assigns to it (for example an equal share of 2 read bursts and 4 read
-pieces per partition in the large build) is then never blocked by another
-partition that also keeps to its share.
+assigns to it (for example an equal share of 3 read bursts and 4 read
+pieces per partition in the large build, 6 and 8 in the small build) is
+then never blocked by another partition that also keeps to its share. The
+guarantee also needs the partitions of a port to use different AXI IDs,
+because a read never leaves its partition queue ahead of an older read of
+the same ID (see above). Once split, a partition's pieces compete with
+other partitions only in the ingress arbiter, which serves each other
+eligible partition for at most its weight in pieces before it, for reorder
+slots and tracker entries above the partition's reserves, and in the R
+sequencer, which takes ready bursts in round robin.
 
 Data order
 ----------

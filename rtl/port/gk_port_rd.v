@@ -64,8 +64,8 @@ module gk_port_rd #(
   // ========================================================================
   // Sizes
   // ========================================================================
-  localparam BURSTS = 32;
-  localparam BURST_W = 5;
+  localparam BURSTS = 48;
+  localparam BURST_W = 6;
   localparam PIECES = 64;
   localparam PIECE_W = 6;
   localparam SLOTS = 128;
@@ -148,6 +148,7 @@ module gk_port_rd #(
 
   gk_port_rd_intake #(
       .NUM_PART(NUM_PART),
+      .BURSTS  (BURSTS),
       .BURST_W (BURST_W),
       .PIECE_W (PIECE_W),
       .BEATS_W (BEATS_W)

@@ -5,7 +5,8 @@
 
 module gk_port_rd_intake #(
     parameter NUM_PART = `GK_NUM_PART,
-    parameter BURST_W  = 5,
+    parameter BURSTS   = 48,
+    parameter BURST_W  = 6,
     parameter PIECE_W  = 6,
     parameter BEATS_W  = 9
 ) (
@@ -28,7 +29,7 @@ module gk_port_rd_intake #(
     // ------------------------------------------------------------------------
     // Free table entries
     // ------------------------------------------------------------------------
-    input  wire [(1<<BURST_W)-1:0] burst_valid,
+    input  wire [      BURSTS-1:0] burst_valid,
     input  wire [(1<<PIECE_W)-1:0] piece_valid,
     output wire [     BURST_W-1:0] burst_free_idx,
     output wire [     PIECE_W-1:0] piece_free_idx,
@@ -67,7 +68,7 @@ module gk_port_rd_intake #(
   wire piece_free_valid;
 
   gk_prio_enc #(
-      .N    (1 << BURST_W),
+      .N    (BURSTS),
       .IDX_W(BURST_W)
   ) u_burst_free (
       .in   (~burst_valid),

@@ -4,8 +4,8 @@
 `include "gk_defs.vh"
 
 module gk_port_rd_order #(
-    parameter BURSTS  = 32,
-    parameter BURST_W = 5,
+    parameter BURSTS  = 48,
+    parameter BURST_W = 6,
     parameter CNT_W   = 8
 ) (
     input wire clk,
