@@ -203,8 +203,10 @@ Each test named below is in the suite; its result is the one measured by make te
      - 8 KiB reorder buffer per port (128 slots of 64 bytes) with 4 slots
        reserved per partition. The arbiter picks only requests with buffer
        space and a tracker entry.
-     - dv/tests/gk_test_rc4_rob_reserve.sv (fails, a known issue),
-       dv/tests/gk_test_perf_isolation.sv (passes), make formal (bound
+     - dv/tests/gk_test_rc4_rob_reserve.sv (fails, a known issue, because
+       it holds more read bursts than the upstream limit),
+       dv/tests/gk_test_rc4_rob_limit.sv (passes),
+       dv/tests/gk_test_perf_isolation.sv, make formal (bound
        proved to 20 cycles at four entries)
    * - S5
      - A write held its sector until its near write was acknowledged, so a

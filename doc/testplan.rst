@@ -270,6 +270,12 @@ rule of the specification that it checks, and the builds it runs in.
      - large, small
      - A partition completes a hit through its reserved reorder space while
        another fills the shared part
+   * - Review S4: reorder reserve within the upstream limit
+     - rc4_rob_limit
+     - large, small
+     - As rc4_rob_reserve, with the shared part filled by 256-byte hits so
+       that the port holds no more read bursts and pieces than the upstream
+       limit
    * - Review S5: sector held until the near write ends
      - rc5_hold_until_ack
      - large

@@ -21,6 +21,7 @@
 `include "gk_test_rc2_hint_recover.sv"
 `include "gk_test_rc3_victim_order.sv"
 `include "gk_test_rc4_rob_reserve.sv"
+`include "gk_test_rc4_rob_limit.sv"
 `include "gk_test_rc5_hold_until_ack.sv"
 `include "gk_test_rc6_maint_complete.sv"
 `include "gk_test_errors.sv"
@@ -74,6 +75,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("rc2_hint_recover", gk_test_rc2_hint_recover)
     `GK_TEST_CASE("rc3_victim_order", gk_test_rc3_victim_order)
     `GK_TEST_CASE("rc4_rob_reserve", gk_test_rc4_rob_reserve)
+    `GK_TEST_CASE("rc4_rob_limit", gk_test_rc4_rob_limit)
     `GK_TEST_CASE("rc5_hold_until_ack", gk_test_rc5_hold_until_ack)
     `GK_TEST_CASE("rc6_maint_complete", gk_test_rc6_maint_complete)
     `GK_TEST_CASE("errors", gk_test_errors)
