@@ -204,9 +204,10 @@ rule of the specification that it checks, and the builds it runs in.
        of the ways of 64 sets while every other partition streams sector
        misses into the same sets, far memory at 150 cycles. Hit rate within
        2 points of the solo run and p99 read latency at most 1.3 times solo,
-       with partition 0 alone on port 0 and with partition 0 on every port
+       with partition 0 alone on port 0, with partition 0 on every port
        beside miss streams limited to 4 reads in flight per partition and
-       port
+       port, and (large build) with the miss streams cut to 2 reads so that
+       every port keeps within the upstream limit of read bursts
    * - Bandwidth sharing and far utilization, review B4
      - perf_share
      - large

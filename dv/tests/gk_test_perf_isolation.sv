@@ -9,11 +9,15 @@
 // The large build reserves 16 of its 128 trackers for partition 0. The small
 // build keeps the same fraction, 4 of 32.
 //
-// Two port arrangements are measured, each against its own solo run.
+// Three port arrangements are measured, each against its own solo run.
 // Separate: partition 0 alone on port 0 and the misses on the other ports,
 // each as fast as the port accepts them. Shared: partition 0 on every port,
 // each port also carrying every miss partition, and each of those limited to
 // a fixed number of reads in flight per port, as a fabric limits a tenant.
+// Shared within the limit: as shared, with the miss partitions' reads per
+// port cut so that a port holds no more read bursts than the upstream limit
+// of the specification, leaving 16 for partition 0. In the small build the
+// shared arrangement already keeps to it and the third is not run.
 class gk_test_perf_isolation extends gk_test;
 
   int        duration    = 15000;
@@ -21,6 +25,7 @@ class gk_test_perf_isolation extends gk_test;
   int        first_set   = 2048;
   int        subsectors  = 4;
   int        per_tenant  = 4;
+  int        tenant_reads;
   int        reuse_gap   = 4;
   bit        running;
   int        miss_reads;
@@ -35,6 +40,13 @@ class gk_test_perf_isolation extends gk_test;
     env.watchdog_limit = 20000;
     if (first_set + set_count > env.sets) first_set = env.sets - set_count;
     for (int port = 0; port < env.num_sp; port++) env.master[port].max_outstanding = 128;
+  endfunction
+
+  localparam int UPSTREAM_BURSTS = 48;
+  localparam int OWN_BURSTS = 16;
+
+  function int limited_tenant();
+    return (UPSTREAM_BURSTS - OWN_BURSTS) / (env.num_parts - 1);
   endfunction
 
   function int reserve();
@@ -102,7 +114,7 @@ class gk_test_perf_isolation extends gk_test;
       env.master[port].execute(env.make_read(port, part, miss_addr(part, index), 0, 5, 1,
                                              16 + part * per_tenant + worker));
       miss_reads++;
-      index += per_tenant * env.num_sp;
+      index += tenant_reads * env.num_sp;
     end
   endtask
 
@@ -128,7 +140,7 @@ class gk_test_perf_isolation extends gk_test;
     if (contended && shared)
       for (int port = 0; port < env.num_sp; port++)
         for (int part = 1; part < env.num_parts; part++)
-          for (int worker = 0; worker < per_tenant; worker++) begin
+          for (int worker = 0; worker < tenant_reads; worker++) begin
             automatic int p = port;
             automatic int q = part;
             automatic int w = worker;
@@ -159,11 +171,12 @@ class gk_test_perf_isolation extends gk_test;
     env.wait_idle();
   endtask
 
-  task automatic arrangement(bit shared, string name);
+  task automatic arrangement(bit shared, int tenants, string name);
     real    solo_hits;
     real    busy_hits;
     longint solo_p99;
     longint busy_p99;
+    tenant_reads = tenants;
     phase(shared, 1'b0, solo_hits, solo_p99);
     fill_shared_sets();
     phase(shared, 1'b1, busy_hits, busy_p99);
@@ -193,8 +206,9 @@ class gk_test_perf_isolation extends gk_test;
     env.wait_idle();
     fill_shared_sets();
 
-    arrangement(1'b0, "separate");
-    arrangement(1'b1, "shared");
+    arrangement(1'b0, per_tenant, "separate");
+    arrangement(1'b1, per_tenant, "shared");
+    if (limited_tenant() < per_tenant) arrangement(1'b1, limited_tenant(), "within limit");
   endtask
 
 endclass
