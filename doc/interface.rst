@@ -616,6 +616,15 @@ that is no longer allowed is refused, and its lookup replays with its
 chain place kept. Approvals in one cycle can therefore refuse a choice that
 a sequential order would allow, but never allow one that it would refuse.
 
+Lookups of one set choose their victims in the order in which they reach
+the tag bank, and each choice sees the installations, pseudo-LRU accesses
+and occupancy changes of every older lookup of the set. A miss therefore
+takes the way that it would take if every older lookup had completed
+first, unless that way is busy. A miss that finds only busy candidates is
+replayed. Misses that wait for a busy way in this way are not ordered among
+themselves, so the way each one takes depends on when the busy ways are
+released.
+
 Tree pseudo-LRU
 ---------------
 
