@@ -620,10 +620,10 @@ Lookups of one set choose their victims in the order in which they reach
 the tag bank, and each choice sees the installations, pseudo-LRU accesses
 and occupancy changes of every older lookup of the set. A miss therefore
 takes the way that it would take if every older lookup had completed
-first, unless that way is busy. A miss that finds only busy candidates is
-replayed. Misses that wait for a busy way in this way are not ordered among
-themselves, so the way each one takes depends on when the busy ways are
-released.
+first, unless that way is busy. Whether it is still busy depends on when
+the older lookups' transfers complete. A miss that finds it busy is placed
+by the rules above among the candidates that remain, or in the NT buffer
+when none remains.
 
 Tree pseudo-LRU
 ---------------

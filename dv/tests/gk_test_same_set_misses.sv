@@ -6,9 +6,9 @@
 // performs them one after another. The first batch replaces every way of
 // the full set once, so no miss finds its sequential victim busy. The
 // second batch starts when the first has written near memory and replaces
-// ways that the first installed. A miss whose only candidates are busy
-// waits in an order that the specification leaves free, so no batch has
-// more misses than ways.
+// ways that the first installed. A miss that finds its sequential victim
+// still filling takes another way or the NT buffer, depending on when the
+// older fills complete, so no batch has more misses than ways.
 class gk_test_same_set_misses extends gk_test;
 
   int set  = 360;
