@@ -2,22 +2,77 @@
 # ============================================================================
 # run_tests.sh : build both testbenches and run the listed tests
 # ============================================================================
-# Usage: dv/run_tests.sh [-l list] [-j jobs] [name ...]
-# With names, only the listed entries whose test name matches are run.
+# Usage: dv/run_tests.sh [-l list] [-j jobs] [-x] [name ...]
+# With names, only the listed entries whose test name matches are run. -x
+# stops at the first failure that is not a known issue, as GK_FIRST_FAIL=1
+# does.
 set -u
 
 cd "$(dirname "$0")/.."
 
 list=dv/tests/list.txt
 known=dv/tests/known_issues.txt
+durations=dv/tests/durations.txt
 jobs=2
+first_fail=${GK_FIRST_FAIL:-0}
 build_dir=${DV_BUILD:-build/dv}
 wall_limit=${DV_WALL_LIMIT:-900}
-while getopts "l:j:" option; do
+
+# Known issues: test build reason (build is large, small or any)
+declare -A reason
+load_known() {
+  local name build text status=0
+  while read -r name build text; do
+    case "$name" in '' | '#'*) continue ;; esac
+    if [ -z "$text" ]; then
+      echo "FAIL setup: known issue '$name $build' has no reason"
+      status=1
+      continue
+    fi
+    reason["$name/$build"]=$text
+  done < "$known"
+  return $status
+}
+
+# ----------------------------------------------------------------------------
+# One run, called by the generated makefile: -r name build seed [plusargs]
+# ----------------------------------------------------------------------------
+# The verdict goes to a result file. The recipe fails only under -x, so that
+# make stops starting runs after the first failure.
+if [ "${1:-}" = "-r" ]; then
+  shift
+  name=$1 build=$2 seed=$3 stop=$4
+  shift 4
+  load_known > /dev/null
+  log="$build_dir/logs/${name}_${build}_${seed}.log"
+  start=$(date +%s)
+  TIMEFORMAT=%U
+  { time timeout "$wall_limit" "$build_dir/$build/Vgk_tb_top" +GK_TEST="$name" +GK_SEED="$seed" \
+    +verilator+seed+"$seed" "$@" > "$log" 2>&1; } 2> "$log.cpu"
+  code=$?
+  seconds="$(($(date +%s) - start))s cpu $(tail -1 "$log.cpu")s"
+  if [ $code -eq 0 ] && grep -q "^GK_RESULT PASS" "$log"; then
+    line="PASS $name $build $seed $seconds"
+  elif [ $code -eq 124 ]; then
+    line="FAIL $name $build $seed $seconds wall-clock limit of ${wall_limit}s"
+  else
+    line="FAIL $name $build $seed $seconds exit $code: $(grep -m1 -E '^GK_RESULT|ERROR|%Error' "$log" | cut -c1-120)"
+  fi
+  echo "$line" > "${log%.log}.result"
+  if [ "$stop" = 1 ] && [ "${line%% *}" = FAIL ] &&
+    [ -z "${reason["$name/$build"]:-${reason["$name/any"]:-}}" ]; then
+    echo "$line"
+    exit 1
+  fi
+  exit 0
+fi
+
+while getopts "l:j:x" option; do
   case $option in
     l) list=$OPTARG ;;
     j) jobs=$OPTARG ;;
-    *) echo "usage: $0 [-l list] [-j jobs] [name ...]"; exit 2 ;;
+    x) first_fail=1 ;;
+    *) echo "usage: $0 [-l list] [-j jobs] [-x] [name ...]"; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
@@ -27,7 +82,7 @@ filter=("$@")
 # Tools and inputs
 # ----------------------------------------------------------------------------
 status=0
-for tool in verilator make timeout; do
+for tool in verilator make timeout flock; do
   if ! command -v "$tool" > /dev/null; then
     echo "FAIL setup: $tool not found"
     exit 1
@@ -39,23 +94,22 @@ for file in "$list" "$known"; do
     exit 1
   fi
 done
+load_known || status=1
 
-# Known issues: test build reason (build is large, small or any)
-declare -A reason
-while read -r name build text; do
-  case "$name" in ''|'#'*) continue ;; esac
-  if [ -z "$text" ]; then
-    echo "FAIL setup: known issue '$name $build' has no reason"
-    status=1
-    continue
-  fi
-  reason["$name/$build"]=$text
-done < "$known"
+# Processor seconds of earlier runs, to start the longest first
+declare -A cost
+if [ -r "$durations" ]; then
+  while read -r name build seed seconds; do
+    case "$name" in '' | '#'*) continue ;; esac
+    cost["$name $build $seed"]=$seconds
+  done < "$durations"
+fi
 
 # Test list: test build seed [plusargs]
 entries=()
+declare -A used
 while read -r name build seed extra; do
-  case "$name" in ''|'#'*) continue ;; esac
+  case "$name" in '' | '#'*) continue ;; esac
   if [[ ! "$build" =~ ^(large|small)$ || ! "$seed" =~ ^[0-9]+$ ]]; then
     echo "FAIL setup: cannot parse list line '$name $build $seed $extra'"
     status=1
@@ -66,71 +120,57 @@ while read -r name build seed extra; do
     for wanted in "${filter[@]}"; do [ "$wanted" = "$name" ] && keep=1; done
     [ $keep = 1 ] || continue
   fi
-  entries+=("$name $build $seed ${extra:-}")
+  entries+=("${cost["$name $build $seed"]:-120} $name $build $seed ${extra:-}")
+  used[$build]=1
 done < "$list"
+if [ ${#entries[@]} -eq 0 ]; then
+  echo "FAIL setup: no test matches"
+  exit 1
+fi
 
 # ----------------------------------------------------------------------------
-# Builds, once per build that the list uses
+# Builds and runs through one make, longest runs first
 # ----------------------------------------------------------------------------
 mkdir -p "$build_dir/logs"
-rm -f "$build_dir"/logs/*.log
-declare -A built
-for entry in "${entries[@]}"; do
-  build=$(echo "$entry" | cut -d' ' -f2)
-  [ -n "${built[$build]:-}" ] && continue
-  case $build in
-    large) target=dv-build-large ;;
-    small) target=dv-build-small ;;
-  esac
-  if make -s -f dv/dv.mk DV_BUILD="$build_dir" DV_JOBS="$jobs" "$target"; then
-    built[$build]=ok
-  else
-    echo "FAIL build $build (log in $build_dir/$build.log)"
-    built[$build]=failed
-    status=1
-  fi
-done
+rm -f "$build_dir"/logs/*.log "$build_dir"/logs/*.result "$build_dir"/logs/*.cpu
+runs_mk="$build_dir/runs.mk"
+mapfile -t ordered < <(printf '%s\n' "${entries[@]}" | sort -s -k1,1nr)
+{
+  echo ".PHONY: all ${!used[*]}"
+  printf 'all:'
+  for index in "${!ordered[@]}"; do printf ' run%d' "$index"; done
+  echo
+  # Under -x the small build runs its tests first, so a fault that they
+  # catch costs no large build.
+  small_runs=""
+  for index in "${!ordered[@]}"; do
+    [[ "${ordered[$index]}" == *" small "* ]] && small_runs+=" run$index"
+  done
+  for build in "${!used[@]}"; do
+    if [ "$first_fail" = 1 ] && [ "$build" = large ]; then
+      echo "$build:$small_runs"
+    else
+      echo "$build:"
+    fi
+    printf '\t+@$(MAKE) -s -f dv/dv.mk DV_BUILD=%s DV_JOBS=%s dv-build-%s || ' "$build_dir" "$jobs" "$build"
+    printf '{ echo "FAIL build %s (log in %s/%s.log)"; exit 1; }\n' "$build" "$build_dir" "$build"
+  done
+  for index in "${!ordered[@]}"; do
+    read -r _ name build seed extra <<< "${ordered[$index]}"
+    echo "run$index: $build"
+    printf '\t@bash dv/run_tests.sh -r %s %s %s %s %s\n' "$name" "$build" "$seed" "$first_fail" "$extra"
+  done
+} > "$runs_mk"
 
-# ----------------------------------------------------------------------------
-# Runs, at most $jobs at a time
-# ----------------------------------------------------------------------------
-run_one() {
-  local name=$1 build=$2 seed=$3 extra=$4
-  local log="$build_dir/logs/${name}_${build}_${seed}.log"
-  local binary start end code
-  binary="$build_dir/$build/Vgk_tb_top"
-  start=$(date +%s)
-  # shellcheck disable=SC2086
-  timeout "$wall_limit" "$binary" +GK_TEST="$name" +GK_SEED="$seed" +verilator+seed+"$seed" \
-    $extra > "$log" 2>&1
-  code=$?
-  end=$(date +%s)
-  if [ $code -eq 0 ] && grep -q "^GK_RESULT PASS" "$log"; then
-    echo "PASS $name $build $seed $((end - start))s"
-  elif [ $code -eq 124 ]; then
-    echo "FAIL $name $build $seed wall-clock limit of ${wall_limit}s"
-  else
-    echo "FAIL $name $build $seed exit $code: $(grep -m1 -E '^GK_RESULT|ERROR|%Error' "$log" | cut -c1-120)"
-  fi
-}
-
-results="$build_dir/logs/results.txt"
-: > "$results"
-running=0
-for entry in "${entries[@]}"; do
-  read -r name build seed extra <<< "$entry"
-  if [ "${built[$build]}" != ok ]; then
-    echo "FAIL $name $build $seed not built" >> "$results"
-    continue
-  fi
-  run_one "$name" "$build" "$seed" "${extra:-}" >> "$results" &
-  running=$((running + 1))
-  if [ $running -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
+# A caller's job server is joined as it is; alone, the make gets its own
+if [[ "${MAKEFLAGS:-}" == *jobserver* ]]; then
+  parallel=()
+else
+  parallel=(-j "$jobs")
+fi
+keep_going=(-k)
+[ "$first_fail" = 1 ] && keep_going=()
+DV_BUILD="$build_dir" make --no-print-directory "${parallel[@]}" "${keep_going[@]}" -f "$runs_mk" all || true
 
 # ----------------------------------------------------------------------------
 # Report, with the measured figures of every run
@@ -138,7 +178,16 @@ wait
 passed=0
 failed=0
 waived=0
-while read -r verdict name build seed rest; do
+new_costs=()
+while read -r _ name build seed _; do
+  result="$build_dir/logs/${name}_${build}_${seed}.result"
+  if [ -s "$result" ]; then
+    read -r verdict _ _ _ rest < "$result"
+    new_costs+=("$name $build $seed $(sed -n 's/^[0-9]*s cpu \([0-9.]*\)s.*/\1/p' <<< "$rest")")
+  else
+    verdict=FAIL
+    rest="not run (build failed or run stopped)"
+  fi
   why=${reason["$name/$build"]:-${reason["$name/any"]:-}}
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
@@ -150,11 +199,12 @@ while read -r verdict name build seed rest; do
     failed=$((failed + 1))
     echo "FAIL $name $build $seed $rest"
   fi
-done < <(sort -k2,2 -k1,1 "$results")
+done < <(printf '%s\n' "${entries[@]}" | sort -k3,3 -k2,2)
 for log in "$build_dir"/logs/*.log; do
   [ -e "$log" ] || continue
   grep -h "^GK_FIGURE" "$log" | sed "s#^GK_FIGURE #  $(basename "$log" .log): #"
 done
+printf '%s\n' "${new_costs[@]}" > "$build_dir/durations.txt"
 echo "$passed passed, $failed failed, $waived known issues"
 [ $failed -eq 0 ] || status=1
 exit $status
