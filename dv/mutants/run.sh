@@ -6,7 +6,8 @@
 # passes only when the proof finishes with the mutant equivalent. A mutant
 # that does not build, or whose line is gone, is reported and fails the run
 # so the table is kept current. Survivors fail the run unless waived with a
-# reason.
+# reason. The mutants run through one make, which joins the caller's job
+# server when there is one and otherwise runs JOBS at a time.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -17,7 +18,7 @@ out=build/mutants
 jobs="${JOBS:-$(nproc)}"
 mkdir -p "${out}"
 
-for file in "${table}" "${units_file}"; do
+for file in "${table}" "${units_file}" "${waivers}"; do
     [ -f "${file}" ] || { echo "mutants: ${file} missing"; exit 1; }
 done
 
@@ -27,34 +28,65 @@ if [ "${#enabled[@]}" -eq 0 ]; then
     exit 1
 fi
 
+# ----------------------------------------------------------------------------
+# Rows of the enabled units, top-level tests first because they run longest
+# ----------------------------------------------------------------------------
+ids=()
+while IFS=$'\t' read -r id unit _ _ _ _ _ test; do
+    for unit_on in "${enabled[@]}"; do
+        [ "${unit}" = "${unit_on}" ] || continue
+        case "${test}" in
+            dv/run_tests.sh*) ids+=("0 ${id}") ;;
+            *) ids+=("1 ${id}") ;;
+        esac
+    done
+done < <(grep -v '^#' "${table}" | sed '/^$/d')
+mapfile -t ids < <(printf '%s\n' "${ids[@]}" | sort -s -k1,1n | cut -d' ' -f2)
+
+mutants_mk="${out}/mutants.mk"
+rm -f "${out}"/*.verdict
+{
+    echo ".PHONY: all ${ids[*]}"
+    echo "all: ${ids[*]}"
+    for id in "${ids[@]}"; do
+        echo "${id}:"
+        printf '\t@bash dv/mutants/run_one.sh %s %s > %s/%s.verdict; cat %s/%s.verdict\n' \
+            "${out}" "${id}" "${out}" "${id}" "${out}" "${id}"
+    done
+} > "${mutants_mk}"
+
+parallel=(-j "${jobs}")
+[[ "${MAKEFLAGS:-}" == *jobserver* ]] && parallel=()
+make --no-print-directory -k "${parallel[@]}" -f "${mutants_mk}" all || true
+
+# ----------------------------------------------------------------------------
+# Verdicts, one per row; a missing one fails
+# ----------------------------------------------------------------------------
 results="${out}/results.txt"
 : > "${results}"
-grep -v '^#' "${table}" | sed '/^$/d' | while IFS=$'\t' read -r id unit file line class old new test; do
-    for unit_on in "${enabled[@]}"; do
-        if [ "${unit}" = "${unit_on}" ]; then
-            printf '%s\0%s\0%s\0%s\0%s\0%s\0' "${id}" "${file}" "${line}" "${old}" "${new}" "${test}"
-        fi
-    done
-done | xargs -0 -n 6 -P "${jobs}" bash dv/mutants/run_one.sh "${out}" | tee -a "${results}"
-
-total=$(wc -l < "${results}")
-killed=$(grep -c ' KILLED$' "${results}" || true)
-equivalent=$(grep -c ' EQUIVALENT$' "${results}" || true)
 bad=0
-while read -r id verdict; do
+for id in "${ids[@]}"; do
+    verdict=$(awk -v id="${id}" '$1 == id { print $2 }' "${out}/${id}.verdict" 2> /dev/null || true)
+    echo "${id} ${verdict:-MISSING}" >> "${results}"
     case "${verdict}" in
         KILLED | EQUIVALENT) ;;
         SURVIVED)
-            if grep -q "^${id}	" "${waivers}" 2> /dev/null; then
+            if grep -q "^${id}	" "${waivers}"; then
                 echo "${id} survived, waived: $(grep "^${id}	" "${waivers}" | cut -f2)"
             else
                 bad=1
             fi
             ;;
-        *) bad=1 ;;
+        *)
+            echo "${id} ${verdict:-gave no verdict}"
+            bad=1
+            ;;
     esac
-done < "${results}"
+done
 
+total=$(wc -l < "${results}")
+killed=$(grep -c ' KILLED$' "${results}" || true)
+equivalent=$(grep -c ' EQUIVALENT$' "${results}" || true)
 echo "mutants: ${killed} of ${total} killed, ${equivalent} proved equivalent"
 if [ "${total}" -eq 0 ] || [ "${bad}" -ne 0 ]; then
     echo "mutants: FAIL"

@@ -2,13 +2,22 @@
 # ============================================================================
 # run_one.sh : build and test one mutant in its own copy
 # ============================================================================
-# Usage: run_one.sh OUT ID FILE LINE OLD NEW TEST
+# Usage: run_one.sh OUT ID
 # Prints the mutant's verdict: KILLED, SURVIVED, NOBUILD, TIMEOUT or GONE. A
 # TEST ending in .eqy is an equivalence proof of the mutant against the
 # original file, and its verdict is EQUIVALENT or NOTPROVED.
 set -uo pipefail
+cd "$(dirname "$0")/../.."
 
-out="$1" id="$2" file="$3" line="$4" old="$5" new="$6" test="$7"
+out="$1" id="$2"
+table=dv/mutants/mutants.tsv
+row=$(grep -v '^#' "${table}" | awk -F'\t' -v id="${id}" '$1 == id')
+if [ -z "${row}" ]; then
+    echo "${id} NOROW"
+    exit 0
+fi
+IFS=$'\t' read -r _ _ file line _ old new test <<< "${row}"
+
 dir="${out}/${id}"
 rm -rf "${dir}"
 mkdir -p "${dir}"
@@ -19,8 +28,9 @@ if ! python3 dv/mutants/apply.py "${dir}/${file}" "${line}" "${old}" "${new}"; t
     exit 0
 fi
 
-if ! (cd "${dir}" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
-          rtl/lint/waivers.vlt -f rtl/gk_slc_large.f --top-module gk_slc > mutant_build.log 2>&1); then
+# slang elaborates the whole design in seconds, where a Verilator lint takes
+# most of a minute
+if ! (cd "${dir}" && slang -q --top gk_slc -f rtl/gk_slc_large.f > mutant_build.log 2>&1); then
     echo "${id} NOBUILD"
     exit 0
 fi
@@ -28,7 +38,7 @@ fi
 if [[ "${test}" == *.eqy ]]; then
     mkdir -p "${dir}/gold/$(dirname "${file}")"
     cp "${file}" "${dir}/gold/${file}"
-    if (cd "${dir}" && timeout 1800 eqy -f -d eqy_work "${test}" > mutant_test.log 2>&1) &&
+    if (cd "${dir}" && timeout 600 eqy -f -j 2 -d eqy_work "${test}" > mutant_test.log 2>&1) &&
         grep -q "Successfully proved designs equivalent" "${dir}/mutant_test.log"; then
         echo "${id} EQUIVALENT"
     else
@@ -40,8 +50,9 @@ fi
 
 # The test command may carry arguments, so it is split on spaces. A test
 # that fails to build, fails lint or runs out of wall-clock time has not
-# caught the fault, so only a failing check counts as a kill.
-(cd "${dir}" && timeout 1800 bash ${test} > mutant_test.log 2>&1)
+# caught the fault, so only a failing check counts as a kill. The test
+# stops at its first failure, which is all a kill needs.
+(cd "${dir}" && GK_FIRST_FAIL=1 timeout 1800 bash ${test} > mutant_test.log 2>&1)
 code=$?
 if [ "${code}" -eq 0 ]; then
     echo "${id} SURVIVED"

@@ -13,6 +13,7 @@ failures=0
 fail() {
   echo "FAIL $*"
   failures=$((failures + 1))
+  if [ "${GK_FIRST_FAIL:-0}" = 1 ]; then exit 1; fi
 }
 
 for tool in verilator slang yosys; do
