@@ -96,7 +96,8 @@ for file in "$list" "$known"; do
 done
 load_known || status=1
 
-# Processor seconds of earlier runs, to start the longest first
+# Processor seconds of earlier runs, to start the longest first. The file is
+# a copy of the durations.txt that a full run leaves in the build folder.
 declare -A cost
 if [ -r "$durations" ]; then
   while read -r name build seed seconds; do
@@ -120,7 +121,10 @@ while read -r name build seed extra; do
     for wanted in "${filter[@]}"; do [ "$wanted" = "$name" ] && keep=1; done
     [ $keep = 1 ] || continue
   fi
-  entries+=("${cost["$name $build $seed"]:-120} $name $build $seed ${extra:-}")
+  # Without an earlier figure, a large-build run is taken to cost ten small ones
+  default=10
+  [ "$build" = large ] && default=100
+  entries+=("${cost["$name $build $seed"]:-$default} $name $build $seed ${extra:-}")
   used[$build]=1
 done < "$list"
 if [ ${#entries[@]} -eq 0 ]; then
