@@ -21,19 +21,26 @@ export CCACHE_BASEDIR ?= $(abspath .)
 export CCACHE_NOHASHDIR = 1
 endif
 
+# Top verilations in mutant copies take the same locks as the tree's own
+export DV_LOCKS       ?= $(abspath $(BUILD)/locks)
+
 # ----------------------------------------------------------------------------
 # Unit tests that run in CI
 # ----------------------------------------------------------------------------
 UNIT_TESTS  := lib regs port tracker tag fill nt far model
 
-.PHONY: all ci lint format-check test elab model formal mutants synth pnr area clean test-top unit-model
+.PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area clean \
+        test-top unit-model dv-build
 
 all: lint test elab
 
-# Checks run three at a time, and the mutants after them
+# Every check of CI shares one job server of JOBS slots. The top-level
+# builds come first because the runs and the top-level mutants wait for
+# them, and -k keeps every failure in the output.
 ci:
-	$(MAKE) -j 3 lint test elab
-	$(MAKE) mutants
+	+$(MAKE) -k -j $(JOBS) ci-checks
+
+ci-checks: dv-build mutants test lint elab
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -70,8 +77,12 @@ unit-model:
 unit-%:
 	bash dv/unit/$*/run.sh
 
-test-top:
-	bash dv/run_tests.sh -j $(JOBS)
+# Both top-level testbenches, built once for the runs and the mutants
+dv-build:
+	+@$(MAKE) --no-print-directory -f dv/dv.mk DV_JOBS=$(JOBS) dv-build
+
+test-top: dv-build
+	+bash dv/run_tests.sh -j $(JOBS)
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
@@ -96,8 +107,9 @@ formal:
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
-mutants:
-	bash dv/mutants/run.sh
+# The top-level builds go first so that the mutated tops hit ccache
+mutants: dv-build
+	+JOBS=$(JOBS) bash dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout
