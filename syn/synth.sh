@@ -6,11 +6,18 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="${GK_BUILD:-large}"
-out="${root}/build/syn/${build}"
+top="${GK_TOP:-gk_slc}"
+if [ "${top}" = gk_slc ]; then
+    out="${root}/build/syn/${build}"
+    name="${build}"
+else
+    out="${root}/build/syn/unit/${build}/${top}"
+    name="${build} ${top}"
+fi
 report="${out}/synth_report.txt"
 
 fail() {
-    echo "synth ${build}: FAIL: $*"
+    echo "synth ${name}: FAIL: $*"
     exit 1
 }
 
@@ -34,9 +41,10 @@ mkdir -p "${out}"
 flow=(make -f "${FLOW_HOME}/Makefile"
       DESIGN_CONFIG="${root}/syn/config.mk"
       GK_BUILD="${build}"
+      GK_TOP="${top}"
       WORK_HOME="${out}/work")
 
-echo "synth ${build}: running the flow synthesis step, log in ${out}/flow.log"
+echo "synth ${name}: running the flow synthesis step, log in ${out}/flow.log"
 "${flow[@]}" synth > "${out}/flow.log" 2>&1 || fail "flow synthesis step, see ${out}/flow.log"
 
 results="$("${flow[@]}" --no-print-directory print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")"
@@ -48,7 +56,7 @@ cp "${reports}/synth_stat.txt" "${out}/synth_stat.txt"
 # ----------------------------------------------------------------------------
 # Timing and area
 # ----------------------------------------------------------------------------
-echo "synth ${build}: timing at the slow corner"
+echo "synth ${name}: timing at the slow corner"
 "${flow[@]}" run RUN_SCRIPT="${root}/syn/report_synth.tcl" GK_REPORT="${report}" \
     > "${out}/report.log" 2>&1 || fail "timing report, see ${out}/report.log"
 
@@ -66,4 +74,4 @@ grep -Eq "^worst slack max -?[0-9]" "${report}" || fail "no worst slack in the r
 grep -q "Startpoint" "${report}" || fail "no timing path in the report"
 
 cat "${report}"
-echo "synth ${build}: report in ${report}"
+echo "synth ${name}: report in ${report}"
