@@ -69,8 +69,9 @@ boundaries and where a WRAP burst wraps. Addresses therefore only increase
 inside a piece. AXI forbids an INCR burst from crossing 4 KiB, so every
 piece of a burst belongs to one sector.
 
-Read pieces wait in one linked list per partition, threaded through a
-64-entry piece table. A weighted round robin over the partitions picks the
+Read bursts take one of 48 burst entries and their pieces one of 64 piece
+entries. The pieces wait in one linked list per partition, threaded
+through the piece table. A weighted round robin over the partitions picks the
 piece sent to the tracker. A partition is eligible when its head piece's
 burst has no older burst of the same ID still sending, the port holds a
 tracker token of the partition, and it has reorder space. The reorder
@@ -413,6 +414,19 @@ was acknowledged, about 60 cycles more with near memory at 60 cycles, and
 the far port was 69 % used. The entries left after the data slots are
 released cover the near write latency of about 17 fills.
 
+A main-array read fill reports its tracker entry done when it is placed
+in the table, because its data reaches the slave port by port tag and the
+table entry guards the way from then on. The tracker entry is then held
+for about 10 cycles from allocation to placement, plus the wait for
+tokens, so the tracker holds mainly the fills that wait for the
+regulator. Held to the near write acknowledgement, about 235 cycles with
+near memory at 60 cycles, the entries would have to cover 235 / 4.4 = 53
+fills in flight at 90 % of the far port, one fill starting every 4.4
+cycles, and the 30 entries of the small build gave 37.5 %. Write fills
+keep their entry until the near write is acknowledged, because the write
+completes only then, and NT fills keep it because it holds the pin of
+their NT buffer slot.
+
 6.2 Regulation
 --------------
 
@@ -424,7 +438,10 @@ register stages, so every rate of a commit takes effect in the same
 cycle, two cycles after the commit. A commit keeps every bucket and every
 deficit counter, and a bucket above the new cap is cut to it in the next
 cycle. In each cycle a bucket gains its share, is cut to the cap, and pays
-the cost if its partition is granted, with a floor of zero.
+the cost if its partition is granted, with a floor of zero. Whether the
+new value holds the cost is found for both outcomes before the grant and
+registered beside the bucket, so the grant path starts at that register
+and holds no token compare.
 
 The candidates are the partitions with work in the batch's direction
 whose bucket holds the cost. When none of them has tokens, or in a forced
@@ -466,10 +483,10 @@ for a fix-up. The fill engine sends one fix-up at a time, naming the
 subsector and the way, to the bank of the set. The bank enters it as an
 internal lookup through the maintenance input of its front, and at T5
 turns the subsector of that way into poisoned (valid 0, dirty 1) when the
-way still holds the sector. The buffer keeps its tracker entry, and its
-subsector stays busy for the record search, until the bank reports the
-fix-up decided at T6. Every later lookup of the sector therefore chains
-behind it and sees the poisoned state. A fix-up meets an unreported ECC
+way still holds the sector. The buffer stays live, and its subsector
+stays busy for the record search, until the bank reports the fix-up
+decided at T6. A later lookup of the subsector therefore replays until
+then and sees the poisoned state. A fix-up meets an unreported ECC
 event in the row the same way a poison clear does, and is entered again.
 
 An NT fill whose far data carries an error or poison sends no fix-up,
@@ -502,7 +519,7 @@ Structure                         Entries  Note
 ================================= ======== ==========================================
 Request skid per port             2        Pieces loaded for the tracker
 Read pieces per port              64       Tags of the reorder buffer
-Read bursts per port              32
+Read bursts per port              48
 Reorder slots per port            128      64 bytes each, 4 reserved per partition
 Write buffer slots per port       32       256 bytes each, 1 reserved per partition
 Write bursts per port             16
@@ -540,7 +557,7 @@ full upstream bandwidth and what the design provides.
 =============================== ============================= ========== =========== ===========
 Resource                        Held                          64 B reads 256 B reads Provided
 =============================== ============================= ========== =========== ===========
-Read bursts per slave port      AR handshake to last R beat   38         11          32
+Read bursts per slave port      AR handshake to last R beat   38         11          48
 Read pieces per slave port      AR handshake to last R beat   38         11          64
 Reorder slots per slave port    Piece sent to last R beat     38         42          128
 Tracker entries (all ports)     Piece taken to near AR        14         4           126, 30
@@ -550,9 +567,12 @@ Near read numbers per near port Near AR to last beat returned 62         16     
 
 A partition that runs alone may use its 4 reserved reorder slots and the
 shared ones, 68 slots in the large build and 100 in the small build, which
-covers the need. The 32-entry burst table is short of the 38 bursts that
-64-byte reads need, which limits them to 32 / 76 x 2 beats, about 84 % of
-upstream bandwidth, in both builds.
+covers the need. A burst table of 32 entries limited 64-byte reads to
+32 / 76 x 2 beats, about 84 % of upstream bandwidth, so the table holds 48
+bursts. That is the 38 of a 76-cycle hit with a quarter in hand for hits
+that wait at a busy bank or near port, and it keeps 64-byte reads at full
+rate up to a hit latency of 96 cycles. The 64-entry piece table already
+covers 48 single-piece bursts.
 
 Beats from the two near ports that target one slave port in the same cycle
 are merged into its reorder buffer, which takes one 64-byte beat per

@@ -466,7 +466,7 @@ port's requests are shared by its partitions. They are listed below.
 Table               Entries Held
 =================== ======= ======================================================
 AR intake queue     2       From the AR handshake until the AR is split
-Read burst table    32      From the first piece of a burst until its last R beat
+Read burst table    48      From the first piece of a burst until its last R beat
 Read piece table    64      From the split of a piece until its last R beat
 AW intake queue     2       From the AW handshake until its last W beat
 Write burst table   16      From the first W beat of a burst until its B
@@ -496,7 +496,7 @@ A partition is therefore never stopped by another partition's queued misses
 when the upstream keeps the following limit at each port, which AXI gives
 the port no means to enforce on one partition alone.
 
-* At most 32 read bursts and 64 read pieces are outstanding, counted from
+* At most 48 read bursts and 64 read pieces are outstanding, counted from
   the AR handshake to the last R beat.
 * At most 16 write bursts are outstanding, counted from the AW handshake to
   the B handshake, and the write pieces whose data is buffered fit the
@@ -504,9 +504,16 @@ the port no means to enforce on one partition alone.
   the pieces above that.
 
 A partition that keeps within a share of these limits that the upstream
-assigns to it (for example an equal share of 2 read bursts and 4 read
-pieces per partition in the large build) is then never blocked by another
-partition that also keeps to its share.
+assigns to it (for example an equal share of 3 read bursts and 4 read
+pieces per partition in the large build, 6 and 8 in the small build) is
+then never blocked by another partition that also keeps to its share. The
+guarantee also needs the partitions of a port to use different AXI IDs,
+because a read never leaves its partition queue ahead of an older read of
+the same ID (see above). Once split, a partition's pieces compete with
+other partitions only in the ingress arbiter, which serves each other
+eligible partition for at most its weight in pieces before it, for reorder
+slots and tracker entries above the partition's reserves, and in the R
+sequencer, which takes ready bursts in round robin.
 
 Data order
 ----------
@@ -617,6 +624,15 @@ that is no longer allowed is refused, and its lookup replays with its
 chain place kept. Approvals in one cycle can therefore refuse a choice that
 a sequential order would allow, but never allow one that it would refuse.
 
+Lookups of one set choose their victims in the order in which they reach
+the tag bank, and each choice sees the installations, pseudo-LRU accesses
+and occupancy changes of every older lookup of the set. A miss therefore
+takes the way that it would take if every older lookup had completed
+first, unless that way is busy. Whether it is still busy depends on when
+the older lookups' transfers complete. A miss that finds it busy is placed
+by the rules above among the candidates that remain, or in the NT buffer
+when none remains.
+
 Tree pseudo-LRU
 ---------------
 
@@ -643,7 +659,9 @@ Tracker reserves
 
 Each piece holds one tracker entry from its allocation, when the bank
 arbiter grants it, until it is done. A read hit is done when it is
-dispatched to near memory. Every other piece is done when the fill and
+dispatched to near memory, and a read miss that fills the main array is
+done when its far read is issued. Both return their data through the
+port's reorder buffer. Every other piece is done when the fill and
 eviction engine reports it complete. The pool that partitions can use is
 TRACKERS.POOL, which is the number of entries less the two that the
 maintenance engine reserves. The shared part of the pool is the pool less

@@ -214,9 +214,10 @@ rule of the specification that it checks, and the builds it runs in.
        of the ways of 64 sets while every other partition streams sector
        misses into the same sets, far memory at 150 cycles. Hit rate within
        2 points of the solo run and p99 read latency at most 1.3 times solo,
-       with partition 0 alone on port 0 and with partition 0 on every port
+       with partition 0 alone on port 0, with partition 0 on every port
        beside miss streams limited to 4 reads in flight per partition and
-       port
+       port, and (large build) with the miss streams cut to 2 reads so that
+       every port keeps within the upstream limit of read bursts
    * - Bandwidth sharing and far utilization, review B4
      - perf_share
      - large
@@ -280,6 +281,12 @@ rule of the specification that it checks, and the builds it runs in.
      - large, small
      - A partition completes a hit through its reserved reorder space while
        another fills the shared part
+   * - Review S4: reorder reserve within the upstream limit
+     - rc4_rob_limit
+     - large, small
+     - As rc4_rob_reserve, with the shared part filled by 256-byte hits so
+       that the port holds no more read bursts and pieces than the upstream
+       limit
    * - Review S5: sector held until the near write ends
      - rc5_hold_until_ack
      - large
