@@ -63,9 +63,8 @@ Each test named below is in the suite; its result is the one measured by make te
      - A hit pins its entry until the access is done. Replacements are
        chosen at one point, at most one per bank per cycle and never the
        same entry twice.
-     - dv/tests/gk_test_o4_nt_pin.sv (passes in the small build. In the
-       large build every read is correct, but after the closing clean far
-       memory holds wrong data for four subsectors written by NT fills),
+     - dv/tests/gk_test_o4_nt_pin.sv (passes in the small build. The
+       large build's wrong final image was fault T1 below),
        NT buffer unit test (passes, one grant per cycle and no slot twice),
        NT buffer checker assertions
    * - O5
@@ -278,3 +277,54 @@ directed test made from it.
      - The T1 read is combined with the newest queued row of the set, and
        every row update of the set decided after that read is forwarded.
      - dv/tests/gk_test_l1_same_set.sv (passes)
+
+Faults found in simulation
+==========================
+
+The faults below were found by top-level tests after the NT buffer was
+built. Each is listed with its fix and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A fill displaces dirty NT entry E, which keeps its old address until
+       its data is read out. A lookup of the incoming subsector in that
+       window (a full write from another port, or the second piece of a
+       WRAP burst) finds no match and places a second copy in another
+       entry. One copy is later written back over the other, or a read
+       fills stale far data.
+     - Data corruption
+     - A leaving entry also matches the subsector that will take it, so the
+       lookup finds it busy and replays. The end of a read-out drops no
+       match, because the fill that takes the entry still pins it. A
+       checker assertion fails any fill of a subsector already held.
+     - dv/tests/gk_test_o4_nt_pin.sv (large build: final image correct
+       with the fix, not yet rerun on the final version),
+       dv/tests/gk_test_exact_random.sv (known issue)
+   * - T2
+     - The first piece of a burst displaces an NT entry of its own sector,
+       which writes the sector's hint temporal. The second piece, one cycle
+       behind, read the hint before that write and is placed in the NT
+       buffer, where a sequential order installs the sector.
+     - Wrong placement
+     - The hint is checked again at T5 against a history of the slice's
+       last six writes and the displacement write still waiting.
+     - dv/tests/gk_test_exact_random.sv (known issue, not yet rerun), tag
+       bank unit test (large build passes)
+   * - T3
+     - A lookup that wants an NT fill finds another subsector of its sector
+       in the LRU entry. Its visit of that entry blocked the grant of the
+       same entry, and the candidate never moved, so the lookup replayed
+       forever.
+     - Hang
+     - Only an entry taken by a visit in the same cycle is withheld from a
+       fill.
+     - dv/tests/gk_test_exact_random.sv (small build, seed 77: the hang
+       was traced to this case, the fix is not yet rerun)
