@@ -63,8 +63,8 @@ Each test named below is in the suite; its result is the one measured by make te
      - A hit pins its entry until the access is done. Replacements are
        chosen at one point, at most one per bank per cycle and never the
        same entry twice.
-     - dv/tests/gk_test_o4_nt_pin.sv (passes in the small build. The
-       large build's wrong final image was fault T1 below),
+     - dv/tests/gk_test_o4_nt_pin.sv (passes. The large build's earlier
+       wrong final image was fault T1 below),
        NT buffer unit test (passes, one grant per cycle and no slot twice),
        NT buffer checker assertions
    * - O5
@@ -305,8 +305,8 @@ built. Each is listed with its fix and the tests that cover it.
        lookup finds it busy and replays. The end of a read-out drops no
        match, because the fill that takes the entry still pins it. A
        checker assertion fails any fill of a subsector already held.
-     - dv/tests/gk_test_o4_nt_pin.sv (large build: final image correct
-       with the fix, not yet rerun on the final version),
+     - dv/tests/gk_test_o4_nt_pin.sv (passes),
+       dv/tests/gk_test_rc6_maint_complete.sv (large build passes),
        dv/tests/gk_test_exact_random.sv (known issue)
    * - T2
      - The first piece of a burst displaces an NT entry of its own sector,
