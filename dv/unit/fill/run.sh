@@ -56,9 +56,10 @@ for build_name in large small; do
   [ "$build_name" = small ] && define="-DGK_BUILD_SMALL"
   obj="$build/obj_$build_name"
   # Unrolled buffer loops make large C++ files, so they are split and built
-  # without optimization to keep the build short.
+  # without optimization to keep the build short. They are grouped into
+  # eight files, because with two groups one compile took 3.5 GiB.
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 --output-split 30000 \
+  if ! verilator --binary --timing --assert -j 2 --build-jobs 2 --output-split 30000 --output-groups 8 \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
       $define -Irtl/include --top-module tb_gk_fill -Mdir "$obj" \
       $rtl_files $checker_files dv/unit/fill/tb_gk_fill.sv \
