@@ -536,6 +536,36 @@ module tb_gk_fill;
     end
   end
 
+  // Nor while it drives a request or still owes a port read beats. Owed
+  // beats count from the dispatch, so the same one-cycle allowance applies.
+  int owed_beats = 0;
+  int idle_driving = 0;
+  always @(posedge clk) begin
+    automatic bit driving;
+    if (rst_n) begin
+      for (int b = 0; b < BANKS; b++)
+        if (fe_valid[b] && (fe_op[b*OP_W+:OP_W] == `GK_FE_READ_FILL || fe_op[b*OP_W+:OP_W] == `GK_FE_POISON_READ))
+          owed_beats += int'(fe_beat_last[b*2+:2]) - int'(fe_beat_first[b*2+:2]) + 1;
+      for (int p = 0; p < NUM_SP; p++) if (rd_valid[p] && rd_ready[p]) owed_beats--;
+      driving = (|rd_valid) || nw_valid || (|nwd_valid) || nrd_valid || frd_valid || fwr_valid || fwd_valid ||
+                fix_valid;
+      idle_driving = (idle && (driving || owed_beats > 0)) ? idle_driving + 1 : 0;
+      if (idle_driving == 2)
+        fail($sformatf("idle while driving a request or owing %0d read beats (rd_valid %b)", owed_beats, rd_valid));
+    end else begin
+      owed_beats = 0;
+      idle_driving = 0;
+    end
+  end
+
+  // The forward stage must not call itself idle while read data it forwards
+  // is presented to a port. The engine's own idle also waits for other
+  // units, which can hide a wrong stage idle.
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_forward.idle && (|rd_valid))
+      fail($sformatf("forward stage idle while read data is presented (rd_valid %b)", rd_valid));
+  end
+
   int far_writes = 0;
   int far_reads  = 0;
   int readouts   = 0;
