@@ -55,5 +55,12 @@ for config in "${CONFIGS[@]}"; do
             status=1
         fi
     done
+
+    # Stop at the first failing configuration, because a broken tracker
+    # can take the larger builds far past any useful run time
+    if [ "$status" -ne 0 ]; then
+        echo "FAIL remaining configurations not run after a failure"
+        break
+    fi
 done
 exit $status

@@ -895,6 +895,9 @@ module tb_gk_tracker;
       end
     end
     fail("requests did not drain");
+
+    // Every later step would start with these requests still in flight
+    $fatal(1, "FAIL");
   endtask
 
   function automatic logic [SSADDR_W-1:0] address(input int sector, input int sub);
