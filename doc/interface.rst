@@ -623,6 +623,15 @@ that is no longer allowed is refused, and its lookup replays with its
 chain place kept. Approvals in one cycle can therefore refuse a choice that
 a sequential order would allow, but never allow one that it would refuse.
 
+Lookups of one set choose their victims in the order in which they reach
+the tag bank, and each choice sees the installations, pseudo-LRU accesses
+and occupancy changes of every older lookup of the set. A miss therefore
+takes the way that it would take if every older lookup had completed
+first, unless that way is busy. Whether it is still busy depends on when
+the older lookups' transfers complete. A miss that finds it busy is placed
+by the rules above among the candidates that remain, or in the NT buffer
+when none remains.
+
 Tree pseudo-LRU
 ---------------
 
@@ -649,7 +658,9 @@ Tracker reserves
 
 Each piece holds one tracker entry from its allocation, when the bank
 arbiter grants it, until it is done. A read hit is done when it is
-dispatched to near memory. Every other piece is done when the fill and
+dispatched to near memory, and a read miss that fills the main array is
+done when its far read is issued. Both return their data through the
+port's reorder buffer. Every other piece is done when the fill and
 eviction engine reports it complete. The pool that partitions can use is
 TRACKERS.POOL, which is the number of entries less the two that the
 maintenance engine reserves. The shared part of the pool is the pool less
