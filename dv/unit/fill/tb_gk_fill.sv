@@ -458,6 +458,14 @@ module tb_gk_fill;
   disp_t entry_op   [int];
   bit    entry_wdone[int];
   bit    rtag_busy  [int];
+
+  // A main-array read fill is reported done when it is placed, and its
+  // operation stays open here until its near write is acknowledged and
+  // any fix-up has been made
+  disp_t early_op   [int];
+  bit    early_acked[int];
+  int    early_next = 0;
+  int    nw_early_by_buf[int];
   bit    wtag_busy  [int];
   int    ops_made   = 0;
   int    ops_done   = 0;
@@ -929,20 +937,41 @@ module tb_gk_fill;
           automatic bit write = (d.op == `GK_FE_WRITE_HIT || d.op == `GK_FE_WRITE_FILL ||
                                  d.op == `GK_FE_WRITE_FULL || d.op == `GK_FE_WRITE_AROUND);
           if (write && !entry_wdone[e]) fail($sformatf("done before wdone for entry %0d", e));
-          if ((d.op == `GK_FE_READ_FILL || d.op == `GK_FE_WRITE_FILL) && fill_lost(d.ssaddr) &&
+          if (d.op == `GK_FE_READ_FILL) begin
+            early_op[early_next]    = d;
+            early_acked[early_next] = 0;
+            early_next++;
+          end else if (d.op == `GK_FE_WRITE_FILL && fill_lost(d.ssaddr) &&
               !(fix_done_ss.exists(d.ssaddr) && fix_done_ss[d.ssaddr]))
             fail($sformatf("done for entry %0d before the fix-up of %h", e, d.ssaddr));
-          if (fix_done_ss.exists(d.ssaddr)) fix_done_ss.delete(d.ssaddr);
+          if (fix_done_ss.exists(d.ssaddr) && d.op != `GK_FE_READ_FILL) fix_done_ss.delete(d.ssaddr);
           if (d.op == `GK_FE_WRITE_AROUND) begin
             around_busy[d.ssaddr[4+:`GK_SECTOR_W]]--;
             if (around_berr.exists(d.ssaddr)) around_berr.delete(d.ssaddr);
           end
-          if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND)
+          if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND &&
+              d.op != `GK_FE_READ_FILL)
             busy_add(int'(d.ssaddr[4+:SET_W]), d.way, int'(d.ssaddr[3:0]), -1);
           entry_busy[e] = 0;
           ops_done++;
           last_progress = cycle;
+          if (far_err_seen.exists(d.ssaddr) && d.op != `GK_FE_READ_FILL) far_err_seen[d.ssaddr] = 0;
+        end
+      end
+
+      // An early-reported read fill ends with its near write acknowledged
+      // and, when its far data was lost, its fix-up made
+      foreach (early_op[k]) begin
+        if (early_acked[k] && (!fill_lost(early_op[k].ssaddr) ||
+                               (fix_done_ss.exists(early_op[k].ssaddr) &&
+                                fix_done_ss[early_op[k].ssaddr]))) begin
+          automatic disp_t d = early_op[k];
+          if (fix_done_ss.exists(d.ssaddr)) fix_done_ss.delete(d.ssaddr);
           if (far_err_seen.exists(d.ssaddr)) far_err_seen[d.ssaddr] = 0;
+          busy_add(int'(d.ssaddr[4+:SET_W]), d.way, int'(d.ssaddr[3:0]), -1);
+          early_op.delete(k);
+          early_acked.delete(k);
+          last_progress = cycle;
         end
       end
 
@@ -1034,7 +1063,14 @@ module tb_gk_fill;
                 int'(entry_op[e].ssaddr[4+:SET_W]) == set && entry_op[e].way == way &&
                 int'(entry_op[e].ssaddr[3:0]) == sub)
               nw_entry_by_buf[w.buf_id] = e;
-          if (nw_entry_by_buf[w.buf_id] < 0) fail($sformatf("near write to set %0d way %0d sub %0d with no operation", set, way, sub));
+          if (nw_early_by_buf.exists(w.buf_id)) nw_early_by_buf.delete(w.buf_id);
+          foreach (early_op[k])
+            if (!early_acked[k] && int'(early_op[k].ssaddr[4+:SET_W]) == set &&
+                early_op[k].way == way && int'(early_op[k].ssaddr[3:0]) == sub) begin
+              nw_early_by_buf[w.buf_id] = k;
+              nw_entry_by_buf[w.buf_id] = -2;
+            end
+          if (nw_entry_by_buf[w.buf_id] == -1) fail($sformatf("near write to set %0d way %0d sub %0d with no operation", set, way, sub));
         end
         nw_q[np].push_back(w);
       end
@@ -1086,7 +1122,12 @@ module tb_gk_fill;
           nb_valid[n] <= 1'b1;
           nb_buf[n*BUF_W+:BUF_W] <= BUF_W'(id);
           nb_resp[n*2+:2] <= err ? `GK_RESP_SLVERR : `GK_RESP_OKAY;
-          if (err && nw_entry_by_buf.exists(id)) entry_nerr[nw_entry_by_buf[id]] = 1;
+          if (err && nw_entry_by_buf.exists(id) && nw_entry_by_buf[id] >= 0)
+            entry_nerr[nw_entry_by_buf[id]] = 1;
+          if (nw_early_by_buf.exists(id)) begin
+            if (early_acked.exists(nw_early_by_buf[id])) early_acked[nw_early_by_buf[id]] = 1;
+            nw_early_by_buf.delete(id);
+          end
         end
       end
 
@@ -1364,6 +1405,13 @@ module tb_gk_fill;
               fail($sformatf("fix-up of %h names way %0d, expected %0d", fix_ssaddr, fix_way, entry_op[e].way));
           end
         end
+        foreach (early_op[k]) begin
+          if (early_op[k].ssaddr == fix_ssaddr) begin
+            found = 1;
+            if (int'(fix_way) != early_op[k].way)
+              fail($sformatf("fix-up of %h names way %0d, expected %0d", fix_ssaddr, fix_way, early_op[k].way));
+          end
+        end
         if (!found) fail($sformatf("fix-up of %h with no fill in flight", fix_ssaddr));
         if (!fill_lost(fix_ssaddr)) fail($sformatf("fix-up of %h whose far data was good", fix_ssaddr));
         fix_ss = fix_ssaddr;
@@ -1410,6 +1458,20 @@ module tb_gk_fill;
           fsrch_set[b*SET_W+:SET_W] <= fe_ssaddr[b*`GK_SSADDR_W+4+:SET_W];
           fsrch_sub[b*4+:4] <= fe_ssaddr[b*`GK_SSADDR_W+:4];
           srch_way[b] = int'(fe_way[b*WAY_W+:WAY_W]);
+        end else if ($urandom_range(3, 0) == 0) begin
+          // A read fill already reported done still guards its way until
+          // its near write has been acknowledged
+          foreach (early_op[k]) begin
+            automatic bit written = 0;
+            foreach (nw_early_by_buf[buffer]) if (nw_early_by_buf[buffer] == k) written = 1;
+            if (early_op[k].bank == b && !early_acked[k] && !written) begin
+              fsrch_valid[b] <= 1'b1;
+              fsrch_set[b*SET_W+:SET_W] <= early_op[k].ssaddr[4+:SET_W];
+              fsrch_sub[b*4+:4] <= early_op[k].ssaddr[3:0];
+              srch_way[b] = early_op[k].way;
+              break;
+            end
+          end
         end
       end
       for (int b = 0; b < BANKS; b++) srch_expect[b] <= fsrch_valid[b];
@@ -1492,6 +1554,7 @@ module tb_gk_fill;
       automatic int open_entries = 0;
       @(posedge clk);
       foreach (entry_busy[e]) if (entry_busy[e]) open_entries++;
+      open_entries += early_op.size();
       if (open_entries == 0 && idle && fb_q.size() == 0 && fw_q.size() == 0 && fr_q.size() == 0) break;
       if (cycle - last_progress > 20000) begin
         fail($sformatf("hang: %0d entries open, idle %0b", open_entries, idle));
@@ -1518,6 +1581,9 @@ module tb_gk_fill;
     entry_busy.delete();
     entry_op.delete();
     entry_wdone.delete();
+    early_op.delete();
+    early_acked.delete();
+    nw_early_by_buf.delete();
     rtag_busy.delete();
     wtag_busy.delete();
     exp_rd_next.delete();
