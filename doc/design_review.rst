@@ -155,16 +155,17 @@ Each test named below is in the suite; its result is the one measured by make te
        13.9%.
      - Target miss
      - Deficit round robin with quanta in proportion to the shares.
-     - dv/tests/gk_test_perf_share.sv (not yet run in its current form,
-       listed as a known issue), dv/unit/far (passes)
+     - dv/tests/gk_test_perf_share.sv (passes in both builds),
+       dv/unit/far (passes)
    * - B5
      - Full-rate fills need 43 buffers, and one fully dirty victim needs 16
        more, which exceeds the 48 buffers.
      - Target miss, hang
      - As L2. Fills hold at most 40 buffers, which gives 94% of the far
        port.
-     - dv/tests/gk_test_l2_fill_deadlock.sv and dv/tests/gk_test_perf_share.sv
-       (both known issues), dv/unit/far (passes, forced batches)
+     - dv/tests/gk_test_l2_fill_deadlock.sv, dv/tests/gk_test_perf_share.sv
+       (94.7% of the far port in both builds), dv/unit/far (passes, forced
+       batches)
    * - S1
      - A port issues a read with ID 4 in partition 2 and then one with ID 4
        in partition 5. The younger read leaves first and takes the last

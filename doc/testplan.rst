@@ -209,9 +209,13 @@ rule of the specification that it checks, and the builds it runs in.
        port
    * - Bandwidth sharing and far utilization, review B4
      - perf_share
-     - large
-     - Far bytes per partition within 3% of its share over 200,000 cycles,
-       far port at least 90% busy with some partitions idle
+     - large, small
+     - Six partitions with shares of 12, 8, 6, 4, 2 and 0 stream two-fill
+       read misses, far memory at 150 cycles. Far bytes per partition
+       within 3% of its share over 200,000 cycles (40,000 in the small
+       build), far port at least 90% busy, then the same with two
+       partitions idle, and the far byte counters equal to the far-memory
+       model's count per partition
    * - Review O1: a refused lookup keeps its chain place
      - o1_replay_order
      - large, small

@@ -2,11 +2,13 @@
 // gk_test_perf_share.sv : far-bandwidth shares and far-port utilization
 // ============================================================================
 // Six partitions stream read misses, so the far port is oversubscribed.
-// Every partition but the first keeps a bounded number of reads in flight,
-// above what its share needs, so waiting fills of one partition do not take
-// the tracker entries that another needs for its share. Far bytes are
-// attributed by address region, and the far byte counters of every
-// partition are checked against the same attribution.
+// Each read covers the end of one subsector and the start of the next, so
+// it needs two fills. Every partition keeps a bounded number of reads in
+// flight, above what its share needs, and the bounds of the partitions of
+// one port fit its 32-entry burst table, so no partition waits behind
+// another on a port's in-order AR channel. Far bytes are attributed by
+// address region, and the far byte counters of every partition are
+// checked against the same attribution.
 class gk_test_perf_share extends gk_test;
 
   localparam int PARTS = 6;
@@ -16,7 +18,7 @@ class gk_test_perf_share extends gk_test;
   int shares  [PARTS] = '{12, 8, 6, 4, 2, 0};
   int reserve [PARTS] = '{28, 22, 18, 14, 10, 0};
   int port_of [PARTS];
-  int cap_of  [PARTS] = '{0, 32, 24, 16, 12, 8};
+  int cap_of  [PARTS] = '{16, 10, 10, 6, 4, 4};
   bit running;
 
   virtual function void configure();
@@ -33,11 +35,12 @@ class gk_test_perf_share extends gk_test;
     if (env.small_build) reserve = '{8, 6, 5, 4, 3, 0};
   endfunction
 
-  // Region of partition p: its own tags, sectors spread over every set
+  // Region of partition p: its own tags, sectors spread over every set.
+  // A read starts 32 bytes before the end of an even subsector.
   function bit [47:0] miss_addr(int part, int index);
     int sector = index % 4096;
-    return env.addr(sector % env.sets, 64 + part * 8 + sector / env.sets, (index / 4096) % 16,
-                    32 * (index % 8));
+    return env.addr(sector % env.sets, 64 + part * 8 + sector / env.sets, 2 * ((index / 4096) % 8),
+                    224);
   endfunction
 
   function int region_part(bit [47:0] addr);
@@ -45,26 +48,24 @@ class gk_test_perf_share extends gk_test;
     return (tag - 64) / 8;
   endfunction
 
-  // A partition with a cap keeps at most that many reads in flight. Each
-  // partition carries on with new addresses in the next phase.
+  // A partition keeps at most its cap of reads in flight, and carries on
+  // with new addresses in the next phase
   int next_index [PARTS];
 
   task automatic stream(int part);
-    gk_axi_txn  sent [$];
+    gk_axi_txn sent [$];
     while (running) begin
       gk_axi_txn txn;
-      if (cap_of[part] > 0) begin
-        while (sent.size() > 0 && sent[0].done) void'(sent.pop_front());
-        if (sent.size() >= cap_of[part]) begin
-          env.wait_cycles(1);
-          continue;
-        end
+      while (sent.size() > 0 && sent[0].done) void'(sent.pop_front());
+      if (sent.size() >= cap_of[part]) begin
+        env.wait_cycles(1);
+        continue;
       end
-      txn = env.make_read(port_of[part], part, miss_addr(part, next_index[part]), 0, 5, 1,
+      txn = env.make_read(port_of[part], part, miss_addr(part, next_index[part]), 1, 5, 1,
                           16 * part + next_index[part] % 16);
       next_index[part]++;
       env.master[port_of[part]].send(txn);
-      if (cap_of[part] > 0) sent.push_back(txn);
+      sent.push_back(txn);
     end
   endtask
 
@@ -88,8 +89,9 @@ class gk_test_perf_share extends gk_test;
     int     wr_mark;
     int     share_sum = 0;
 
-    // Counters from zero for the phase
-    env.apb.write(gk_reg_map::REG_CNT_SNAPSHOT, 32'h2);
+    // Counters from zero for the phase, in the design and the model alike,
+    // so the end-of-test check counts the last phase only
+    env.clear_counters();
     rd_mark = env.far.rd_log.size();
     wr_mark = env.far.wr_log.size();
 
@@ -106,7 +108,7 @@ class gk_test_perf_share extends gk_test;
     env.wait_cycles(window);
     running = 1'b0;
     env.wait_idle();
-    env.wait_cycles(2000);
+    env.wait_far_quiet();
 
     foreach (window_bytes[part]) begin
       window_bytes[part] = 0;
