@@ -5,8 +5,8 @@
 // Each read covers the end of one subsector and the start of the next, so
 // it needs two fills. Every partition keeps a bounded number of reads in
 // flight, above what its share needs, and the bounds of the partitions of
-// one port fit its 32-entry burst table, so no partition waits behind
-// another on a port's in-order AR channel. Far bytes are attributed by
+// one port stay within the specification's upstream limit of read bursts,
+// so no partition waits behind another on a port's in-order AR channel. Far bytes are attributed by
 // address region, and the far byte counters of every partition are
 // checked against the same attribution.
 class gk_test_perf_share extends gk_test;
