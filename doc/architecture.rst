@@ -139,6 +139,15 @@ robin over the ports. A port piece that wins goes straight into the bank's
 lookup register, which is T1, with the entry number picked in port order
 from the free entries.
 
+The free entry numbers are held in one register per port, so allocation
+never waits for a search of the entries. Each cycle the picks that were
+not taken are kept and the rest are refilled with the lowest free entries
+outside them, counting the entries freed in that cycle. A port therefore
+finds a pick in exactly the cycles in which it would find a free entry
+among the entry states. The decision of a bank at T6 carries the sector
+of its lookup from the bank's T6 register, and the tracker compares it
+with every chained entry to link the lookup without reading an entry.
+
 2.4 Sector chains and ownership
 -------------------------------
 

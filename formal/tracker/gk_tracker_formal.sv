@@ -35,6 +35,7 @@ module gk_tracker_props #(
     input logic [                 BANKS-1:0] dec_valid,
     input logic [         BANKS*ENTRY_W-1:0] dec_entry,
     input logic [       BANKS*`GK_DEC_W-1:0] dec_kind,
+    input logic [    BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
     input logic                              done_valid,
     input logic [               ENTRY_W-1:0] done_entry,
     input logic [               ENTRIES-1:0] entry_valid,
@@ -138,6 +139,7 @@ module gk_tracker_props #(
       kind    = dec_kind[dec_bank*DEC_W+:DEC_W];
       if (dec_valid[dec_bank]) begin
         assume (in_lookup[decided] && lookup_bank[decided*2+:2] == dec_bank[1:0]);
+        assume (dec_ssaddr[dec_bank*SSADDR_W+SUB_W+:SECTOR_W] == sector_of(decided));
         if (kind == `GK_DEC_CHAIN)
           assume (!issued_head[decided]);
           else if (!issued_head[decided]) assume (!chain_other(decided));
@@ -356,6 +358,7 @@ bind gk_tracker gk_tracker_props #(
     .dec_valid     (dec_valid),
     .dec_entry     (dec_entry),
     .dec_kind      (dec_kind),
+    .dec_ssaddr    (dec_ssaddr),
     .done_valid    (done_valid),
     .done_entry    (done_entry),
     .entry_valid   (entry_valid),
@@ -394,10 +397,32 @@ module gk_tracker_pool_props #(
     input logic [                    NUM_SP-1:0] stok_reg,
     input logic [  NUM_PART*(ENTRY_W+1)-1:0] held,
     input logic [                LOAD_W-1:0] loaded_reg      [0:NUM_PART-1],
-    input logic [                  SP_W-1:0] reserve_room    [0:NUM_PART-1]
+    input logic [                  SP_W-1:0] reserve_room    [0:NUM_PART-1],
+    input logic [                   ENTRIES-1:0] entry_free,
+    input logic [                    NUM_SP-1:0] pick_valid_reg,
+    input logic [            NUM_SP*ENTRY_W-1:0] pick_index_reg
 );
 
   localparam RES_W = `GK_RESERVE_W;
+
+  // Registered picks are free, in range and distinct
+  integer pick;
+  integer other_pick;
+  always @(*) begin
+    if (rst_n) begin
+      for (pick = 0; pick < NUM_SP; pick = pick + 1) begin
+        if (pick_valid_reg[pick]) begin
+          assert (pick_index_reg[pick*ENTRY_W+:ENTRY_W] < ENTRIES);
+          assert (entry_free[pick_index_reg[pick*ENTRY_W+:ENTRY_W]]);
+          for (other_pick = pick + 1; other_pick < NUM_SP; other_pick = other_pick + 1) begin
+            if (pick_valid_reg[other_pick])
+              assert (pick_index_reg[pick*ENTRY_W+:ENTRY_W] !=
+                      pick_index_reg[other_pick*ENTRY_W+:ENTRY_W]);
+          end
+        end
+      end
+    end
+  end
 
 `ifdef GK_PROVE_BOUND
   integer        part;
@@ -473,7 +498,10 @@ bind gk_tracker_pool gk_tracker_pool_props #(
     .stok_reg    (stok_reg),
     .held        (held),
     .loaded_reg  (loaded_reg),
-    .reserve_room(reserve_room)
+    .reserve_room(reserve_room),
+    .entry_free    (entry_free),
+    .pick_valid_reg(pick_valid_reg),
+    .pick_index_reg(pick_index_reg)
 );
 
 // ============================================================================
@@ -495,6 +523,7 @@ module gk_tracker_formal (
     input logic [ 7:0] dec_entry,
     input logic [ 7:0] dec_kind,
     input logic [ 7:0] dec_reason,
+    input logic [4*`GK_SSADDR_W-1:0] dec_ssaddr,
     input logic        done_valid,
     input logic [ 1:0] done_entry,
     input logic        rel_valid,
@@ -608,6 +637,7 @@ module gk_tracker_formal (
       .dec_entry        (dec_entry),
       .dec_kind         (dec_kind),
       .dec_reason       (dec_reason),
+      .dec_ssaddr       (dec_ssaddr),
       .done_valid       (done_valid),
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),

@@ -40,6 +40,7 @@ module gk_tracker_chk #(
     input logic [          BANKS-1:0] dec_valid,
     input logic [  BANKS*ENTRY_W-1:0] dec_entry,
     input logic [BANKS*`GK_DEC_W-1:0] dec_kind,
+    input logic [BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
     input logic                       done_valid,
     input logic [        ENTRY_W-1:0] done_entry,
 
@@ -221,6 +222,12 @@ module gk_tracker_chk #(
     a_chain_not_head :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_valid[bank] && kind == `GK_DEC_CHAIN |-> !entry_head[dec]);
+
+    a_dec_sector :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[bank] |-> dec_ssaddr[bank*SSADDR_W+SUB_W+:SSADDR_W-SUB_W] == sector_of(
+        int'(dec)
+    ));
   end
 
   // ==========================================================================
@@ -394,6 +401,7 @@ bind gk_tracker gk_tracker_chk #(
     .dec_valid    (dec_valid),
     .dec_entry    (dec_entry),
     .dec_kind     (dec_kind),
+    .dec_ssaddr   (dec_ssaddr),
     .done_valid   (done_valid),
     .done_entry   (done_entry),
     .entry_valid  (entry_valid),

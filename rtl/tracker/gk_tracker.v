@@ -68,10 +68,14 @@ module gk_tracker #(
     // ------------------------------------------------------------------------
     // Decisions from the tag banks (T6)
     // ------------------------------------------------------------------------
-    input wire [          BANKS-1:0] dec_valid,
-    input wire [  BANKS*ENTRY_W-1:0] dec_entry,
-    input wire [BANKS*`GK_DEC_W-1:0] dec_kind,
-    input wire [BANKS*`GK_RPL_W-1:0] dec_reason,
+    input wire [             BANKS-1:0] dec_valid,
+    input wire [     BANKS*ENTRY_W-1:0] dec_entry,
+    input wire [   BANKS*`GK_DEC_W-1:0] dec_kind,
+    input wire [   BANKS*`GK_RPL_W-1:0] dec_reason,
+    // The subsector bits of the decided lookup are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // ------------------------------------------------------------------------
     // Completion and record release from the fill engine
@@ -284,7 +288,8 @@ module gk_tracker #(
       wire [ENTRY_W-1:0] entry_sel = dec_entry[bank*ENTRY_W+:ENTRY_W];
       wire [DEC_W-1:0] kind = dec_kind[bank*DEC_W+:DEC_W];
       wire [RPL_W-1:0] reason = dec_reason[bank*RPL_W+:RPL_W];
-      wire [SECTOR_W-1:0] sector = entry_ssaddr[entry_sel*SSADDR_W+SUB_W+:SECTOR_W];
+      // The bank's T6 register carries the sector, so no entry is read here
+      wire [SECTOR_W-1:0] sector = dec_ssaddr[bank*SSADDR_W+SUB_W+:SECTOR_W];
       wire [SET_W-1:0] set = sector[SET_W-1:0];
       wire releases_owner = (kind == `GK_DEC_STREAM) || (kind == `GK_DEC_DISPATCH);
 
@@ -536,9 +541,24 @@ module gk_tracker #(
   // their completions are ignored
   localparam integer ENTRY_LIMIT_I = ENTRIES;
   localparam [ENTRY_W:0] ENTRY_LIMIT = ENTRY_LIMIT_I[ENTRY_W:0];
-  wire                       done_tracked = done_valid && ({1'b0, done_entry} < ENTRY_LIMIT);
-  wire                       done_release = done_tracked && entry_valid[done_entry];
-  wire [       RELEASES-1:0] release_valid = {done_release, stream_free};
+  wire                   done_tracked = done_valid && ({1'b0, done_entry} < ENTRY_LIMIT);
+  wire                   done_release = done_tracked && entry_valid[done_entry];
+  wire    [RELEASES-1:0] release_valid = {done_release, stream_free};
+  reg     [ ENTRIES-1:0] entry_freed;
+
+  integer                free_bank;
+  integer                free_entry;
+  always @(*) begin
+    for (free_entry = 0; free_entry < ENTRIES; free_entry = free_entry + 1) begin
+      entry_freed[free_entry] = done_release && (done_entry == free_entry[ENTRY_W-1:0]);
+      for (free_bank = 0; free_bank < BANKS; free_bank = free_bank + 1) begin
+        if (stream_free[free_bank] &&
+            (dec_entry[free_bank*ENTRY_W+:ENTRY_W] == free_entry[ENTRY_W-1:0])) begin
+          entry_freed[free_entry] = 1'b1;
+        end
+      end
+    end
+  end
   wire [RELEASES*PART_W-1:0] release_part = {entry_part[done_entry*PART_W+:PART_W], stream_part};
 
   gk_tracker_pool #(
@@ -561,6 +581,7 @@ module gk_tracker #(
       .pick_entry   (pick_entry),
       .accepted     (accepted),
       .entry_free   (~entry_valid),
+      .entry_freed  (entry_freed),
       .release_valid(release_valid),
       .release_part (release_part),
       .held         (held)

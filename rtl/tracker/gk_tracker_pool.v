@@ -39,6 +39,7 @@ module gk_tracker_pool #(
     // Entry occupancy
     // ------------------------------------------------------------------------
     input wire [            ENTRIES-1:0] entry_free,
+    input wire [            ENTRIES-1:0] entry_freed,
     input wire [           RELEASES-1:0] release_valid,
     input wire [RELEASES*`GK_PART_W-1:0] release_part,
 
@@ -74,45 +75,109 @@ module gk_tracker_pool #(
   // ==========================================================================
   // Free entry picks, one per presented port in port order
   // ==========================================================================
-  wire [ENTRIES*NUM_SP-1:0] pick_avail;
-  wire [        NUM_SP-1:0] pick_valid;
-  wire [NUM_SP*ENTRY_W-1:0] pick_index;
+  // The picks are registered. The next ones are the picks not taken this
+  // cycle followed by the lowest free entries outside the picks, counting
+  // the entries freed this cycle, so a port finds exactly as many picks as
+  // it would from the entry states of the next cycle.
+  localparam PICK_CNT_W = $clog2(NUM_SP + 1);
+  localparam LEVELS = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam LEAVES = 1 << LEVELS;
+  localparam NODES = 2 * LEAVES - 1;
+  localparam ROOT = NODES - 1;
+  localparam [PICK_CNT_W-1:0] PICK_MAX = NUM_SP;
 
-  assign pick_avail[ENTRIES-1:0] = entry_free;
+  reg  [        NUM_SP-1:0] pick_valid_reg;
+  reg  [NUM_SP*ENTRY_W-1:0] pick_index_reg;
+  reg  [       ENTRIES-1:0] pick_mask;
+  wire [       ENTRIES-1:0] lowest_avail;
 
+  always @(*) begin
+    pick_mask = {ENTRIES{1'b0}};
+    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+      if (pick_valid_reg[port_index]) begin
+        pick_mask[pick_index_reg[port_index*ENTRY_W+:ENTRY_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign lowest_avail = (entry_free | entry_freed) & ~pick_mask;
+
+  // Lowest free entries, a tree of sorted lists of up to NUM_SP indices
+  wire [NODES*PICK_CNT_W-1:0] node_count;
+  wire [NODES*NUM_SP*ENTRY_W-1:0] node_list;
+
+  function automatic [NUM_SP*ENTRY_W-1:0] merge_lists;
+    input [NUM_SP*ENTRY_W-1:0] low_list;
+    input [PICK_CNT_W-1:0] low_count;
+    input [NUM_SP*ENTRY_W-1:0] high_list;
+    integer slot;
+    integer taken_low;
+    begin
+      merge_lists = {(NUM_SP * ENTRY_W) {1'b0}};
+      for (slot = 0; slot < NUM_SP; slot = slot + 1) begin
+        for (taken_low = 0; taken_low <= NUM_SP; taken_low = taken_low + 1) begin
+          if (low_count == taken_low[PICK_CNT_W-1:0]) begin
+            if (slot < taken_low) begin
+              merge_lists[slot*ENTRY_W+:ENTRY_W] = low_list[slot*ENTRY_W+:ENTRY_W];
+            end else begin
+              merge_lists[slot*ENTRY_W+:ENTRY_W] = high_list[(slot-taken_low)*ENTRY_W+:ENTRY_W];
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  genvar level;
+  genvar node;
   generate
-    for (port_gen = 0; port_gen < NUM_SP; port_gen = port_gen + 1) begin : g_pick
-      wire [ENTRIES-1:0] avail = pick_avail[port_gen*ENTRIES+:ENTRIES];
-      wire [ENTRY_W-1:0] index;
-
-      gk_prio_enc #(
-          .N    (ENTRIES),
-          .IDX_W(ENTRY_W)
-      ) u_pick_enc (
-          .in   (avail),
-          .valid(pick_valid[port_gen]),
-          .idx  (index)
-      );
-
-      assign pick_index[port_gen*ENTRY_W+:ENTRY_W] = index;
-      if (port_gen < NUM_SP - 1) begin : g_mask
-        assign pick_avail[(port_gen+1)*ENTRIES+:ENTRIES] =
-            avail & ~({{(ENTRIES - 1) {1'b0}}, pick_valid[port_gen]} << index);
+    for (node = 0; node < LEAVES; node = node + 1) begin : g_pick_leaf
+      if (node < ENTRIES) begin : g_used
+        assign node_count[node*PICK_CNT_W+:PICK_CNT_W] = {
+          {(PICK_CNT_W - 1) {1'b0}}, lowest_avail[node]
+        };
+      end else begin : g_pad
+        assign node_count[node*PICK_CNT_W+:PICK_CNT_W] = {PICK_CNT_W{1'b0}};
+      end
+      assign node_list[node*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W] = {
+        {((NUM_SP - 1) * ENTRY_W) {1'b0}}, node[ENTRY_W-1:0]
+      };
+    end
+    for (level = 1; level <= LEVELS; level = level + 1) begin : g_pick_level
+      localparam BASE = 2 * LEAVES - ((2 * LEAVES) >> level);
+      localparam CHILD_BASE = 2 * LEAVES - ((2 * LEAVES) >> (level - 1));
+      for (node = 0; node < (LEAVES >> level); node = node + 1) begin : g_node
+        localparam LOW = CHILD_BASE + 2 * node;
+        localparam HIGH = LOW + 1;
+        wire [PICK_CNT_W-1:0] low_count = node_count[LOW*PICK_CNT_W+:PICK_CNT_W];
+        wire [PICK_CNT_W-1:0] high_count = node_count[HIGH*PICK_CNT_W+:PICK_CNT_W];
+        wire [  PICK_CNT_W:0] sum = {1'b0, low_count} + {1'b0, high_count};
+        assign node_count[(BASE+node)*PICK_CNT_W+:PICK_CNT_W] =
+            (sum > {1'b0, PICK_MAX}) ? PICK_MAX : sum[PICK_CNT_W-1:0];
+        assign node_list[(BASE+node)*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W] = merge_lists(
+            node_list[LOW*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W],
+            low_count,
+            node_list[HIGH*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W]
+        );
       end
     end
   endgenerate
 
+  wire [    PICK_CNT_W-1:0] lowest_count = node_count[ROOT*PICK_CNT_W+:PICK_CNT_W];
+  wire [NUM_SP*ENTRY_W-1:0] lowest_list = node_list[ROOT*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W];
+
   // A presented piece was loaded under a token, so only a free entry number
   // is needed. One is missing only while a commit has raised the reserves
   // above the free entries.
-  reg [   SP_W-1:0] prior_total;
-  reg               in_range;
-  reg               pick_ok;
-  reg [ENTRY_W-1:0] pick_sel;
-
+  reg  [          SP_W-1:0] prior_total;
+  reg                       in_range;
+  reg                       pick_ok;
+  reg  [       ENTRY_W-1:0] pick_sel;
+  reg  [        NUM_SP-1:0] pick_used;
   always @(*) begin
     eligible    = {NUM_SP{1'b0}};
     pick_entry  = {(NUM_SP * ENTRY_W) {1'b0}};
+    pick_used   = {NUM_SP{1'b0}};
     prior_total = {SP_W{1'b0}};
     for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
       in_range = ({1'b0, req_part[port_index*PART_W+:PART_W]} < PART_LIMIT);
@@ -120,15 +185,63 @@ module gk_tracker_pool #(
       pick_sel = {ENTRY_W{1'b0}};
       for (other_index = 0; other_index < NUM_SP; other_index = other_index + 1) begin
         if (prior_total == other_index[SP_W-1:0]) begin
-          pick_ok  = pick_valid[other_index];
-          pick_sel = pick_index[other_index*ENTRY_W+:ENTRY_W];
+          pick_ok  = pick_valid_reg[other_index];
+          pick_sel = pick_index_reg[other_index*ENTRY_W+:ENTRY_W];
         end
       end
       pick_entry[port_index*ENTRY_W+:ENTRY_W] = pick_sel;
       if (req_valid[port_index] && in_range && pick_ok) begin
         eligible[port_index] = 1'b1;
-        prior_total          = prior_total + 1'b1;
+        for (other_index = 0; other_index < NUM_SP; other_index = other_index + 1) begin
+          if (prior_total == other_index[SP_W-1:0] && accepted[port_index]) begin
+            pick_used[other_index] = 1'b1;
+          end
+        end
+        prior_total = prior_total + 1'b1;
       end
+    end
+  end
+
+  // Next picks: untaken picks first, then the lowest free entries
+  reg     [        NUM_SP-1:0] pick_valid_next;
+  reg     [NUM_SP*ENTRY_W-1:0] pick_index_next;
+  reg     [    PICK_CNT_W-1:0] fill_count;
+  reg                          fill_take;
+  reg     [       ENTRY_W-1:0] fill_index;
+  integer                      slot_index;
+  always @(*) begin
+    pick_valid_next = {NUM_SP{1'b0}};
+    pick_index_next = {(NUM_SP * ENTRY_W) {1'b0}};
+    fill_count      = {PICK_CNT_W{1'b0}};
+    for (other_index = 0; other_index < 2 * NUM_SP; other_index = other_index + 1) begin
+      if (other_index < NUM_SP) begin
+        fill_take  = pick_valid_reg[other_index] && !pick_used[other_index];
+        fill_index = pick_index_reg[other_index*ENTRY_W+:ENTRY_W];
+      end else begin
+        fill_take  = ((other_index - NUM_SP) < lowest_count);
+        fill_index = lowest_list[(other_index-NUM_SP)*ENTRY_W+:ENTRY_W];
+      end
+      for (slot_index = 0; slot_index < NUM_SP; slot_index = slot_index + 1) begin
+        if (fill_take && (fill_count == slot_index[PICK_CNT_W-1:0])) begin
+          pick_valid_next[slot_index] = 1'b1;
+          pick_index_next[slot_index*ENTRY_W+:ENTRY_W] = fill_index;
+        end
+      end
+      if (fill_take && (fill_count < PICK_MAX)) begin
+        fill_count = fill_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+        pick_valid_reg[port_index] <= (port_index < ENTRIES);
+        pick_index_reg[port_index*ENTRY_W+:ENTRY_W] <= port_index[ENTRY_W-1:0];
+      end
+    end else begin
+      pick_valid_reg <= pick_valid_next;
+      pick_index_reg <= pick_index_next;
     end
   end
 

@@ -74,6 +74,7 @@ module tb_gk_tracker;
   logic [BANKS*ENTRY_W-1:0] dec_entry = '0;
   logic [  BANKS*DEC_W-1:0] dec_kind = '0;
   logic [  BANKS*RPL_W-1:0] dec_reason = '0;
+  logic [BANKS*SSADDR_W-1:0] dec_ssaddr = '0;
 
   logic               done_valid = 1'b0;
   logic [ENTRY_W-1:0] done_entry = '0;
@@ -126,6 +127,7 @@ module tb_gk_tracker;
       .dec_entry        (dec_entry),
       .dec_kind         (dec_kind),
       .dec_reason       (dec_reason),
+      .dec_ssaddr       (dec_ssaddr),
       .done_valid       (done_valid),
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),
@@ -498,6 +500,7 @@ module tb_gk_tracker;
     logic [ BANKS*ENTRY_W-1:0] dec_entry_v = '0;
     logic [   BANKS*DEC_W-1:0] dec_kind_v = '0;
     logic [   BANKS*RPL_W-1:0] dec_reason_v = '0;
+    logic [BANKS*SSADDR_W-1:0] dec_ssaddr_v = '0;
     logic [         BANKS-1:0] ready_v = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       advance_bank(bank);
@@ -511,6 +514,7 @@ module tb_gk_tracker;
         dec_entry_v[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(pipe[bank][6].entry);
         dec_kind_v[bank*DEC_W+:DEC_W]      = DEC_W'(pipe[bank][6].kind);
         dec_reason_v[bank*RPL_W+:RPL_W]    = RPL_W'(pipe[bank][6].reason);
+        dec_ssaddr_v[bank*SSADDR_W+:SSADDR_W] = pipe[bank][6].ssaddr;
       end
       ready_v[bank] = !init_busy && chance(lk_ready_pct);
     end
@@ -521,6 +525,7 @@ module tb_gk_tracker;
     dec_entry   <= dec_entry_v;
     dec_kind    <= dec_kind_v;
     dec_reason  <= dec_reason_v;
+    dec_ssaddr  <= dec_ssaddr_v;
     lk_ready    <= ready_v;
   endtask
 
