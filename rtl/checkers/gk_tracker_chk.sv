@@ -37,12 +37,12 @@ module gk_tracker_chk #(
     input logic [    BANKS*`GK_BEAT_W-1:0] lk_beat_last,
     input logic [               BANKS-1:0] lk_full,
 
-    input logic [          BANKS-1:0] dec_valid,
-    input logic [  BANKS*ENTRY_W-1:0] dec_entry,
-    input logic [BANKS*`GK_DEC_W-1:0] dec_kind,
+    input logic [             BANKS-1:0] dec_valid,
+    input logic [     BANKS*ENTRY_W-1:0] dec_entry,
+    input logic [   BANKS*`GK_DEC_W-1:0] dec_kind,
     input logic [BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
-    input logic                       done_valid,
-    input logic [        ENTRY_W-1:0] done_entry,
+    input logic                          done_valid,
+    input logic [           ENTRY_W-1:0] done_entry,
 
     input logic [             ENTRIES-1:0] entry_valid,
     input logic [             ENTRIES-1:0] entry_head,
