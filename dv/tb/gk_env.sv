@@ -429,6 +429,10 @@ class gk_env;
     while ((near.rd_log.size() - near_rd_mark) + (near.wr_log.size() - near_wr_mark) < count &&
            gk_tb::cycle - start < 2000)
       @(posedge ctrl.clk);
+
+    // A way stays busy until its near transfers are answered, so the next
+    // request must not look up the set before then
+    while (!near_answered() && gk_tb::cycle - start < 2000) @(posedge ctrl.clk);
     wait_cycles(16);
     for (int index = near_rd_mark; index < near.rd_log.size(); index++)
       match_near(expected, near_seen(near.rd_log[index], 1'b0), what);
@@ -439,6 +443,14 @@ class gk_env;
     near_rd_mark = near.rd_log.size();
     near_wr_mark = near.wr_log.size();
   endtask
+
+  function bit near_answered();
+    for (int index = near_rd_mark; index < near.rd_log.size(); index++)
+      if (near.rd_log[index].t_done == 0) return 1'b0;
+    for (int index = near_wr_mark; index < near.wr_log.size(); index++)
+      if (near.wr_log[index].t_done == 0) return 1'b0;
+    return 1'b1;
+  endfunction
 
   function void match_near(ref gk_near_op expected[$], gk_near_op seen, string what);
     foreach (expected[slot])
@@ -755,8 +767,8 @@ class gk_env;
         if (bad != 0) begin
           wrong++;
           if (wrong <= 8)
-            gk_tb::error($sformatf("final image: %0d bytes wrong in the beat at %012h", bad,
-                                   line_addr));
+            gk_tb::error($sformatf("final image: %0d bytes wrong in the beat at %012h (%s)", bad,
+                                   line_addr, gk_model_pkg::gk_model_error()));
         end
       end
     end
@@ -820,8 +832,10 @@ class gk_env;
     wait_idle();
     wait_far_quiet();
     if (gk_model_pkg::gk_model_tags_known() != 0) begin
+      int errors_before = gk_tb::errors;
       check_counters();
-      gk_tb::info("end of test: counters of every partition equal the model's");
+      if (gk_tb::errors == errors_before)
+        gk_tb::info("end of test: counters of every partition equal the model's");
       return;
     end
     check_counters_any_order();

@@ -240,6 +240,10 @@ class gk_test_maint_traffic extends gk_test;
     string           pieces  = "";
     string           held    = "";
     read_counters(1'b1);
+
+    // The model's counts and the far marks restart with the design's, for
+    // the end-of-test check
+    env.clear_counters();
     for (int index = rd_mark; index < env.far.rd_log.size(); index++)
       far_rd += 64 * env.far.rd_log[index].beats();
     for (int index = wr_mark; index < env.far.wr_log.size(); index++)
@@ -297,11 +301,14 @@ class gk_test_maint_traffic extends gk_test;
   // --------------------------------------------------------------------------
   // Quiescent point
   // --------------------------------------------------------------------------
+  // Volatile lines stay out of the model, because its final image would
+  // otherwise hold their values from this point and miss later writes
   task automatic resync_model();
     gk_model_pkg::gk_model_reset();
     foreach (env.far.lines[key])
-      void'(gk_model_pkg::gk_model_far_sync(longint'(key) << 6, env.far.lines[key],
-                                            int'(env.far.line_poison(48'(key) << 6))));
+      if (!msb.is_volatile(48'(key) << 6))
+        void'(gk_model_pkg::gk_model_far_sync(longint'(key) << 6, env.far.lines[key],
+                                              int'(env.far.line_poison(48'(key) << 6))));
     for (int part = 0; part < env.num_parts; part++)
       for (int reg_index = 0; reg_index < 6; reg_index++)
         void'(gk_model_pkg::gk_model_set_part(part, reg_index, part_regs[part][reg_index]));
