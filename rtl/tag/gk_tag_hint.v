@@ -80,9 +80,11 @@ module gk_tag_hint (
     end
   end
 
+  wire [`GK_HINT_SLICE_W-1:0] displace_index = hint_index(displace_sector, displace_part);
+
   always @(posedge clk) begin
     if (displace_valid) begin
-      displace_index_reg <= hint_index(displace_sector, displace_part);
+      displace_index_reg <= displace_index;
     end
   end
 
