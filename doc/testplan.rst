@@ -145,10 +145,10 @@ rule of the specification that it checks, and the builds it runs in.
      - corner_evict_filling
      - large, small
      - In a one-way partition, a sector miss arrives while a subsector of
-       the only resident sector is filling. The dirty write-back of that
-       sector starts after the last far R beat of the fill, the clean
-       subsector is not written back, and every subsector reads back
-       correctly
+       the only resident sector is filling. The busy way is not chosen, so
+       the miss goes to the NT buffer and the resident sector's dirty
+       subsector is not written back. No clean subsector is written back,
+       and every subsector reads back correctly
    * - Corner case: a partial write to an absent subsector racing a read
        of it
      - corner_partial_race

@@ -1,10 +1,11 @@
 // ============================================================================
 // gk_test_corner_evict_filling.sv : eviction while another subsector fills
 // ============================================================================
-// Partition 1 may fill only way 0, so a sector miss in a set must evict the
-// sector that is still fetching one of its subsectors. The way is busy
-// until that fill ends, so the dirty write-back of the old sector may start
-// only after the last far R beat of the fill.
+// Partition 1 may fill only way 0, and a sector miss in the set arrives
+// while the resident sector is still fetching one of its subsectors. The
+// way is busy until that fill ends, so it is never the victim: the miss has
+// no candidate and is placed in the NT buffer, and the dirty subsector of
+// the resident sector stays in the way with no far write.
 class gk_test_corner_evict_filling extends gk_test;
 
   virtual function void configure();
@@ -60,16 +61,13 @@ class gk_test_corner_evict_filling extends gk_test;
       fill = far_burst(env.far.rd_log, rd_mark, absent);
       back = far_burst(env.far.wr_log, wr_mark, dirty);
       if (fill == null) gk_tb::error($sformatf("round %0d: no far read of %012h", round, absent));
-      else if (back == null)
-        gk_tb::error($sformatf("round %0d: dirty subsector %012h never written back", round,
-                               dirty));
-      else if (back.t_accept <= fill.t_done)
-        gk_tb::error($sformatf("round %0d: write-back of %012h accepted at %0d, before the fill of %012h ended at %0d",
+      else if (back != null)
+        gk_tb::error($sformatf("round %0d: dirty subsector %012h written back at %0d from a way that the fill of %012h kept busy until %0d",
                                round, dirty, back.t_accept, absent, fill.t_done));
       if (far_burst(env.far.wr_log, wr_mark, absent) != null)
         gk_tb::error($sformatf("round %0d: clean subsector %012h written back", round, absent));
 
-      // Both sectors read back, A now from far memory
+      // Both sectors read back, B from the NT buffer
       env.read(0, 1, absent, 7, 5);
       env.read(0, 1, dirty, 7, 5);
       env.read(1 % env.num_sp, 1, b | 48'h500, 7, 5);
