@@ -137,9 +137,10 @@ rule of the specification that it checks, and the builds it runs in.
      - maint_traffic
      - large, small
      - Every maintenance operation in every scope, a quota cut with a
-       partition flush, and far read and write errors, started at random
-       times under random traffic; data, responses, counters and interrupts
-       at quiescent points (see the section above) and the final image
+       partition flush, far read and write errors and single-bit tag RAM
+       errors, started at random times under random traffic; data,
+       responses, counters and interrupts at quiescent points (see the
+       section above) and the final image
    * - Corner case: an eviction while another subsector of the same sector
        is filling
      - corner_evict_filling

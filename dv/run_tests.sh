@@ -16,7 +16,7 @@ durations=dv/tests/durations.txt
 jobs=2
 first_fail=${GK_FIRST_FAIL:-0}
 build_dir=${DV_BUILD:-build/dv}
-wall_limit=${DV_WALL_LIMIT:-900}
+wall_limit=${DV_WALL_LIMIT:-1800}
 
 # Known issues: test build reason (build is large, small or any)
 declare -A reason

@@ -2,8 +2,9 @@
 // gk_test_maint_traffic.sv : random traffic under maintenance, commits and errors
 // ============================================================================
 // Each phase runs traffic on every port while a control thread starts
-// maintenance operations and commits one after another and an error thread
-// arms far errors on the volatile sectors. The phase ends at a quiescent
+// maintenance operations and commits one after another, an error thread
+// arms far errors on the volatile sectors, and a tag thread flips single
+// bits of the tag RAM. The phase ends at a quiescent
 // point with counter and interrupt checks and a whole-cache
 // clean-invalidate, after which far memory is the only copy of the data.
 class gk_test_maint_traffic extends gk_test;
@@ -26,11 +27,15 @@ class gk_test_maint_traffic extends gk_test;
   int                 volatile_pct = 15;
   int                 action_gap   = 1500;
   int                 error_gap    = 1500;
+  int                 tag_gap      = 2500;
   longint             volatile_tag = 2000;
   int                 volatile_set = 900;
   bit                 stop_traffic;
   bit                 stop_errors;
   bit                 error_running;
+  bit                 tag_running;
+  bit                 flipped_sets [int];
+  int                 tag_flips;
   int                 traffic_threads;
   int                 actions_done [ACT_COUNT];
   int                 part_regs    [16][6];
@@ -116,6 +121,23 @@ class gk_test_maint_traffic extends gk_test;
       end
     end
     error_running = 1'b0;
+  endtask
+
+  // One bit per set and phase, so every tag error stays correctable. A row
+  // that the bank rewrites before it reads it again loses the error unseen,
+  // so the CE interrupt is not required.
+  task automatic tag_error_thread();
+    tag_running = 1'b1;
+    while (!stop_errors) begin
+      int set = $urandom_range(env.sets - 1);
+      random_gap(tag_gap);
+      if (stop_errors) break;
+      if (flipped_sets.exists(set)) continue;
+      env.tag_flip(set, $urandom_range(env.tag_row_bits() - 1));
+      flipped_sets[set] = 1'b1;
+      tag_flips++;
+    end
+    tag_running = 1'b0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -285,6 +307,7 @@ class gk_test_maint_traffic extends gk_test;
       if (env.far.wr_log[index].resp != 2'b00) expected[gk_reg_map::INT_FAR_WR_ERR] = 1'b1;
     expected[gk_reg_map::INT_PART_ERR] = msb.bad_part_bursts > 0;
     mask = 32'h7F;
+    if (flipped_sets.size() > 0) mask[gk_reg_map::INT_TAG_CE] = 1'b0;
     env.apb.read(gk_reg_map::REG_INT_STATUS, status);
     if ((status & mask) != expected)
       gk_tb::error($sformatf("phase %0d: INT_STATUS error bits %02h, expected %02h", phase,
@@ -328,6 +351,7 @@ class gk_test_maint_traffic extends gk_test;
     if (msb.check_far_image(1'b0) != 0)
       gk_tb::error($sformatf("phase %0d: far image holds values never written", phase));
     msb.clear_pieces();
+    flipped_sets.delete();
     rd_mark = env.far.rd_log.size();
     wr_mark = env.far.wr_log.size();
     if (window) begin
@@ -351,6 +375,7 @@ class gk_test_maint_traffic extends gk_test;
     end
     fork
       error_thread();
+      tag_error_thread();
     join_none
     foreach (actions[index]) begin
       random_gap(action_gap);
@@ -359,13 +384,14 @@ class gk_test_maint_traffic extends gk_test;
     random_gap(action_gap);
     stop_errors  = 1'b1;
     stop_traffic = 1'b1;
-    wait (traffic_threads == 0 && !error_running);
+    wait (traffic_threads == 0 && !error_running && !tag_running);
     quiescent_point(phase);
   endtask
 
   virtual task run();
-    int schedule [$];
-    int safe     [$];
+    int        schedule [$];
+    int        safe     [$];
+    bit [31:0] ce_count;
     bring_up();
     for (int part = 0; part < env.num_parts; part++) begin
       part_regs[part][gk_model_pkg::GK_PART_MIN]      = 0;
@@ -406,8 +432,12 @@ class gk_test_maint_traffic extends gk_test;
     for (int action = 0; action < ACT_COUNT; action++)
       if (actions_done[action] == 0)
         gk_tb::error($sformatf("action %0d never ran", action));
-    gk_tb::info($sformatf("%0d phases, %0d with a model resynchronization, %0d read errors and %0d line errors armed, %0d shadow beats checked",
-                          phases, window_phases, error_reads, error_writes, msb.shadow_beats));
+    env.apb.read(gk_reg_map::REG_ERR_CE_COUNT, ce_count);
+    if (tag_flips > 0 && ce_count == 0)
+      gk_tb::error($sformatf("%0d tag bits flipped and no corrected error counted", tag_flips));
+    gk_tb::info($sformatf("%0d phases, %0d with a model resynchronization, %0d read errors and %0d line errors armed, %0d tag bits flipped, %0d corrected errors counted, %0d shadow beats checked",
+                          phases, window_phases, error_reads, error_writes, tag_flips, ce_count,
+                          msb.shadow_beats));
     for (int port = 0; port < env.num_sp; port++)
       gk_tb::info($sformatf("port %0d: %0d reads, %0d writes, %0d partition switches", port,
                             env.master[port].reads_done, env.master[port].writes_done,
