@@ -19,8 +19,8 @@ eviction writes back only dirty subsectors.
         +---------v----------+   lookups   +-------------------------+
         | request tracker    +------------>| tag banks x4 (T1..T6)   |<--> capacity unit
         | chains, reserves   |<------------+ SECDED, pseudo-LRU,     |
-        +--------------------+  decisions  | hints, forwarding       |
-                                           +----+---------------+----+
+        +--------------------+  decisions  | hints, forwarding       |<--> NT buffer
+                                           +----+---------------+----+     64 subsectors
                                     read hits   |               | owner dispatch
                                    +------------v---+   +-------v------------------+
                                    | near scheduler |<->| fill and eviction engine |
@@ -50,27 +50,35 @@ protocol models `doc/models.rst`, and the register header `sw/gk_slc_regs.h`.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test` and `elab` three
-at a time and then `mutants`; `.ci/run` installs what is missing (make, a
-C compiler, Python, patch and ccache) and calls it. Verilator, slang, Yosys
-and Verible are part of the machine image and are checked, not installed.
+The test command is `make ci`. It runs lint, the unit and top-level
+tests, elaboration and the mutants under one job server of `JOBS` slots
+(`.ci/run` passes the number of cores), building each top-level
+testbench once per build and sharing it between the runs and the
+mutants. `.ci/run` installs what is missing (make, a C compiler, Python,
+patch, ccache and flock) and calls it. Verilator, slang, Yosys, eqy and
+Verible are part of the machine image and are checked, not installed.
 Verilator's C++ is compiled through ccache, so the mutant copies reuse the
 object files of the unchanged modules.
 
 | Target | What it does |
 |--------|--------------|
 | `make lint` | Verilator `-Wall` and slang (warnings as errors) on both builds, with waivers and reasons in `rtl/lint/waivers.vlt`, and a check that every RTL file is in the Verible format (the include files are left out because the formatter drops the aligned columns of their defines) |
-| `make test` | Unit tests (`dv/unit/*`, the reference model test) and the top-level tests in `dv/tests/list.txt` on both builds |
+| `make test` | Unit tests (`dv/unit/*`, the reference model test) and the top-level tests in `dv/tests/list.txt` on both builds, longest runs first |
 | `make elab` | Yosys (read_slang) on both builds; fails on a latch, logic loop, undriven or multiply driven net |
-| `make mutants` | Applies each enabled row of `dv/mutants/mutants.tsv` to a copy and runs its test; a row whose test ends in `.eqy` is an eqy equivalence proof |
+| `make mutants` | Applies each row of an enabled unit in `dv/mutants/mutants.tsv` to a copy and runs its test; a row whose test ends in `.eqy` is an eqy equivalence proof |
 | `make model` | Murphi models of the sector protocol (outside CI, needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs of the tracker at four entries (outside CI) |
 | `make area` | Cells and flop bits per unit from a generic Yosys synthesis of each unit, both builds (outside CI) |
-| `make synth`, `make pnr` | ASAP7 synthesis of the large build and layout of the small build (outside CI) |
+| `make synth`, `make pnr` | ASAP7 synthesis of the large build and layout of the small build (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top |
 
-The whole `.ci/run` has not been timed on a clean clone of this version.
-The previous version took 25 minutes on an 8-core machine; this one runs
-more top-level tests (84 runs), so it takes longer than the ten-minute aim.
+`.ci/run` on a clean clone with an empty HOME and a cold compiler cache
+took 1,955 s (33 minutes) on the 8-core, 23 GiB machine, against the
+requirements' aim of ten minutes, with a `make synth` running beside it
+at low priority. The top-level runs alone take about one processor-hour,
+nearly all of it in the large build, and `maint_traffic` in the large
+build takes 14 minutes by itself, so the aim cannot be reached by
+scheduling. `dv/tests/durations.txt` holds each run's processor seconds
+from that run, so the longest runs start first.
 
 ## Features
 
@@ -78,20 +86,34 @@ The features below are built and run at the top level in `make test`.
 
 - AXI4 slave ports with INCR, WRAP and FIXED bursts of every size up to 32
   bytes, split into pieces at subsector boundaries, per-partition queues
-  with weighted round robin, a 128-slot reorder buffer with four slots
-  reserved per partition, and per-ID ordering of R and B.
+  with weighted round robin, a 48-entry read burst table, a 128-slot
+  reorder buffer with four slots reserved per partition, and per-ID
+  ordering of R and B.
 - A registered port-to-tracker interface: each port loads pieces into a
   two-entry skid, and the tracker gives reserve and shared entry tokens
-  from registered counts, so a presented piece is never refused.
+  from registered counts and registered free-entry picks, so a presented
+  piece is never refused.
 - A request tracker with sector chains, replay that keeps a refused
   lookup's place, reserved and shared entries per partition, and two
-  entries reserved for maintenance.
+  entries reserved for maintenance. A main-array read fill gives its
+  entry back when its fill buffer is placed, because the buffer guards
+  the way and the data returns by port tag.
 - Four six-stage tag banks with whole-row tag RAM, SECDED on both tag
   codewords, tree pseudo-LRU in a two-port array, same-set forwarding of
   rows, pseudo-LRU accesses and capacity requests into victim choice, the
-  victim classes of the specification, the hint table, and a capacity
-  approval that is requested at T4, approved at T5 from registers and
-  charged at T6. The row-write queue is a two-port RAM.
+  victim classes of the specification, and a capacity approval that is
+  requested at T4, approved at T5 from registers and charged at T6. The
+  row-write queue is a two-port RAM.
+- The temporality predictor and the NT buffer: a 4,096-entry hint table
+  written at eviction from the reuse bit and read at every sector miss, and
+  a 64-entry fully associative buffer of subsectors with true LRU, probed
+  beside the main array, with pins and one replacement point for the four
+  banks. A sector miss with a non-temporal hint, or with no candidate way
+  (a partition at its maximum, or every candidate busy), fills the NT
+  buffer, so no miss replays for capacity without end. A displaced entry
+  is written back when dirty and sets its sector's hint to temporal.
+  Before a sector is installed, its buffered subsectors are written back or
+  dropped, so no read can find two copies.
 - Demand fetch of one subsector with the critical 64 bytes first, partial
   writes merged under their strobes, write-back of dirty subsectors only,
   and no far write for a clean victim.
@@ -108,7 +130,8 @@ The features below are built and run at the top level in `make test`.
   with B after the far B, POISON_CLEAR completing after the row rewrite,
   and valid-subsector counts charged to the way's partition.
 - Clean, invalidate and clean-invalidate by range, partition and whole
-  cache, and the commit walk that applies new quotas.
+  cache (NT buffer entries included), and the commit walk that applies new
+  quotas.
 - The APB4 register file with shadowed quotas and shares, counters with
   snapshot, the error log and the interrupt.
 - A testbench-only hook that flips tag RAM and pseudo-LRU bits, with
@@ -124,27 +147,43 @@ each row) on both builds, and by `make synth` for timing.
 | Figure | Target | Large build | Small build | Measured by |
 |--------|--------|-------------|-------------|-------------|
 | Read-hit latency, AR handshake to near AR handshake | 8 cycles or fewer | 8 | 8 | `perf_latency` |
-| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 83.2% | 85.8% | `perf_bandwidth` |
-| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 95.4% | 99.9% | `perf_bandwidth` |
+| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 96.9% | 99.9% | `perf_bandwidth` |
+| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 96.0% | 99.9% | `perf_bandwidth` |
 | All ports reading one sector, 64-byte reads | reported beside the above | 50.0% | 99.8% | `perf_bandwidth` |
 | Isolation, partition 0 alone on port 0: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.03 | 1.03 | `perf_isolation` |
-| Isolation, every port shared: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
-| Isolation, every port shared: p99 latency ratio | 1.3 or less | 1.99 | 1.37 | `perf_isolation` |
-| Far bytes per partition against its share | within 3% | within 0.02% | up to 100% off | `perf_share` |
-| Far port utilization, every partition busy | 90% or more | 94.7% | 37.5% | `perf_share` |
-| Far port utilization, two partitions idle | 90% or more | 94.7% | 27.7% | `perf_share` |
+| Isolation, every port shared, 4 miss reads per partition and port: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
+| Isolation, every port shared, 4 miss reads per partition and port: p99 latency ratio | 1.3 or less | 2.53 | 1.04 | `perf_isolation` |
+| Isolation, every port shared within the upstream limit (2 miss reads): p99 latency ratio | 1.3 or less | 1.04 | not run (the row above is within the limit) | `perf_isolation` |
+| Far bytes per partition against its share, worst partition | within 3% | 0.01% | 0.11% | `perf_share` |
+| Far port utilization, every partition busy | 90% or more | 94.7% | 94.7% | `perf_share` |
+| Far port utilization, two partitions idle | 90% or more | 94.7% | 94.7% | `perf_share` |
+| Bytes to the share-0 partition while others have tokens | 0% | 0.00% | 0.00% | `perf_share` |
+| Misses of (ab)^n and (a^n b)^n in one way | 3 and 4 | 3 and 4 | 3 and 4 | `worked_sequences` |
 | Initialization walk | 2056 and 1032 cycles or fewer | 2049 | 1026 | `init_walk` |
 | Worst setup slack at 3,000 ps, slow corner | 0 ps or more | not measured on this version | not run | `make synth` |
 
-`make synth` has not completed on this version. On the previous version it
-stopped at the flow's 4,096-bit memory check on the tag bank's row-write
-queue (now a two-port RAM); the last completed run, on an older design
-before the maintenance engine, gave -3,069 ps for 2.09 million cells and
-288 RAM macros in 68 minutes. `make area` gives, for the tag bank of the
-large build, 50,131 generic cells and 7,451 flop bits, down from 81,723
-and 14,387 before the row-write queue and the rows carried through the
-pipeline were reduced.
+`perf_share` measures 200,000 cycles in the large build and 40,000 in the
+small build, after warm-up. The random tests report their NT events: the
+four `random_traffic` runs make 6 to 13 NT fills and 0 to 4 NT hits each,
+and no displacement.
+
+`make synth` has not completed on this version. A run on the previous
+version was stopped in Yosys after 2.7 hours, when the machine it shared
+with six builds ran out of memory, and a second run on this version was
+still in ABC after 90 minutes; the last completed run, on an older
+design before the maintenance engine, gave -3,069 ps for 2.09 million cells
+and 288 RAM macros in 68 minutes. Single units of the large build were
+synthesized through the same flow and report script (`GK_TOP`), with the
+top's 900 ps input and output delays on the unit's ports, before the
+tracker's free-entry picks were registered:
+
+| Unit | Cells | RAM macros | Worst slack | Worst register-to-register slack |
+|------|-------|------------|-------------|----------------------------------|
+| `gk_tag_bank` | 75,813 | 68 | -70.7 ps | +532.7 ps |
+| `gk_slave_port` | 272,258 | 16 | -2,131.1 ps | -1,388.0 ps |
+| `gk_tracker` | 392,445 | 0 | -2,463.4 ps | -825.3 ps |
+| `gk_near_sched` | 117,584 | 0 | -51.9 ps | met |
 
 ## Known issues
 
@@ -152,61 +191,64 @@ The failing top-level tests are listed with their reasons in
 `dv/tests/known_issues.txt`; they run in CI and are reported without
 failing it.
 
-- The NT buffer is not built. Without it, `worked_sequences`,
-  `l3_nt_displace_write` and `rc2_hint_recover` fail, and the hint table is
-  written but not read.
-- A miss of a partition at its maximum in a set where it holds no way has
-  no victim and replays for capacity without end (`l2_fill_deadlock`
-  hangs). `corner_quota_cut` in the large build and `exact_random` in the
-  large build also end on the watchdog, with causes not found.
-- `maint_traffic` finds one 64-byte beat of far memory that differs from
-  its checker after the closing clean, under maintenance, quota commits
-  and far errors. It is not yet known whether a write is lost or the
-  checker is too strict after an invalidate.
-- Victim choice differs from the reference model in some cases:
-  `exact_random` (small build), `same_set_misses` (small build) and
-  `b2b_victims`.
-- All-hit read bandwidth with 64-byte reads is 83.2% (large) and 85.8%
-  (small) against 90%, limited by the port's 32-entry read burst table
-  (`perf_bandwidth`). With 64-byte reads one sector is bounded at 50% in
-  the large build, because all its reads use one near port.
-- With every port shared between partition 0 and miss streams, partition
-  0's p99 read latency is 1.99 (large) and 1.37 (small) times solo against
-  1.3 (`perf_isolation`). The specification states what a shared port
-  guarantees.
-- `perf_share` meets the share and utilization targets in the large build
-  but its end-of-test counter check fails (hit, miss and far-read byte
-  counts short of the traffic), and in the small build utilization is
-  37.5% with shares far off.
-- `rc4_rob_reserve` keeps more read bursts outstanding than the
-  specification's upstream limit of 32 bursts and 64 pieces per port, so
-  partition 2 waits on the in-order AR channel.
-- Timing is not known to be met. The registered port-to-tracker
-  interface and the pipelined capacity approval (design review B1) address
-  the two worst paths of the last completed run (-3,069 ps), but `make
-  synth` has not completed on this version, and new paths that have not
-  been timed are the port's token path into the pool, the pseudo-LRU
-  forwarding from T5 into victim choice, the near return buffer's pick and
-  the fill engine's placement check.
+- With every port shared between partition 0 and fifteen miss partitions
+  that keep 4 reads each in flight per port, partition 0's p99 read
+  latency is 2.53 times solo in the large build (`perf_isolation`). That
+  arrangement holds 60 miss bursts per port, above the specification's
+  upstream limit of 48 read bursts and 64 read pieces per port, and AXI
+  gives the port no way to refuse one partition's AR alone. Within the
+  limit the ratio is 1.04. The guarantee at a shared port also needs
+  different AXI IDs per partition, as the specification states.
+- `rc4_rob_reserve` keeps 68 (large) or 100 (small) read bursts
+  outstanding at one port, above the upstream limit, so partition 2 waits
+  on the in-order AR channel. `rc4_rob_limit` checks the same reserve
+  within the limit and passes.
+- With 64-byte reads one sector read by all four ports is bounded at 50%
+  in the large build, because every read of a sector goes to one bank and
+  one near port (`perf_bandwidth`).
+- `exact_random` fails in the large build: data and the final image are
+  correct, but a later piece of a multi-piece burst that finds a way busy
+  with an earlier piece's fill is placed differently from the sequential
+  model (another way or the NT buffer). The test stops at its first
+  difference, so later differences would be hidden.
+- The random tests make too few NT fills to displace an entry, so NT
+  displacement under full concurrency is exercised only by the directed
+  tests (`l3_nt_displace_write`, `nt_refill_displace`, `o4_nt_pin`).
+- Two NT weaknesses found by reading: a second displacement hint that
+  arrives while the first still waits replaces it, so one hint write can
+  be lost, and the NT flush of buffered subsectors before an installation
+  adds a cross-bank path into the NT grant that has not been timed.
+- Timing is not met and not measured for the whole block on this
+  version. The unit runs above show the slave port's AR split feeding the
+  slot and reorder-space counts in one cycle (-1,388 ps from registers),
+  the tracker's decision path (sector link compare, the OR over 128
+  entries and the wake-up) and, before the change, its free-entry pick
+  (-825 ps, now registered but not resynthesized), and the near return
+  buffer's pick driving the response merge without a register (-51.9 ps).
+  The fill engine, far scheduler, capacity unit, registers, NT buffer and
+  maintenance engine have not been synthesized alone. Design review B1
+  has no measured slack.
 - `make pnr` of the whole small build is too large for the flow here;
   only `gk_far_sched` has been laid out alone (before the regulator was
   added). The gate-level check from X in Icarus has not been run.
-- The new reserved-tracker bound holds only while the committed reserves
-  fit the free entries; a commit that raises reserves above them can make
-  a loaded piece wait.
+- The reserved-tracker bound holds only while the committed reserves fit
+  the free entries; a commit that raises reserves above them can make a
+  loaded piece wait.
 - A state-word error on an empty way makes it present and fully poisoned
   without raising occupancy. ERR_CE_COUNT saturation, an event in the same
   cycle as its clear, and a far B error on a poisoned-set write have no
   test.
-- Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v` (port
-  and instance wiring) and `gk_port_wr.v`.
-- Mutants: the table has 28 rows (M12, M26 and M27 left it because their
-  lines are gone). The rows of lib, regs, sched and tag run in CI. Those of
-  the slave port, tracker and fill and eviction engine are not yet in CI:
-  the eqy proofs of M29 and M30 did not finish within 1,800 s, M21 (fill)
-  cannot be killed by a test because every extra loop assignment is
-  overwritten and needs a proof or a waiver, and M31 is not yet confirmed
-  killed. M17 is waived with its reason in `dv/mutants/waivers.tsv`.
+- Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
+  hold port lists and instance wiring only.
+- Mutants: the table has 31 rows (M12, M26, M27 and M30 left it because
+  their lines are gone or the mutant does not build). The rows of lib,
+  regs, sched, tag, the slave port, the tracker and the fill and eviction
+  engine run in CI, M21 and M29 as eqy proofs of equivalence, and M17 is
+  waived with its reason in `dv/mutants/waivers.tsv`. The NT buffer's rows
+  (M32 to M35) are not in CI because M32, in the maintenance take of the
+  replacement candidate, survives the NT unit test; the other three are
+  killed. The capacity unit has no row left.
 - Coverage and formal are not in CI yet. `make formal` proves tracker
-  exclusivity by k-induction and the reserved-tracker bound to a depth of
-  20 cycles, both run on the registered port-to-tracker interface.
+  exclusivity by k-induction with the registered free-entry picks; the
+  reserved-tracker bound proof was not rerun after the picks were
+  registered.
