@@ -83,5 +83,55 @@ section "worst setup path in full, WC corner"
 report_checks -path_delay max -scenes WC -format full -group_path_count 1 \
     -fields {fanout capacitance slew} -digits 1 -no_line_splits >> $report_file
 
+section "setup slack by path group, WC corner (ps)"
+set registers [all_registers]
+foreach {label from to} [list \
+    "input to register"    [all_inputs -no_clocks] $registers \
+    "register to register" $registers              $registers \
+    "register to output"   $registers              [all_outputs] \
+    "input to output"      [all_inputs -no_clocks] [all_outputs]] {
+  set paths [find_timing_paths -path_delay max -from $from -to $to -group_path_count 1]
+  if {[llength $paths] == 0} {
+    emit [format "%-24s %12s" $label "none"]
+  } else {
+    emit [format "%-24s %12.1f" $label [expr {[[lindex $paths 0] slack] * 1e12}]]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Setup timing after sizing
+# ----------------------------------------------------------------------------
+# The synthesized netlist drives every net from the cell that ABC chose, so
+# high-fanout nets show slews of a nanosecond or more. repair_design resizes
+# drivers for slew and capacitance without placement or new buffers, which
+# is the first step of the flow's floorplan, and the figures below follow it.
+repair_design
+
+section "worst setup slack after sizing, WC corner (ps)"
+report_worst_slack -max -digits 1 >> $report_file
+report_tns -max -digits 1 >> $report_file
+
+section "setup slack by path group after sizing, WC corner (ps)"
+foreach {label from to} [list \
+    "input to register"    [all_inputs -no_clocks] $registers \
+    "register to register" $registers              $registers \
+    "register to output"   $registers              [all_outputs] \
+    "input to output"      [all_inputs -no_clocks] [all_outputs]] {
+  set paths [find_timing_paths -path_delay max -from $from -to $to -group_path_count 1]
+  if {[llength $paths] == 0} {
+    emit [format "%-24s %12s" $label "none"]
+  } else {
+    emit [format "%-24s %12.1f" $label [expr {[[lindex $paths 0] slack] * 1e12}]]
+  }
+}
+
+section "ten worst setup paths after sizing, WC corner"
+report_checks -path_delay max -scenes WC -format summary -group_path_count 10 \
+    -endpoint_path_count 1 -digits 1 -no_line_splits >> $report_file
+
+section "worst setup path after sizing in full, WC corner"
+report_checks -path_delay max -scenes WC -format full -group_path_count 1 \
+    -fields {fanout capacitance slew} -digits 1 -no_line_splits >> $report_file
+
 section "end"
 puts "report written to $report_file"

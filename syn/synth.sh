@@ -67,6 +67,11 @@ for title in "cells" \
              "worst setup slack, WC corner (ps)" \
              "ten worst setup paths, WC corner" \
              "worst setup path in full, WC corner" \
+             "setup slack by path group, WC corner (ps)" \
+             "worst setup slack after sizing, WC corner (ps)" \
+             "setup slack by path group after sizing, WC corner (ps)" \
+             "ten worst setup paths after sizing, WC corner" \
+             "worst setup path after sizing in full, WC corner" \
              "end"; do
     grep -qxF "== ${title}" "${report}" || fail "report section missing: ${title}"
 done
