@@ -471,6 +471,36 @@ module tb_gk_nt;
     cleans++;
   endtask
 
+  // Maintenance takes the fill candidate in the cycle that a fill asks
+  task automatic clean_race(bit [SSADDR_W-1:0] addr);
+    int slot = model_victim();
+    bit [511:0] old_data[4];
+    bit wb;
+    maint_slot = SLOT_W'(slot);
+    fill_req[0] = 1'b1;
+    fill_ssaddr[0+:SSADDR_W] = addr;
+    fill_part[0+:4] = 4'(addr[3:0]);
+    fill_write[0] = 1'b0;
+    t5_entry[0+:ENTRY_W] = ENTRY_W'(92);
+    wb = model[slot].dirty || model[slot].poison;
+    maint_take = 1'b1;
+    maint_clean = 1'b1;
+    maint_inval = 1'b0;
+    #0.1;
+    check(fill_grant == '0, "fill granted the slot that maintenance takes");
+    old_data = model[slot].data;
+    cycles(1);
+    maint_take = 1'b0;
+    fill_req = '0;
+    if (wb) store_read_out(slot, old_data);
+    cycles(2);
+    model[slot].dirty = 1'b0;
+    if (model[slot].poison) model[slot].valid = 1'b0;
+    model[slot].poison = 1'b0;
+    check(state_valid[slot] == model[slot].valid, "entry after clean");
+    cleans++;
+  endtask
+
   // Two banks ask in one cycle: one grant, and the next cycle another slot
   task automatic fill_pair(bit [SSADDR_W-1:0] first_addr, bit [SSADDR_W-1:0] second_addr);
     int taken;
@@ -529,6 +559,13 @@ module tb_gk_nt;
         end
       end
       check(state_busy == '0, "pins released");
+    end else if (test == "maint_race") begin
+      for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
+      cycles(4);
+      for (int round = 0; round < 4; round++) begin
+        clean_race(pool[ENTRIES+round]);
+        fill(0, pool[ENTRIES+round], 1'b0, 95);
+      end
     end else begin
       for (int step = 0; step < 1500; step++) begin
         int choice;
