@@ -72,7 +72,8 @@ object files of the unchanged modules.
 | `make synth`, `make pnr` | ASAP7 synthesis of the large build and layout of the small build (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top |
 
 `.ci/run` on a clean clone with an empty HOME and a cold compiler cache
-took 1,955 s (33 minutes) on the 8-core, 23 GiB machine, against the
+took 1,955 s (33 minutes) on the 8-core, 23 GiB machine, before the NT
+buffer's four mutant rows joined, against the
 requirements' aim of ten minutes, with a `make synth` running beside it
 at low priority. The top-level runs alone take about one processor-hour,
 nearly all of it in the large build, and `maint_traffic` in the large
@@ -161,29 +162,61 @@ each row) on both builds, and by `make synth` for timing.
 | Bytes to the share-0 partition while others have tokens | 0% | 0.00% | 0.00% | `perf_share` |
 | Misses of (ab)^n and (a^n b)^n in one way | 3 and 4 | 3 and 4 | 3 and 4 | `worked_sequences` |
 | Initialization walk | 2056 and 1032 cycles or fewer | 2049 | 1026 | `init_walk` |
-| Worst setup slack at 3,000 ps, slow corner | 0 ps or more | not measured on this version | not run | `make synth` |
+| Worst setup slack at 3,000 ps, slow corner | 0 ps or more | not measured on this version (run stopped in ABC) | not measured on this version (run stopped in ABC) | `make synth` |
 
 `perf_share` measures 200,000 cycles in the large build and 40,000 in the
 small build, after warm-up. The random tests report their NT events: the
 four `random_traffic` runs make 6 to 13 NT fills and 0 to 4 NT hits each,
 and no displacement.
 
-`make synth` has not completed on this version. A run on the previous
-version was stopped in Yosys after 2.7 hours, when the machine it shared
-with six builds ran out of memory, and a second run on this version was
-still in ABC after 90 minutes; the last completed run, on an older
-design before the maintenance engine, gave -3,069 ps for 2.09 million cells
-and 288 RAM macros in 68 minutes. Single units of the large build were
-synthesized through the same flow and report script (`GK_TOP`), with the
-top's 900 ps input and output delays on the unit's ports, before the
-tracker's free-entry picks were registered:
+`make synth` has not completed on this version. The last run was stopped
+after three hours, when its shell was restarted, while ABC was still
+mapping the large build module by module (29 modules done); the small
+build's run had mapped 160 modules by then. Earlier runs on this design
+were stopped in Yosys for lack of memory or time. The last completed run,
+on an older design before the maintenance engine, gave -3,069 ps for 2.09
+million cells and 288 RAM macros in 68 minutes. Single units of the large
+build were synthesized through the same flow and report script
+(`GK_TOP=<module> bash syn/synth.sh`), with the top's 900 ps input and
+output delays on the unit's ports, so a unit port that starts or ends at
+a register at the top is timed pessimistically. The report gives the slack
+by path group and again after `repair_design` (driver sizing without
+placement). The rows below were measured on this version unless the last
+column says otherwise.
 
-| Unit | Cells | RAM macros | Worst slack | Worst register-to-register slack |
-|------|-------|------------|-------------|----------------------------------|
-| `gk_tag_bank` | 75,813 | 68 | -70.7 ps | +532.7 ps |
-| `gk_slave_port` | 272,258 | 16 | -2,131.1 ps | -1,388.0 ps |
-| `gk_tracker` | 392,445 | 0 | -2,463.4 ps | -825.3 ps |
-| `gk_near_sched` | 117,584 | 0 | -51.9 ps | met |
+| Unit | Cells | RAM macros | Worst slack | Register to register | Version |
+|------|-------|------------|-------------|----------------------|---------|
+| `gk_slave_port` | 309,832 | 16 | -2,027.3 ps (AR pins to the reorder-space count) | -1,260.6 ps | this version, before sizing |
+| `gk_capacity` | 15,403 | 0 | -1,495.0 ps (charge input to grant output, design review B1) | +1,348.5 ps | this version, after sizing |
+| `gk_far_sched` | 27,482 | 0 | +445.1 ps | +1,769.1 ps | this version, after sizing |
+| `gk_tag_bank` | 75,813 | 68 | -70.7 ps | +532.7 ps | before the tracker picks were registered |
+| `gk_tracker` | 392,445 | 0 | -2,463.4 ps | -825.3 ps | before the tracker picks were registered |
+| `gk_near_sched` | 117,584 | 0 | -51.9 ps | +776.6 ps | before the tracker picks were registered |
+
+`make area` (generic Yosys cells, flop bits and macros per unit, large
+build) gave the figures below on this version. The fill and eviction
+engine's run stopped in ABC and the tracker's did not finish, so they have
+no row.
+
+| Unit | Instances | Cells | Flop bits | RAM macros |
+|------|-----------|-------|-----------|------------|
+| `gk_slave_port` | 4 | 259,933 | 29,647 | 16 |
+| `gk_nt_buffer` | 1 | 211,144 | 12,661 | 16 |
+| `gk_near_sched` | 1 | 66,103 | 21,770 | 0 |
+| `gk_tag_bank` | 4 | 58,430 | 9,059 | 68 |
+| `gk_regs` | 1 | 43,077 | 10,554 | 0 |
+| `gk_far_sched` | 1 | 15,133 | 2,539 | 0 |
+| `gk_capacity` | 1 | 12,959 | 642 | 0 |
+| `gk_maint` | 1 | 2,059 | 816 | 0 |
+| `gk_nt_route` | 1 | 622 | 21 | 0 |
+| `gk_rsp_mux` | 4 | 534 | 2 | 0 |
+
+Cells and flop bits are per instance. The largest contributors are the
+slave port's 64-entry piece table and two 48 x 48 dependency matrices, the
+near scheduler's 256-entry read routing table kept in flops, the NT
+buffer's four-port probes and 64-way view selectors over 64 entries, the
+tag bank's row copies in T3 to T6, and the registers' 48-bit counters with
+their snapshots.
 
 ## Known issues
 
@@ -220,14 +253,25 @@ failing it.
   adds a cross-bank path into the NT grant that has not been timed.
 - Timing is not met and not measured for the whole block on this
   version. The unit runs above show the slave port's AR split feeding the
-  slot and reorder-space counts in one cycle (-1,388 ps from registers),
-  the tracker's decision path (sector link compare, the OR over 128
-  entries and the wake-up) and, before the change, its free-entry pick
-  (-825 ps, now registered but not resynthesized), and the near return
-  buffer's pick driving the response merge without a register (-51.9 ps).
-  The fill engine, far scheduler, capacity unit, registers, NT buffer and
-  maintenance engine have not been synthesized alone. Design review B1
-  has no measured slack.
+  slot and reorder-space counts in one cycle (-2,027 ps at the unit's
+  ports, -1,261 ps from registers), the capacity unit's approval chain
+  from the banks' requests to the grants (-1,495 ps at the unit's ports,
+  design review B1), the tracker's decision path (sector link compare, the
+  OR over 128 entries and the wake-up), and the near return buffer's pick
+  driving the response merge without a register (-51.9 ps). The fill
+  engine, registers, NT buffer and maintenance engine have not been
+  synthesized alone: the fill engine's run spends most of its time in
+  Yosys's resource sharing, over 848 shift-based way decodes.
+- In the small build the near scheduler sets a port's wanted destination
+  from that port's oldest destination, and the near port computes both
+  the oldest destination and the pick for the wanted one in one
+  combinational block, which makes a false loop through the two modules.
+  Simulation settles it today, but a build with other instrumentation
+  failed the `a_offer` assertion in several small-build runs.
+- Area: the near scheduler's read routing table (256 entries of 18 bits
+  per near port) is split into two flop arrays that each stay under 4,096
+  bits instead of going through `gk_ram_1r1w`, and it is read through a
+  256-way selector by the R ID.
 - `make pnr` of the whole small build is too large for the flow here;
   only `gk_far_sched` has been laid out alone (before the regulator was
   added). The gate-level check from X in Icarus has not been run.
@@ -235,20 +279,26 @@ failing it.
   the free entries; a commit that raises reserves above them can make a
   loaded piece wait.
 - A state-word error on an empty way makes it present and fully poisoned
-  without raising occupancy. ERR_CE_COUNT saturation, an event in the same
+  without raising occupancy, so a later invalidate of that way takes the
+  partition's occupancy below zero. The capacity unit saturates the count,
+  but its checker computes the margin from the unsaturated count, and a
+  random test with two-bit tag errors stopped on that disagreement. ERR_CE_COUNT saturation, an event in the same
   cycle as its clear, and a far B error on a poisoned-set write have no
   test.
 - Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
   hold port lists and instance wiring only.
 - Mutants: the table has 31 rows (M12, M26, M27 and M30 left it because
   their lines are gone or the mutant does not build). The rows of lib,
-  regs, sched, tag, the slave port, the tracker and the fill and eviction
-  engine run in CI, M21 and M29 as eqy proofs of equivalence, and M17 is
-  waived with its reason in `dv/mutants/waivers.tsv`. The NT buffer's rows
-  (M32 to M35) are not in CI because M32, in the maintenance take of the
-  replacement candidate, survives the NT unit test; the other three are
-  killed. The capacity unit has no row left.
-- Coverage and formal are not in CI yet. `make formal` proves tracker
-  exclusivity by k-induction with the registered free-entry picks; the
-  reserved-tracker bound proof was not rerun after the picks were
-  registered.
+  regs, sched, tag, the slave port, the tracker, the fill and eviction
+  engine and the NT buffer run in CI, M21 and M29 as eqy proofs of
+  equivalence, and M17 is waived with its reason in
+  `dv/mutants/waivers.tsv`. The NT buffer's rows joined after the NT unit
+  test gained a case in which maintenance takes the fill candidate in the
+  cycle that a fill asks for it, which kills M32. The capacity unit has no
+  row left.
+- Coverage and formal are not in CI yet, although every unit now runs at
+  the top level. `make formal` proves tracker exclusivity by k-induction
+  (depth 4) and the reserved-tracker bound to 20 cycles from reset, both
+  rerun on this version's tracker and passing; the bound proof alone took
+  32 minutes on a loaded machine. Line and branch coverage of the RTL has
+  not been measured.
