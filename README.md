@@ -170,7 +170,7 @@ four `random_traffic` runs make 6 to 13 NT fills and 0 to 4 NT hits each,
 and no displacement.
 
 `make synth` has not completed on this version. The last run was stopped
-after three hours, when its shell was restarted, while ABC was still
+after three hours, while ABC was still
 mapping the large build module by module (29 modules done); the small
 build's run had mapped 160 modules by then. Earlier runs on this design
 were stopped in Yosys for lack of memory or time. The last completed run,
