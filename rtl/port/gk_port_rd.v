@@ -74,8 +74,6 @@ module gk_port_rd #(
   localparam CNT_W = 8;
   localparam BEATS_W = 9;
 
-  genvar part;
-
   // ========================================================================
   // AR intake and split
   // ========================================================================
@@ -94,6 +92,7 @@ module gk_port_rd #(
   reg  [    `GK_ID_W-1:0] b_id_reg       [0:BURSTS-1];
   reg  [     BEATS_W-1:0] b_beats_reg    [0:BURSTS-1];
   reg  [     PIECE_W-1:0] b_cur_reg      [0:BURSTS-1];
+  reg  [      BURSTS-1:0] b_ready_reg;
   wire [      BURSTS-1:0] b_send_clear;
   wire [      BURSTS-1:0] b_out_clear;
 
@@ -112,6 +111,11 @@ module gk_port_rd #(
   reg  [      PIECES-1:0] p_has_next_reg;
   reg  [     PIECE_W-1:0] p_bnext_reg    [0:PIECES-1];
   reg  [     PIECE_W-1:0] p_lnext_reg    [0:PIECES-1];
+  reg  [     BURST_W-1:0] p_lburst_reg   [0:PIECES-1];
+  reg  [             2:0] p_lneed_reg    [0:PIECES-1];
+  reg  [      PIECES-1:0] p_final_reg;
+  reg  [      PIECES-1:0] p_complete_reg;
+  reg  [      PIECES-1:0] p_head_reg;
   reg  [    4*SLOT_W-1:0] p_slots_reg    [0:PIECES-1];
   reg  [             2:0] p_rcvd_reg     [0:PIECES-1];
 
@@ -144,7 +148,7 @@ module gk_port_rd #(
   wire [  `GK_BEAT_W-1:0] new_last;
   wire                    new_fixed;
   wire [      BURSTS-1:0] same_id;
-  wire [      BURSTS-1:0] new_dep_send;
+  wire                    new_wait;
 
   gk_port_rd_intake #(
       .NUM_PART(NUM_PART),
@@ -208,9 +212,8 @@ module gk_port_rd #(
   wire [         `GK_PART_W-1:0] new_part;
   wire                           new_sendable;
   wire [                    2:0] new_need;
-  wire [   NUM_PART*PIECE_W-1:0] queued_head;
-  wire [         NUM_PART*3-1:0] queued_need;
-  wire [           NUM_PART-1:0] queued_sendable;
+  wire [            BURST_W-1:0] send_burst;
+  wire [                    2:0] sent_need;
   wire                           link_valid;
   wire [            PIECE_W-1:0] link_idx;
 
@@ -222,20 +225,13 @@ module gk_port_rd #(
   wire [NUM_PART*(SLOT_W+1)-1:0] room;
 
   assign new_part     = ar_part;
-  assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : (new_dep_send == 0));
+  assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : !new_wait);
   assign new_need     = {1'b0, new_last} - {1'b0, new_first} + 3'd1;
-
-  generate
-    for (part = 0; part < NUM_PART; part = part + 1) begin : g_head
-      wire [PIECE_W-1:0] head = queued_head[part*PIECE_W+:PIECE_W];
-
-      assign queued_need[part*3+:3] = {1'b0, p_last_reg[head]} - {1'b0, p_first_reg[head]} + 3'd1;
-      assign queued_sendable[part]  = b_send_clear[p_burst_reg[head]];
-    end
-  endgenerate
 
   gk_port_rd_queues #(
       .NUM_PART(NUM_PART),
+      .BURSTS  (BURSTS),
+      .BURST_W (BURST_W),
       .PIECE_W (PIECE_W),
       .SLOT_W  (SLOT_W)
   ) u_queues (
@@ -247,14 +243,15 @@ module gk_port_rd #(
       .new_valid      (new_valid),
       .new_part       (new_part),
       .new_idx        (new_idx),
+      .new_burst      (cur_burst),
       .new_need       (new_need),
       .new_sendable   (new_sendable),
-      .queued_head    (queued_head),
       .send_next      (p_lnext_reg[send_idx]),
+      .send_next_burst(p_lburst_reg[send_idx]),
+      .send_next_need (p_lneed_reg[send_idx]),
       .link_valid     (link_valid),
       .link_idx       (link_idx),
-      .queued_need    (queued_need),
-      .queued_sendable(queued_sendable),
+      .send_clear     (b_send_clear),
       .stage_count    (stage_count),
       .room           (room),
       .cand_take      (cand_take),
@@ -264,25 +261,72 @@ module gk_port_rd #(
       .send_fire      (send_fire),
       .send_new       (send_new),
       .send_idx       (send_idx),
+      .send_burst     (send_burst),
+      .send_need      (sent_need),
       .new_enqueue    (new_enqueue)
   );
 
-  wire [2:0] send_need = {1'b0, p_last_reg[send_idx]} - {1'b0, p_first_reg[send_idx]} + 3'd1;
-  wire [2:0] sent_need = send_new ? new_need : send_need;
+  // Piece sent, applied to the slot and space counts in the next cycle
+  reg app_valid_reg;
+  reg [`GK_PART_W-1:0] app_part_reg;
+  reg [2:0] app_need_reg;
+  reg [PIECE_W-1:0] app_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      app_valid_reg <= 1'b0;
+    end else begin
+      app_valid_reg <= send_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_fire) begin
+      app_part_reg <= grant_part;
+      app_need_reg <= sent_need;
+      app_idx_reg  <= send_idx;
+    end
+  end
 
   // Output sequencer state, used by the release logic below
-  reg o_busy_reg;
-  reg [BURST_W-1:0] o_burst_reg;
-  reg [PIECE_W-1:0] o_piece_reg;
-  reg [7:0] o_off_reg;
-  reg [BEATS_W-1:0] o_piece_left_reg;
-  reg [BEATS_W-1:0] o_burst_left_reg;
-  wire o_issue;
-  wire o_piece_end;
-  wire o_burst_end;
-  wire o_start;
-  wire o_switch;
+  reg                o_busy_reg;
+  reg  [BURST_W-1:0] o_burst_reg;
+  reg  [PIECE_W-1:0] o_piece_reg;
+  reg  [        7:0] o_off_reg;
+  reg  [BEATS_W-1:0] o_piece_left_reg;
+  reg  [BEATS_W-1:0] o_burst_left_reg;
+  wire               o_issue;
+  wire               o_piece_end;
+  wire               o_burst_end;
+  wire               o_start;
+  wire               o_switch;
   wire [BURST_W-1:0] o_start_burst;
+
+  // Split and send events reach the order unit a cycle late, so its burst
+  // counts stay off the arbiter's path. The three move together, so a burst
+  // never looks sent before its last piece is counted.
+  reg                ord_split_reg;
+  reg                ord_enqueue_reg;
+  reg                ord_dequeue_reg;
+  reg  [BURST_W-1:0] ord_split_idx_reg;
+  reg  [BURST_W-1:0] ord_dequeue_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ord_split_reg   <= 1'b0;
+      ord_enqueue_reg <= 1'b0;
+      ord_dequeue_reg <= 1'b0;
+    end else begin
+      ord_split_reg   <= split_fire && split_last;
+      ord_enqueue_reg <= new_enqueue;
+      ord_dequeue_reg <= send_fire && !send_new;
+    end
+  end
+
+  always @(posedge clk) begin
+    ord_split_idx_reg   <= cur_burst;
+    ord_dequeue_idx_reg <= send_burst;
+  end
 
   gk_port_rd_order #(
       .BURSTS (BURSTS),
@@ -291,20 +335,19 @@ module gk_port_rd #(
   ) u_order (
       .clk          (clk),
       .rst_n        (rst_n),
-      .burst_valid  (b_valid_reg),
       .start        (err_start || split_start),
       .start_err    (err_start),
       .start_idx    (b_free_idx),
       .start_same_id(same_id),
-      .split_done   (split_fire && split_last),
-      .split_idx    (cur_burst),
-      .enqueue      (new_enqueue),
-      .enqueue_idx  (cur_burst),
-      .dequeue      (send_fire && !send_new),
-      .dequeue_idx  (p_burst_reg[send_idx]),
+      .split_done   (ord_split_reg),
+      .split_idx    (ord_split_idx_reg),
+      .enqueue      (ord_enqueue_reg),
+      .enqueue_idx  (ord_split_idx_reg),
+      .dequeue      (ord_dequeue_reg),
+      .dequeue_idx  (ord_dequeue_idx_reg),
       .burst_end    (o_burst_end),
       .burst_end_idx(o_burst_reg),
-      .new_dep_send (new_dep_send),
+      .new_wait     (new_wait),
       .send_clear   (b_send_clear),
       .out_clear    (b_out_clear)
   );
@@ -314,12 +357,10 @@ module gk_port_rd #(
   // ========================================================================
   wire [    SLOT_W-1:0] free_slot_idx;
   wire                  stage_fill;
-  wire [`GK_PART_W-1:0] send_part;
   wire [           2:0] free_need;
   wire [`GK_PART_W-1:0] free_part;
   wire [    SLOT_W-1:0] rsp_slot;
 
-  assign send_part = send_new ? new_part : p_part_reg[send_idx];
   assign free_need = {1'b0, p_last_reg[o_piece_reg]} - {1'b0, p_first_reg[o_piece_reg]} + 3'd1;
   assign free_part = p_part_reg[o_piece_reg];
 
@@ -331,9 +372,9 @@ module gk_port_rd #(
   ) u_slots (
       .clk          (clk),
       .rst_n        (rst_n),
-      .send         (send_fire),
-      .send_part    (send_part),
-      .send_need    (sent_need),
+      .send         (app_valid_reg),
+      .send_part    (app_part_reg),
+      .send_need    (app_need_reg),
       .release_valid(o_piece_end),
       .release_part (free_part),
       .release_need (free_need),
@@ -357,6 +398,49 @@ module gk_port_rd #(
   endfunction
 
   // ------------------------------------------------------------------------
+  // Piece readiness
+  // ------------------------------------------------------------------------
+  // A burst is ready when its current piece has all its data and is either
+  // its last piece or already followed by the next one. The burst keeps that
+  // in b_ready_reg, so the output arbiter reads no piece entry. A piece can
+  // become ready only by a response or by its successor being split, and
+  // both are checked a cycle later, once the piece state has settled, so
+  // neither can be missed by a change of current piece in the same cycle.
+  wire [PIECES-1:0] p_ready = p_complete_reg & (p_has_next_reg | p_final_reg);
+  wire [PIECE_W-1:0] rsp_piece = rsp_tag[PIECE_W-1:0];
+  wire [2:0] rsp_need = {1'b0, p_last_reg[rsp_piece]} - {1'b0, p_first_reg[rsp_piece]} + 3'd1;
+  wire rsp_completes = (p_rcvd_reg[rsp_piece] + 3'd1) == rsp_need;
+
+  reg ev_rsp_reg;
+  reg [PIECE_W-1:0] ev_rsp_idx_reg;
+  reg ev_link_reg;
+  reg [PIECE_W-1:0] ev_link_idx_reg;
+  reg [BURST_W-1:0] ev_link_burst_reg;
+  wire ev_rsp_ready;
+  wire [BURST_W-1:0] ev_rsp_burst;
+  wire ev_link_ready;
+
+  assign ev_rsp_ready  = ev_rsp_reg && p_ready[ev_rsp_idx_reg] && p_head_reg[ev_rsp_idx_reg];
+  assign ev_rsp_burst  = p_burst_reg[ev_rsp_idx_reg];
+  assign ev_link_ready = ev_link_reg && p_ready[ev_link_idx_reg] && p_head_reg[ev_link_idx_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_rsp_reg  <= 1'b0;
+      ev_link_reg <= 1'b0;
+    end else begin
+      ev_rsp_reg  <= rsp_valid && rsp_completes;
+      ev_link_reg <= new_valid && sp_busy_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    ev_rsp_idx_reg    <= rsp_piece;
+    ev_link_idx_reg   <= sp_prev_reg;
+    ev_link_burst_reg <= sp_burst_reg;
+  end
+
+  // ------------------------------------------------------------------------
   // Control state
   // ------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -365,6 +449,9 @@ module gk_port_rd #(
       p_valid_reg    <= {PIECES{1'b0}};
       p_sent_reg     <= {PIECES{1'b0}};
       p_has_next_reg <= {PIECES{1'b0}};
+      p_complete_reg <= {PIECES{1'b0}};
+      p_head_reg     <= {PIECES{1'b0}};
+      b_ready_reg    <= {BURSTS{1'b0}};
       s_rcvd_reg     <= {SLOTS{1'b0}};
     end else begin
       // Burst start
@@ -378,17 +465,40 @@ module gk_port_rd #(
       // Piece creation
       if (new_valid) begin
         p_valid_reg[new_idx]    <= 1'b1;
-        p_sent_reg[new_idx]     <= send_new;
+        p_sent_reg[new_idx]     <= 1'b0;
         p_has_next_reg[new_idx] <= 1'b0;
+        p_complete_reg[new_idx] <= 1'b0;
+        p_head_reg[new_idx]     <= !sp_busy_reg;
         if (sp_busy_reg) begin
           p_has_next_reg[sp_prev_reg] <= 1'b1;
         end
       end
-      if (send_fire && !send_new) begin
-        p_sent_reg[send_idx] <= 1'b1;
+      if (app_valid_reg) begin
+        p_sent_reg[app_idx_reg] <= 1'b1;
+      end
+      if (rsp_valid && rsp_completes) begin
+        p_complete_reg[rsp_piece] <= 1'b1;
       end
       if (o_piece_end) begin
         p_valid_reg[o_piece_reg] <= 1'b0;
+        p_head_reg[o_piece_reg]  <= 1'b0;
+      end
+      if (o_piece_end && !o_burst_end) begin
+        p_head_reg[p_bnext_reg[o_piece_reg]] <= 1'b1;
+      end
+
+      // Burst readiness
+      if (err_start || split_start) begin
+        b_ready_reg[b_free_idx] <= 1'b0;
+      end
+      if (o_piece_end && !o_burst_end) begin
+        b_ready_reg[o_burst_reg] <= p_ready[p_bnext_reg[o_piece_reg]];
+      end
+      if (ev_rsp_ready) begin
+        b_ready_reg[ev_rsp_burst] <= 1'b1;
+      end
+      if (ev_link_ready) begin
+        b_ready_reg[ev_link_burst_reg] <= 1'b1;
       end
 
       // Slot staging
@@ -399,7 +509,6 @@ module gk_port_rd #(
         s_rcvd_reg[rsp_slot] <= 1'b1;
       end
 
-      // Candidate register
     end
   end
 
@@ -419,6 +528,7 @@ module gk_port_rd #(
     end
 
     if (new_valid) begin
+      p_final_reg[new_idx]  <= split_last;
       p_burst_reg[new_idx]  <= cur_burst;
       p_ssaddr_reg[new_idx] <= new_ssaddr;
       p_part_reg[new_idx]   <= new_part;
@@ -434,16 +544,18 @@ module gk_port_rd #(
       end
     end
     if (rsp_valid) begin
-      p_rcvd_reg[rsp_tag[PIECE_W-1:0]] <= p_rcvd_reg[rsp_tag[PIECE_W-1:0]] + 3'd1;
-      s_poison_reg[rsp_slot]           <= rsp_poison;
-      s_resp_reg[rsp_slot]             <= rsp_resp[1] ? `GK_RESP_SLVERR : `GK_RESP_OKAY;
+      p_rcvd_reg[rsp_piece]  <= p_rcvd_reg[rsp_piece] + 3'd1;
+      s_poison_reg[rsp_slot] <= rsp_poison;
+      s_resp_reg[rsp_slot]   <= rsp_resp[1] ? `GK_RESP_SLVERR : `GK_RESP_OKAY;
     end
 
-    if (send_fire) begin
-      p_slots_reg[send_idx] <= stage_slots;
+    if (app_valid_reg) begin
+      p_slots_reg[app_idx_reg] <= stage_slots;
     end
     if (link_valid) begin
-      p_lnext_reg[link_idx] <= new_idx;
+      p_lnext_reg[link_idx]  <= new_idx;
+      p_lburst_reg[link_idx] <= cur_burst;
+      p_lneed_reg[link_idx]  <= new_need;
     end
 
   end
@@ -473,15 +585,12 @@ module gk_port_rd #(
 
   generate
     for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_oelig
-      wire [PIECE_W-1:0] cur_piece = b_cur_reg[burst];
-      wire               complete  = p_sent_reg[cur_piece]
-                                           && p_rcvd_reg[cur_piece]
-                                              == ({1'b0, p_last_reg[cur_piece]}
-                                                  - {1'b0, p_first_reg[cur_piece]} + 3'd1);
-      wire followed = p_has_next_reg[cur_piece] || (p_beats_reg[cur_piece] == b_beats_reg[burst]);
+      wire ready = b_ready_reg[burst] || (ev_rsp_ready && ev_rsp_burst == burst)
+                         || (ev_link_ready && ev_link_burst_reg == burst);
+
       assign o_eligible[burst] = b_valid_reg[burst] && b_out_clear[burst]
                                        && !(o_busy_reg && o_burst_reg == burst)
-                                       && (b_err_reg[burst] || (complete && followed));
+                                       && (b_err_reg[burst] || ready);
     end
   endgenerate
 

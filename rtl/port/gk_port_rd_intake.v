@@ -155,7 +155,7 @@ module gk_port_rd_intake #(
   assign cur_left    = split_busy ? split_left_reg : {1'b0, ar_len} + 1'b1;
   assign size_bytes  = 12'd1 << ar_size;
   assign off_aligned = cur_off & ~(size_bytes - 12'd1);
-  assign wrap_bytes  = {1'b0, size_bytes} * ({5'd0, ar_len} + 13'd1);
+  assign wrap_bytes  = ({5'd0, ar_len} + 13'd1) << ar_size;
   assign wrap_base   = cur_off & ~(wrap_bytes[11:0] - 12'd1);
   assign to_sub_end  = 13'd256 - {5'd0, off_aligned[7:0]};
   assign to_wrap_end = {1'b0, wrap_base} + wrap_bytes - {1'b0, off_aligned};

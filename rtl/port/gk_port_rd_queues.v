@@ -5,6 +5,8 @@
 
 module gk_port_rd_queues #(
     parameter NUM_PART = `GK_NUM_PART,
+    parameter BURSTS   = 48,
+    parameter BURST_W  = 6,
     parameter PIECE_W  = 6,
     parameter SLOT_W   = 7
 ) (
@@ -24,18 +26,19 @@ module gk_port_rd_queues #(
     input wire                  new_valid,
     input wire [`GK_PART_W-1:0] new_part,
     input wire [   PIECE_W-1:0] new_idx,
+    input wire [   BURST_W-1:0] new_burst,
     input wire [           2:0] new_need,
     input wire                  new_sendable,
 
     // ------------------------------------------------------------------------
     // Queue heads and their table state
     // ------------------------------------------------------------------------
-    output wire [   NUM_PART*PIECE_W-1:0] queued_head,
     input  wire [            PIECE_W-1:0] send_next,
+    input  wire [            BURST_W-1:0] send_next_burst,
+    input  wire [                    2:0] send_next_need,
     output wire                           link_valid,
     output wire [            PIECE_W-1:0] link_idx,
-    input  wire [         NUM_PART*3-1:0] queued_need,
-    input  wire [           NUM_PART-1:0] queued_sendable,
+    input  wire [             BURSTS-1:0] send_clear,
     input  wire [                    2:0] stage_count,
     input  wire [NUM_PART*(SLOT_W+1)-1:0] room,
 
@@ -49,10 +52,17 @@ module gk_port_rd_queues #(
     output wire                  send_fire,
     output wire                  send_new,
     output wire [   PIECE_W-1:0] send_idx,
+    output wire [   BURST_W-1:0] send_burst,
+    output wire [           2:0] send_need,
     output wire                  new_enqueue
 );
 
   localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
+
+  // A piece split in this cycle is offered only with room for the largest
+  // piece, so the split's size arithmetic stays off the arbiter's path. A
+  // smaller piece that finds less room is queued and sent by its true size.
+  localparam [2:0] PIECE_MAX = 3'd4;
 
   integer index;
   genvar part;
@@ -60,9 +70,14 @@ module gk_port_rd_queues #(
   // ========================================================================
   // Partition queues (linked lists through the piece table)
   // ========================================================================
+  // Each head keeps its piece's burst and size, so the arbiter reads no
+  // table entry. A piece linked behind the tail leaves them in the tail's
+  // entry for the time it becomes the head.
   reg  [  NUM_PART-1:0] q_busy_reg;
-  reg  [   PIECE_W-1:0] q_head_reg  [0:NUM_PART-1];
-  reg  [   PIECE_W-1:0] q_tail_reg  [0:NUM_PART-1];
+  reg  [   PIECE_W-1:0] q_head_reg [0:NUM_PART-1];
+  reg  [   PIECE_W-1:0] q_tail_reg [0:NUM_PART-1];
+  reg  [   BURST_W-1:0] q_burst_reg[0:NUM_PART-1];
+  reg  [           2:0] q_need_reg [0:NUM_PART-1];
 
   wire [  NUM_PART-1:0] eligible;
   wire [PART_IDX_W-1:0] grant_idx;
@@ -74,12 +89,11 @@ module gk_port_rd_queues #(
       wire       sendable;
 
       assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
-      assign need = q_busy_reg[part] ? queued_need[part*3+:3] : new_need;
-      assign sendable = q_busy_reg[part] ? queued_sendable[part] : new_sendable;
+      assign need = q_busy_reg[part] ? q_need_reg[part] : PIECE_MAX;
+      assign sendable = q_busy_reg[part] ? send_clear[q_burst_reg[part]] : new_sendable;
       assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
                                 && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]);
       assign eligible[part] = want[part] && port_ok[part];
-      assign queued_head[part*PIECE_W+:PIECE_W] = q_head_reg[part];
     end
   endgenerate
 
@@ -101,6 +115,8 @@ module gk_port_rd_queues #(
   assign offer_new   = !q_busy_reg[grant_idx];
   assign send_new    = send_fire && offer_new;
   assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
+  assign send_burst  = q_burst_reg[grant_idx];
+  assign send_need   = q_busy_reg[grant_idx] ? q_need_reg[grant_idx] : new_need;
   assign new_enqueue = new_valid && !send_new;
   assign send_fire   = (|eligible) && cand_take;
   assign cand_valid  = |eligible;
@@ -128,12 +144,16 @@ module gk_port_rd_queues #(
   always @(posedge clk) begin
     for (index = 0; index < NUM_PART; index = index + 1) begin
       if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
-        q_head_reg[index] <= send_next;
+        q_head_reg[index]  <= send_next;
+        q_burst_reg[index] <= send_next_burst;
+        q_need_reg[index]  <= send_next_need;
       end
       if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
         if (!q_busy_reg[index] || (send_fire && grant_part == index[`GK_PART_W-1:0]
                                            && q_head_reg[index] == q_tail_reg[index])) begin
-          q_head_reg[index] <= new_idx;
+          q_head_reg[index]  <= new_idx;
+          q_burst_reg[index] <= new_burst;
+          q_need_reg[index]  <= new_need;
         end
         q_tail_reg[index] <= new_idx;
       end

@@ -104,7 +104,9 @@ module gk_port_rd_slots #(
     end
   end
 
-  assign stage_count = stage_cnt_reg;
+  // A piece is applied a cycle after it is sent, so the slots it will take
+  // are already left out of the count offered to the next piece
+  assign stage_count = stage_after_send;
   assign stage_slots = {stage_reg[3], stage_reg[2], stage_reg[1], stage_reg[0]};
 
   // ==========================================================================

@@ -90,11 +90,16 @@ module gk_port_rd_space #(
     end
   end
 
+  // The piece being applied is charged to every partition, because it takes
+  // at most its own size from the shared part and from the reserve of its
+  // partition together
+  wire [COUNT_W-1:0] pending = send ? {5'd0, send_need} : {COUNT_W{1'b0}};
+
   generate
     for (part = 0; part < NUM_PART; part = part + 1) begin : g_room
-      assign room[part*COUNT_W+:COUNT_W] = reserve_left(
-          used_reg[part]
-      ) + (SHARED - shared_used_reg);
+      wire [COUNT_W-1:0] free = reserve_left(used_reg[part]) + (SHARED - shared_used_reg);
+
+      assign room[part*COUNT_W+:COUNT_W] = (free > pending) ? (free - pending) : {COUNT_W{1'b0}};
     end
   endgenerate
 

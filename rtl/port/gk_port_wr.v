@@ -141,6 +141,7 @@ module gk_port_wr #(
   reg  [  `GK_BEAT_W-1:0] p_first_reg      [ 0:SLOTS-1];
   reg  [  `GK_BEAT_W-1:0] p_last_reg       [ 0:SLOTS-1];
   reg  [      SLOT_W-1:0] p_lnext_reg      [ 0:SLOTS-1];
+  reg  [     BURST_W-1:0] p_lburst_reg     [ 0:SLOTS-1];
 
   generate
     for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_burst
@@ -306,6 +307,7 @@ module gk_port_wr #(
   reg  [  NUM_PART-1:0] q_busy_reg;
   reg  [    SLOT_W-1:0] q_head_reg    [0:NUM_PART-1];
   reg  [    SLOT_W-1:0] q_tail_reg    [0:NUM_PART-1];
+  reg  [   BURST_W-1:0] q_burst_reg   [0:NUM_PART-1];
 
   wire [  NUM_PART-1:0] eligible;
   wire [PART_IDX_W-1:0] grant_idx;
@@ -315,15 +317,26 @@ module gk_port_wr #(
   wire                  done_enqueue;
   wire [`GK_PART_W-1:0] done_part;
   wire                  done_sendable;
+  wire [   BURST_W-1:0] done_burst;
+  wire [    BURSTS-1:0] b_send_clear;
 
   assign done_part     = p_part_reg[done_slot];
-  assign done_sendable = (b_dep_send_reg[p_burst_reg[done_slot]] == 0);
+  assign done_burst    = p_burst_reg[done_slot];
+  assign done_sendable = b_send_clear[done_burst];
 
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_send_clear
+      assign b_send_clear[burst] = (b_dep_send_reg[burst] == 0);
+    end
+  endgenerate
+
+  // Each queue head keeps its piece's burst, so the arbiter reads no table
+  // entry. A piece linked behind the tail leaves its burst in the tail's
+  // entry for the time it becomes the head.
   generate
     for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
       wire from_done = !q_busy_reg[part] && piece_done && (done_part == part);
-      wire sendable  = q_busy_reg[part] ? (b_dep_send_reg[p_burst_reg[q_head_reg[part]]] == 0)
-                                              : done_sendable;
+      wire sendable = q_busy_reg[part] ? b_send_clear[q_burst_reg[part]] : done_sendable;
       assign want[part]     = (q_busy_reg[part] || from_done) && sendable;
       assign eligible[part] = want[part] && port_ok[part];
     end
@@ -348,7 +361,17 @@ module gk_port_wr #(
   assign send_new     = send_fire && !q_busy_reg[grant_idx];
   assign send_idx     = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : done_slot;
   assign done_enqueue = piece_done && !send_new;
-  assign send_queued  = q_busy_reg[grant_idx];
+
+  // A finished piece queued behind another is linked from the tail
+  wire [PART_IDX_W-1:0] done_pidx = done_part[PART_IDX_W-1:0];
+  wire                  link_valid;
+  wire [    SLOT_W-1:0] link_idx;
+
+  assign link_valid = done_enqueue && q_busy_reg[done_pidx]
+                      && !(send_fire && !send_new && grant_idx == done_pidx
+                           && q_head_reg[done_pidx] == q_tail_reg[done_pidx]);
+  assign link_idx = q_tail_reg[done_pidx];
+  assign send_queued = q_busy_reg[grant_idx];
 
   // ========================================================================
   // B order
@@ -396,7 +419,7 @@ module gk_port_wr #(
 
   assign wdone_burst = p_burst_reg[wdone_tag[SLOT_W-1:0]];
   assign wdone_part  = p_part_reg[wdone_tag[SLOT_W-1:0]];
-  assign send_burst  = p_burst_reg[send_idx];
+  assign send_burst  = q_busy_reg[grant_idx] ? q_burst_reg[grant_idx] : done_burst;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -518,17 +541,21 @@ module gk_port_wr #(
 
     for (index = 0; index < NUM_PART; index = index + 1) begin
       if (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]) begin
-        q_head_reg[index] <= p_lnext_reg[q_head_reg[index]];
+        q_head_reg[index]  <= p_lnext_reg[send_idx];
+        q_burst_reg[index] <= p_lburst_reg[send_idx];
       end
       if (done_enqueue && done_part == index[`GK_PART_W-1:0]) begin
         if (!q_busy_reg[index] || (send_fire && !send_new && grant_part == index[`GK_PART_W-1:0]
                                            && q_head_reg[index] == q_tail_reg[index])) begin
-          q_head_reg[index] <= done_slot;
-        end else begin
-          p_lnext_reg[q_tail_reg[index]] <= done_slot;
+          q_head_reg[index]  <= done_slot;
+          q_burst_reg[index] <= done_burst;
         end
         q_tail_reg[index] <= done_slot;
       end
+    end
+    if (link_valid) begin
+      p_lnext_reg[link_idx]  <= done_slot;
+      p_lburst_reg[link_idx] <= done_burst;
     end
 
     if (bout_load && |b_eligible) begin

@@ -116,60 +116,34 @@ module gk_port_wr_data #(
   assign flush_row = {st_slot_reg, st_chunk_reg[2:1]};
   assign rd_row    = {wdb_rd_tag[SLOT_W-1:0], wdb_rd_beat};
 
+  // The strobes share the data row, so the buffer needs no RAM of its own
+  // for them. Two strobe arrays of exactly 4,096 bits would stay in flops.
   gk_ram_1r1w #(
-      .WIDTH (HALF_W),
+      .WIDTH (HALF_W + HALF_STRB_W),
       .DEPTH (ROWS),
       .ADDR_W(ROW_W)
   ) u_data_low (
       .clk  (clk),
       .re   (wdb_rd_valid),
       .raddr(rd_row),
-      .rdata(rd_data_low),
+      .rdata({rd_strb_low, rd_data_low}),
       .we   (st_flush && !st_chunk_reg[0]),
       .waddr(flush_row),
-      .wdata(st_data_reg)
+      .wdata({st_strb_reg, st_data_reg})
   );
 
   gk_ram_1r1w #(
-      .WIDTH (HALF_W),
+      .WIDTH (HALF_W + HALF_STRB_W),
       .DEPTH (ROWS),
       .ADDR_W(ROW_W)
   ) u_data_high (
       .clk  (clk),
       .re   (wdb_rd_valid),
       .raddr(rd_row),
-      .rdata(rd_data_high),
+      .rdata({rd_strb_high, rd_data_high}),
       .we   (st_flush && st_chunk_reg[0]),
       .waddr(flush_row),
-      .wdata(st_data_reg)
-  );
-
-  gk_ram_1r1w #(
-      .WIDTH (HALF_STRB_W),
-      .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
-  ) u_strb_low (
-      .clk  (clk),
-      .re   (wdb_rd_valid),
-      .raddr(rd_row),
-      .rdata(rd_strb_low),
-      .we   (st_flush && !st_chunk_reg[0]),
-      .waddr(flush_row),
-      .wdata(st_strb_reg)
-  );
-
-  gk_ram_1r1w #(
-      .WIDTH (HALF_STRB_W),
-      .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
-  ) u_strb_high (
-      .clk  (clk),
-      .re   (wdb_rd_valid),
-      .raddr(rd_row),
-      .rdata(rd_strb_high),
-      .we   (st_flush && st_chunk_reg[0]),
-      .waddr(flush_row),
-      .wdata(st_strb_reg)
+      .wdata({st_strb_reg, st_data_reg})
   );
 
   // Chunks that were never written read as strobe zero
