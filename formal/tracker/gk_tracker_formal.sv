@@ -7,13 +7,14 @@
 // Environment and properties, bound inside the tracker
 // ============================================================================
 // The environment is constrained as follows. Reset is asserted in the first
-// cycle only and the initialization walk is over. Reserves are fixed and sum
-// to at most the entry count. A port loads a piece only under a token of its
-// partition and holds the presented piece until it is taken. A bank decides only lookups it has accepted, decides CHAIN only for
-// a lookup issued without the head flag, and lets such a lookup own only when
-// no other entry of its sector is chained. Completions name dispatched
-// entries. Banks may drop lk_ready at will. Exclusivity is proved by
-// k-induction, and the bound is checked to 20 cycles from reset.
+// cycle only and the initialization walk is over. Reserves always sum to at
+// most the entry count, and in the bound proof they may change in any cycle,
+// as a commit changes them. A port loads a piece only under a token of its partition and holds
+// the presented piece until it is taken. A bank decides only lookups it has
+// accepted, decides CHAIN only for a lookup issued without the head flag,
+// and lets such a lookup own only when no other entry of its sector is
+// chained. Completions name dispatched entries. Banks may drop lk_ready at
+// will. Every property is proved by k-induction.
 module gk_tracker_props #(
     parameter NUM_SP   = 2,
     parameter NUM_PART = 2,
@@ -75,8 +76,10 @@ module gk_tracker_props #(
   end
 
   // ==========================================================================
-  // Reserves are fixed and fit in the entries
+  // Reserves fit in the entries
   // ==========================================================================
+  // They may change in any cycle in the bound proof. Chains do not read
+  // them, so the exclusivity proof holds them fixed to keep its search small.
   reg [NUM_PART*RES_W-1:0] reserve_prev;
   always @(posedge clk) reserve_prev <= cfg_reserve;
 
@@ -88,7 +91,9 @@ module gk_tracker_props #(
       reserve_sum = reserve_sum + cfg_reserve[reserve_index*RES_W+:RES_W];
     end
     assume (reserve_sum <= ENTRIES);
+`ifdef GK_PROVE_EXCLUSIVE
     if (!first) assume (cfg_reserve == reserve_prev);
+`endif
   end
 
   // ==========================================================================
@@ -221,6 +226,7 @@ module gk_tracker_props #(
     if (!first) begin
       for (member = 0; member < ENTRIES; member = member + 1) begin
         assert (entry_valid[member] == (state_of(member) != ST_FREE));
+`ifdef GK_PROVE_EXCLUSIVE
         assert (state_of(member) <= ST_BUSY);
         if (entry_head[member]) begin
           assert (state_of(member) == ST_ISSUE || state_of(member) == ST_LOOKUP ||
@@ -256,6 +262,7 @@ module gk_tracker_props #(
         end
         assert (parents == ((entry_valid[member] && state_of(member) == ST_CHAIN) ? 1 : 0));
         if (entry_valid[member] && state_of(member) == ST_CHAIN) assert (reached(member));
+`endif
 
         slots = 0;
         for (slot = 0; slot < BANKS; slot = slot + 1) begin
@@ -279,47 +286,34 @@ module gk_tracker_props #(
   // ==========================================================================
   // Reserved-tracker bound
   // ==========================================================================
-  // Every presented piece, whatever its partition's count, is taken within
-  // BOUND cycles in which every bank takes a lookup, because a loaded piece
-  // always finds a free entry. Waiting is counted in such cycles only.
-  reg     [  WAIT_W-1:0] waited      [0:NUM_PART-1];
-  reg     [NUM_PART-1:0] presented;
-  reg     [NUM_PART-1:0] granted;
-  integer                bound_part;
-  integer                bound_port;
-  integer                wait_part;
-
-  always @(*) begin
-    for (bound_part = 0; bound_part < NUM_PART; bound_part = bound_part + 1) begin
-      presented[bound_part] = 1'b0;
-      granted[bound_part]   = 1'b0;
-      for (bound_port = 0; bound_port < NUM_SP; bound_port = bound_port + 1) begin
-        if (sp_req_valid[bound_port] && sp_req_part[bound_port*PART_W+:PART_W] == bound_part) begin
-          presented[bound_part] = 1'b1;
-          if (sp_req_ready[bound_port]) granted[bound_part] = 1'b1;
-        end
-      end
-    end
-  end
+  // Every presented piece, whatever its partition and the reserves, is taken
+  // within BOUND cycles of a run in which every bank takes a lookup, because
+  // a loaded piece always finds a free entry. A cycle in which some bank
+  // stalls starts the count again, so the proof covers every state that the
+  // run can start from.
+`ifdef GK_PROVE_BOUND
+  reg     [WAIT_W-1:0] waited[0:NUM_SP-1];
+  integer              wait_port;
 
   always @(posedge clk) begin
-    for (wait_part = 0; wait_part < NUM_PART; wait_part = wait_part + 1) begin
-      if (!rst_n || !presented[wait_part] || granted[wait_part])
-        waited[wait_part] <= 0;
-      else if (&lk_ready && waited[wait_part] != {WAIT_W{1'b1}})
-        waited[wait_part] <= waited[wait_part] + 1'b1;
+    for (wait_port = 0; wait_port < NUM_SP; wait_port = wait_port + 1) begin
+      if (!rst_n || !sp_req_valid[wait_port] || sp_req_ready[wait_port] || !(&lk_ready))
+        waited[wait_port] <= 0;
+      else if (waited[wait_port] != {WAIT_W{1'b1}})
+        waited[wait_port] <= waited[wait_port] + 1'b1;
     end
   end
 
-`ifdef GK_PROVE_BOUND
-  // The held counts match the entries, so the room estimate is sound
+  // The held counts match the entries, so the claims are sound
   integer             held_part;
   integer             held_entry;
   reg     [ENTRY_W:0] held_count;
   always @(*) begin
     if (!first) begin
+      for (wait_port = 0; wait_port < NUM_SP; wait_port = wait_port + 1) begin
+        assert (waited[wait_port] <= BOUND);
+      end
       for (held_part = 0; held_part < NUM_PART; held_part = held_part + 1) begin
-        assert (waited[held_part] <= BOUND);
         held_count = 0;
         for (held_entry = 0; held_entry < ENTRIES; held_entry = held_entry + 1) begin
           if (entry_valid[held_entry] && entry_part[held_entry*PART_W+:PART_W] == held_part) begin
@@ -375,11 +369,13 @@ bind gk_tracker gk_tracker_props #(
 // ============================================================================
 // Token accounting, bound inside the pool
 // ============================================================================
-// Every partition's claim (entries, loaded pieces, reserve tokens) is kept
-// within max(reserve, claim) summed with the shared tokens, and that sum
-// never exceeds the entries, so a loaded piece always finds a free entry.
-// A port that has wanted p for a cycle while p's reserve has room for
-// every wanting port holds p's token.
+// No token is given beyond the unclaimed entries, and the registered picks
+// are exactly the lowest free entries up to one per port, so a loaded piece
+// always finds an entry. The loaded counts match the presented pieces. A
+// short pool holds no shared token from the next edge, gives at most one
+// reserve token per cycle, and its shortfall never rises until the reserves
+// change. A port that has wanted p for a cycle while the pool was not short
+// and p's reserve had room for every wanting port holds p's token.
 module gk_tracker_pool_props #(
     parameter NUM_SP   = 2,
     parameter NUM_PART = 2,
@@ -397,21 +393,32 @@ module gk_tracker_pool_props #(
     input logic [                    NUM_SP-1:0] stok_reg,
     input logic [  NUM_PART*(ENTRY_W+1)-1:0] held,
     input logic [                LOAD_W-1:0] loaded_reg      [0:NUM_PART-1],
-    input logic [                  SP_W-1:0] reserve_room    [0:NUM_PART-1],
     input logic [                   ENTRIES-1:0] entry_free,
     input logic [                    NUM_SP-1:0] pick_valid_reg,
-    input logic [            NUM_SP*ENTRY_W-1:0] pick_index_reg
+    input logic [            NUM_SP*ENTRY_W-1:0] pick_index_reg,
+    input logic [                    NUM_SP-1:0] req_valid,
+    input logic [         NUM_SP*`GK_PART_W-1:0] req_part
 );
 
   localparam RES_W = `GK_RESERVE_W;
+  localparam PART_W = `GK_PART_W;
 
-  // Registered picks are free, in range and distinct
-  integer pick;
-  integer other_pick;
+  // Registered picks are free, in range, distinct and as many as the free
+  // entries allow
+  integer       pick;
+  integer       other_pick;
+  reg     [7:0] pick_count;
+  reg     [7:0] free_count;
   always @(*) begin
     if (rst_n) begin
+      pick_count = 0;
+      free_count = 0;
+      for (pick = 0; pick < ENTRIES; pick = pick + 1) begin
+        if (entry_free[pick]) free_count = free_count + 1;
+      end
       for (pick = 0; pick < NUM_SP; pick = pick + 1) begin
         if (pick_valid_reg[pick]) begin
+          pick_count = pick_count + 1;
           assert (pick_index_reg[pick*ENTRY_W+:ENTRY_W] < ENTRIES);
           assert (entry_free[pick_index_reg[pick*ENTRY_W+:ENTRY_W]]);
           for (other_pick = pick + 1; other_pick < NUM_SP; other_pick = other_pick + 1) begin
@@ -421,59 +428,99 @@ module gk_tracker_pool_props #(
           end
         end
       end
+`ifdef GK_PROVE_BOUND
+      assert (pick_count == ((free_count < NUM_SP) ? free_count : NUM_SP));
+`endif
     end
   end
 
 `ifdef GK_PROVE_BOUND
-  integer        part;
-  integer        port;
-  reg     [15:0] claim;
-  reg     [15:0] total;
-  reg     [15:0] reserve_part;
-  reg     [15:0] wanting;
+  integer                       part;
+  integer                       port;
+  reg     [               15:0] claim         [0:NUM_PART-1];
+  reg     [               15:0] wanting       [0:NUM_PART-1];
+  reg     [               15:0] presented;
+  reg     [               15:0] claim_sum;
+  reg     [               15:0] shared_held;
+  reg     [               15:0] reserve_part;
+  reg     [               15:0] short_total;
+  reg                           short_now;
+  reg                           started = 1'b0;
   reg     [NUM_SP*NUM_PART-1:0] want_prev;
-  reg     [15:0] wanting_prev [0:NUM_PART-1];
-  reg     [15:0] room_prev    [0:NUM_PART-1];
-  reg            started = 1'b0;
+  reg     [NUM_SP*NUM_PART-1:0] rtok_prev;
+  reg     [         NUM_SP-1:0] stok_prev;
+  reg     [NUM_SP*NUM_PART-1:0] ok_room_prev;
+  reg     [ NUM_PART*RES_W-1:0] reserve_prev;
+  reg     [               15:0] short_total_prev;
+  reg                           short_prev;
+  reg                           below_zero_prev;
 
+  // Shortfall plus ENTRIES, so that it stays unsigned
   always @(*) begin
-    if (rst_n) begin
-      total = 0;
-      for (part = 0; part < NUM_PART; part = part + 1) begin
-        claim        = held[part*(ENTRY_W+1)+:ENTRY_W+1] + loaded_reg[part];
-        reserve_part = cfg_reserve[part*RES_W+:RES_W];
-        for (port = 0; port < NUM_SP; port = port + 1) begin
-          if (rtok_reg[port*NUM_PART+part]) claim = claim + 1;
-        end
-        total = total + ((reserve_part > claim) ? reserve_part : claim);
-      end
-      for (port = 0; port < NUM_SP; port = port + 1) begin
-        if (stok_reg[port]) total = total + 1;
-      end
-      assert (total <= ENTRIES);
+    claim_sum   = 0;
+    shared_held = 0;
+    short_total = 0;
+    for (port = 0; port < NUM_SP; port = port + 1) begin
+      if (stok_reg[port]) shared_held = shared_held + 1;
     end
+    for (part = 0; part < NUM_PART; part = part + 1) begin
+      claim[part]   = held[part*(ENTRY_W+1)+:ENTRY_W+1] + loaded_reg[part];
+      wanting[part] = 0;
+      presented     = 0;
+      reserve_part  = cfg_reserve[part*RES_W+:RES_W];
+      for (port = 0; port < NUM_SP; port = port + 1) begin
+        if (rtok_reg[port*NUM_PART+part]) claim[part] = claim[part] + 1;
+        if (want[port*NUM_PART+part]) wanting[part] = wanting[part] + 1;
+        if (req_valid[port] && req_part[port*PART_W+:PART_W] == part) presented = presented + 1;
+      end
+      claim_sum   = claim_sum + claim[part];
+      short_total = short_total + ((reserve_part > claim[part]) ? reserve_part : claim[part]);
+      if (rst_n) assert (loaded_reg[part] == presented);
+    end
+    short_total = short_total + shared_held;
+    short_now   = (short_total > ENTRIES);
+    if (rst_n) assert (claim_sum + shared_held <= ENTRIES);
   end
 
   always @(posedge clk) begin
-    started   <= rst_n;
-    want_prev <= want;
+    started          <= rst_n;
+    want_prev        <= want;
+    rtok_prev        <= rtok_reg;
+    stok_prev        <= stok_reg;
+    reserve_prev     <= cfg_reserve;
+    short_total_prev <= short_total;
+    short_prev       <= short_now;
+    below_zero_prev  <= (short_total < ENTRIES);
     for (part = 0; part < NUM_PART; part = part + 1) begin
-      wanting = 0;
       for (port = 0; port < NUM_SP; port = port + 1) begin
-        if (want[port*NUM_PART+part]) wanting = wanting + 1;
+        ok_room_prev[port*NUM_PART+part] <= want[port*NUM_PART+part] && !short_now &&
+            (claim[part] + wanting[part] <= cfg_reserve[part*RES_W+:RES_W]);
       end
-      wanting_prev[part] <= wanting;
-      room_prev[part]    <= reserve_room[part];
     end
   end
 
+  integer new_tokens;
   always @(*) begin
     if (rst_n && started) begin
+      // tokens given when the pool is not short and the reserve has room
       for (part = 0; part < NUM_PART; part = part + 1) begin
         for (port = 0; port < NUM_SP; port = port + 1) begin
-          if (want_prev[port*NUM_PART+part] && room_prev[part] >= wanting_prev[part])
-            assert (port_ok[port*NUM_PART+part]);
+          if (ok_room_prev[port*NUM_PART+part]) assert (port_ok[port*NUM_PART+part]);
         end
+      end
+
+      // a short pool
+      new_tokens = 0;
+      for (port = 0; port < NUM_SP * NUM_PART; port = port + 1) begin
+        if (rtok_reg[port] && !rtok_prev[port]) new_tokens = new_tokens + 1;
+      end
+      if (short_prev) begin
+        assert (stok_reg == 0);
+        assert (new_tokens <= 1);
+        if (cfg_reserve == reserve_prev) assert (short_total <= short_total_prev);
+      end
+      for (port = 0; port < NUM_SP; port = port + 1) begin
+        if (stok_reg[port] && !stok_prev[port]) assert (below_zero_prev);
       end
     end
   end
@@ -489,19 +536,20 @@ bind gk_tracker_pool gk_tracker_pool_props #(
     .SP_W    (SP_W),
     .LOAD_W  (LOAD_W)
 ) u_pool_props (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cfg_reserve (cfg_reserve),
-    .want        (want),
-    .port_ok     (port_ok),
-    .rtok_reg    (rtok_reg),
-    .stok_reg    (stok_reg),
-    .held        (held),
-    .loaded_reg  (loaded_reg),
-    .reserve_room(reserve_room),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cfg_reserve   (cfg_reserve),
+    .want          (want),
+    .port_ok       (port_ok),
+    .rtok_reg      (rtok_reg),
+    .stok_reg      (stok_reg),
+    .held          (held),
+    .loaded_reg    (loaded_reg),
     .entry_free    (entry_free),
     .pick_valid_reg(pick_valid_reg),
-    .pick_index_reg(pick_index_reg)
+    .pick_index_reg(pick_index_reg),
+    .req_valid     (req_valid),
+    .req_part      (req_part)
 );
 
 // ============================================================================

@@ -1,19 +1,18 @@
 # ============================================================================
-# tracker.sby : exclusivity and reserved-tracker bound at four entries
+# tracker.sby : tracker proofs at four entries
 # ============================================================================
 [tasks]
 exclusive
 bound
 
 [options]
-exclusive: mode prove
+mode prove
 exclusive: depth 4
-bound: mode bmc
-bound: depth 20
+bound: depth 7
+timeout 600
 
 [engines]
-exclusive: smtbmc yices
-bound: abc bmc3
+smtbmc yices
 
 [script]
 exclusive: read_slang -D GK_PROVE_EXCLUSIVE -I . gk_prio_enc.v gk_rr_arb.v gk_tracker_entry.v gk_tracker_pool.v gk_tracker.v gk_tracker_formal.sv --top gk_tracker_formal

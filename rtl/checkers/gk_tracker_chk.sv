@@ -47,11 +47,17 @@ module gk_tracker_chk #(
     input logic [             ENTRIES-1:0] entry_valid,
     input logic [             ENTRIES-1:0] entry_head,
     input logic [             ENTRIES-1:0] entry_chained,
+    input logic [             ENTRIES-1:0] entry_has_next,
+    input logic [     ENTRIES*ENTRY_W-1:0] entry_next,
     input logic [           ENTRIES*3-1:0] entry_state,
     input logic [ENTRIES*`GK_SSADDR_W-1:0] entry_ssaddr,
     input logic [  ENTRIES*`GK_PART_W-1:0] entry_part,
     input logic [NUM_PART*(ENTRY_W+1)-1:0] held,
-    input logic                            idle
+    input logic                            idle,
+
+    input logic [NUM_SP*NUM_PART-1:0] sp_want,
+    input logic [NUM_SP*NUM_PART-1:0] pool_rtok,
+    input logic [         NUM_SP-1:0] pool_stok
 );
 
   // ==========================================================================
@@ -66,6 +72,7 @@ module gk_tracker_chk #(
 
   localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_LOOKUP = 3'd2;
+  localparam logic [2:0] ST_CHAIN = 3'd3;
   localparam logic [2:0] ST_BUSY = 3'd5;
 
   function automatic logic [SSADDR_W-SUB_W-1:0] sector_of(input int entry);
@@ -270,28 +277,80 @@ module gk_tracker_chk #(
   end
 
   // ==========================================================================
-  // Tokens
+  // Chains: nothing lost or duplicated
   // ==========================================================================
-  // A port loads a piece only under a token of its partition, and a presented
-  // piece always finds a free entry number once reserves fit in the entries
-  for (genvar sp = 0; sp < NUM_SP; sp++) begin : g_token
-    a_load_token :
-    assert property (@(posedge clk) disable iff (!rst_n) sp_load_valid[sp] |->
-        int'(sp_load_part[sp*PART_W+:PART_W]) < NUM_PART &&
-        sp_port_ok[sp*NUM_PART+int'(sp_load_part[sp*PART_W+:PART_W])]);
+  // Every chain is walked from its head. A waiting entry must be met exactly
+  // once, in the chain of its own sector, and no walk may run past the
+  // number of entries, which would mean a cycle.
+  logic [ENTRIES-1:0] chain_met;
+  logic [ENTRIES-1:0] chain_met_twice;
+  logic [ENTRIES-1:0] chain_wrong_sector;
+  logic               chain_cycle;
+
+  always_comb begin
+    chain_met          = '0;
+    chain_met_twice    = '0;
+    chain_wrong_sector = '0;
+    chain_cycle        = 1'b0;
+    for (int head = 0; head < ENTRIES; head++) begin
+      if (entry_valid[head] && entry_head[head]) begin
+        automatic int cursor = head;
+        automatic int steps = 0;
+        while (entry_has_next[cursor] && steps <= ENTRIES) begin
+          cursor = int'(entry_next[cursor*ENTRY_W+:ENTRY_W]);
+          steps++;
+          if (chain_met[cursor]) chain_met_twice[cursor] = 1'b1;
+          chain_met[cursor] = 1'b1;
+          if (sector_of(cursor) != sector_of(head)) chain_wrong_sector[cursor] = 1'b1;
+        end
+        if (steps > ENTRIES) chain_cycle = 1'b1;
+      end
+    end
+  end
+
+  a_chain_no_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_cycle);
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_chain
+    wire waiting = entry_valid[entry] && state_of(entry) == ST_CHAIN;
+
+    a_chain_waiting_met_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting |-> chain_met[entry] && !chain_met_twice[entry] && !chain_wrong_sector[entry]);
+
+    a_chain_met_is_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n) chain_met[entry] |-> waiting);
   end
 
   // ==========================================================================
-  // Reserve accounting
+  // Claims, shortfall and tokens
   // ==========================================================================
+  // A partition claims its entries, its pieces loaded at the ports and not
+  // yet allocated, and its reserve tokens at the ports. Loaded pieces are
+  // counted here from the port handshakes, and tokens are read from the
+  // pool's token bits.
   int unsigned model_held   [NUM_PART];
+  int unsigned model_loaded [NUM_PART];
+  int unsigned model_claim  [NUM_PART];
+  int unsigned model_wanting[NUM_PART];
+  int unsigned claim_sum;
+  int unsigned shared_held;
+  int          shortfall;
   int unsigned excess;
   int unsigned reserve_sum;
   logic        reserve_fits;
+  int unsigned load_delta   [NUM_PART];
+  int unsigned accept_delta [NUM_PART];
 
   always_comb begin
     excess      = 0;
     reserve_sum = 0;
+    claim_sum   = 0;
+    shared_held = 0;
+    shortfall   = 0;
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      if (pool_stok[sp]) shared_held++;
+    end
     for (int part = 0; part < NUM_PART; part++) begin
       model_held[part] = 0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -299,10 +358,43 @@ module gk_tracker_chk #(
           model_held[part]++;
         end
       end
+      model_claim[part]   = model_held[part] + model_loaded[part];
+      model_wanting[part] = 0;
+      for (int sp = 0; sp < NUM_SP; sp++) begin
+        if (pool_rtok[sp*NUM_PART+part]) model_claim[part]++;
+        if (sp_want[sp*NUM_PART+part]) model_wanting[part]++;
+      end
+      claim_sum += model_claim[part];
       reserve_sum += reserve_of(part);
+      shortfall += int'((reserve_of(
+          part
+      ) > model_claim[part]) ? reserve_of(
+          part
+      ) : model_claim[part]);
       if (model_held[part] > reserve_of(part)) excess += model_held[part] - reserve_of(part);
     end
+    shortfall += int'(shared_held) - ENTRIES;
     reserve_fits = (reserve_sum <= ENTRIES);
+  end
+
+  always_comb begin
+    for (int part = 0; part < NUM_PART; part++) begin
+      load_delta[part]   = 0;
+      accept_delta[part] = 0;
+      for (int sp = 0; sp < NUM_SP; sp++) begin
+        if (sp_load_valid[sp] && int'(sp_load_part[sp*PART_W+:PART_W]) == part) load_delta[part]++;
+        if (sp_req_valid[sp] && sp_req_ready[sp] && int'(sp_req_part[sp*PART_W+:PART_W]) == part) begin
+          accept_delta[part]++;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < NUM_PART; part++) begin
+      if (!rst_n) model_loaded[part] <= 0;
+      else model_loaded[part] <= model_loaded[part] + load_delta[part] - accept_delta[part];
+    end
   end
 
   for (genvar part = 0; part < NUM_PART; part++) begin : g_held
@@ -311,50 +403,89 @@ module gk_tracker_chk #(
         int'(held[part*COUNT_W+:COUNT_W]) == model_held[part]);
   end
 
+  // No token is given beyond the unclaimed entries
+  a_claims_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_sum + shared_held <= ENTRIES);
+
   // Entries beyond the reserves never grow past the shared pool
   a_shared_within_pool :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_fits && $stable(
       cfg_reserve
   ) && excess > $past(
       excess
-  ) |-> excess <= ENTRIES - reserve_sum);
+  ) && $past(
+      shortfall
+  ) <= 0 |-> excess <= ENTRIES - reserve_sum);
+
+  // A short pool holds no shared token from the next edge and gives one
+  // only once the shortfall is below zero
+  a_short_no_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) shortfall > 0 |=> pool_stok == '0);
+
+  for (genvar sp = 0; sp < NUM_SP; sp++) begin : g_shared_issue
+    a_shared_given_below_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) !pool_stok[sp] ##1 pool_stok[sp] |-> $past(
+        shortfall
+    ) < 0);
+  end
+
+  // Between commits a positive shortfall never rises
+  a_shortfall_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      cfg_reserve
+  ) && $past(
+      shortfall
+  ) > 0 |-> shortfall <= $past(
+      shortfall
+  ));
+
+  // A short pool gives at most one reserve token per cycle
+  logic [NUM_SP*NUM_PART-1:0] rtok_prev;
+  always_ff @(posedge clk) rtok_prev <= pool_rtok;
+
+  a_short_one_token :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      shortfall
+  ) > 0 |-> $onehot0(
+      pool_rtok & ~rtok_prev
+  ));
 
   // ==========================================================================
   // Reserved-tracker bound
   // ==========================================================================
-  // A partition below its reserve with a request on some port gets an entry
-  // within BOUND = 3 * NUM_SP + 1 cycles in which every bank takes a lookup
-  // (13 cycles in the large build, 7 in the small build). The room estimate
-  // sees a released entry one cycle late. The bank arbiter rotates over three
-  // classes (waiting heads, the oldest due replay, port requests) and then
-  // over ports, so a held port request wins within 3 * NUM_SP grants.
-  //
-  // A loaded piece was counted against its partition's reserve or the shared
-  // part when its token was given, so it is never refused and the wait
-  // above holds for every presented piece. The wait behind the slave port's
-  // weighted round robin is measured by the port unit test against the
-  // specification's reserved-tracker bound.
-  for (genvar part = 0; part < NUM_PART; part++) begin : g_bound
-    logic        presented;
-    logic        granted;
+  // Tokens: a port that wanted p in the last cycle, while the pool was not
+  // short and p's reserve had room for every wanting port, holds a token of
+  // p. With the port's registered want this is the two token cycles of the
+  // specification's bound.
+  for (genvar sp = 0; sp < NUM_SP; sp++) begin : g_token
+    a_load_token :
+    assert property (@(posedge clk) disable iff (!rst_n) sp_load_valid[sp] |->
+        int'(sp_load_part[sp*PART_W+:PART_W]) < NUM_PART &&
+        sp_port_ok[sp*NUM_PART+int'(sp_load_part[sp*PART_W+:PART_W])]);
+
+    for (genvar part = 0; part < NUM_PART; part++) begin : g_part
+      a_token_given :
+      assert property (@(posedge clk) disable iff (!rst_n || init_busy)
+          sp_want[sp*NUM_PART+part] && shortfall <= 0 &&
+          model_claim[part] + model_wanting[part] <= reserve_of(
+          part
+      ) |=> sp_port_ok[sp*NUM_PART+part]);
+    end
+  end
+
+  // Allocation: every presented piece is taken within BOUND = 3 * NUM_SP + 1
+  // cycles in which every bank takes a lookup (13 cycles in the large build,
+  // 7 in the small build), whatever the reserves and their changes. The
+  // bank arbiter rotates over three classes (waiting heads, the oldest due
+  // replay, port requests) and then over ports, so a held port request wins
+  // within 3 * NUM_SP grants, and a loaded piece always has an entry. The
+  // wait behind the slave port's weighted round robin is measured by the
+  // port unit test against the specification's reserved-tracker bound.
+  for (genvar sp = 0; sp < NUM_SP; sp++) begin : g_bound
     int unsigned waited;
 
-    always_comb begin
-      presented = 1'b0;
-      granted   = 1'b0;
-      for (int sp = 0; sp < NUM_SP; sp++) begin
-        if (sp_req_valid[sp] && int'(sp_req_part[sp*PART_W+:PART_W]) == part) begin
-          presented = 1'b1;
-          if (sp_req_ready[sp]) granted = 1'b1;
-        end
-      end
-    end
-
     always_ff @(posedge clk) begin
-      if (!rst_n || init_busy || !presented || granted || !reserve_fits ||
-          model_held[part] >= reserve_of(
-              part
-          )) begin
+      if (!rst_n || init_busy || !sp_req_valid[sp] || sp_req_ready[sp]) begin
         waited <= 0;
       end else if (&lk_ready) begin
         waited <= waited + 1;
@@ -375,41 +506,46 @@ bind gk_tracker gk_tracker_chk #(
     .SET_W   (SET_W),
     .BANKS   (BANKS)
 ) u_tracker_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .init_busy    (init_busy),
-    .cfg_reserve  (cfg_reserve),
-    .sp_req_valid (sp_req_valid),
-    .sp_req_ready (sp_req_ready),
-    .sp_req_part  (sp_req_part),
-    .sp_port_ok   (sp_port_ok),
-    .sp_load_valid(sp_load_valid),
-    .sp_load_part (sp_load_part),
-    .pick_entry   (pick_entry),
-    .lk_valid     (lk_valid),
-    .lk_ready     (lk_ready),
-    .lk_entry     (lk_entry),
-    .lk_op        (lk_op),
-    .lk_head      (lk_head),
-    .lk_ssaddr    (lk_ssaddr),
-    .lk_part      (lk_part),
-    .lk_port      (lk_port),
-    .lk_tag       (lk_tag),
-    .lk_beat_first(lk_beat_first),
-    .lk_beat_last (lk_beat_last),
-    .lk_full      (lk_full),
-    .dec_valid    (dec_valid),
-    .dec_entry    (dec_entry),
-    .dec_kind     (dec_kind),
-    .dec_ssaddr   (dec_ssaddr),
-    .done_valid   (done_valid),
-    .done_entry   (done_entry),
-    .entry_valid  (entry_valid),
-    .entry_head   (entry_head),
-    .entry_chained(entry_chained),
-    .entry_state  (entry_state),
-    .entry_ssaddr (entry_ssaddr),
-    .entry_part   (entry_part),
-    .held         (held),
-    .idle         (idle)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_busy     (init_busy),
+    .cfg_reserve   (cfg_reserve),
+    .sp_req_valid  (sp_req_valid),
+    .sp_req_ready  (sp_req_ready),
+    .sp_req_part   (sp_req_part),
+    .sp_port_ok    (sp_port_ok),
+    .sp_load_valid (sp_load_valid),
+    .sp_load_part  (sp_load_part),
+    .pick_entry    (pick_entry),
+    .lk_valid      (lk_valid),
+    .lk_ready      (lk_ready),
+    .lk_entry      (lk_entry),
+    .lk_op         (lk_op),
+    .lk_head       (lk_head),
+    .lk_ssaddr     (lk_ssaddr),
+    .lk_part       (lk_part),
+    .lk_port       (lk_port),
+    .lk_tag        (lk_tag),
+    .lk_beat_first (lk_beat_first),
+    .lk_beat_last  (lk_beat_last),
+    .lk_full       (lk_full),
+    .dec_valid     (dec_valid),
+    .dec_entry     (dec_entry),
+    .dec_kind      (dec_kind),
+    .dec_ssaddr    (dec_ssaddr),
+    .done_valid    (done_valid),
+    .done_entry    (done_entry),
+    .entry_valid   (entry_valid),
+    .entry_head    (entry_head),
+    .entry_chained (entry_chained),
+    .entry_has_next(entry_has_next),
+    .entry_next    (entry_next),
+    .entry_state   (entry_state),
+    .entry_ssaddr  (entry_ssaddr),
+    .entry_part    (entry_part),
+    .held          (held),
+    .idle          (idle),
+    .sp_want       (sp_want),
+    .pool_rtok     (u_pool.rtok_reg),
+    .pool_stok     (u_pool.stok_reg)
 );

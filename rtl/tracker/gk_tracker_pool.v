@@ -166,9 +166,8 @@ module gk_tracker_pool #(
   wire [    PICK_CNT_W-1:0] lowest_count = node_count[ROOT*PICK_CNT_W+:PICK_CNT_W];
   wire [NUM_SP*ENTRY_W-1:0] lowest_list = node_list[ROOT*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W];
 
-  // A presented piece was loaded under a token, so only a free entry number
-  // is needed. One is missing only while a commit has raised the reserves
-  // above the free entries.
+  // A presented piece was loaded under a token, and no token is given
+  // beyond the unclaimed entries, so a pick is always there for it
   reg  [          SP_W-1:0] prior_total;
   reg                       in_range;
   reg                       pick_ok;
@@ -325,20 +324,27 @@ module gk_tracker_pool #(
   // ==========================================================================
   // A partition claims its entries, its pieces loaded at the ports and its
   // reserve tokens. Shared tokens are charged to the shared part until used.
-  reg [WIDE_W-1:0] claimed      [0:NUM_PART-1];
-  reg [  SP_W-1:0] reserve_room [0:NUM_PART-1];
+  // The pool is short when the unclaimed entries do not cover every unmet
+  // reserve, which only a commit that raises reserves can cause.
+  reg [WIDE_W-1:0] claimed        [0:NUM_PART-1];
+  reg [  SP_W-1:0] reserve_room   [0:NUM_PART-1];
   reg [  SP_W-1:0] shared_room;
   reg [WIDE_W-1:0] reserve_wide;
   reg [WIDE_W-1:0] left_wide;
   reg [ SUM_W-1:0] taken;
+  reg [ SUM_W-1:0] claim_sum;
   reg [ SUM_W-1:0] shared_left;
+  reg              pool_short;
+  reg              unclaimed_left;
 
   always @(*) begin
-    taken = {{(SUM_W - SP_W) {1'b0}}, stok_count};
+    taken     = {{(SUM_W - SP_W) {1'b0}}, stok_count};
+    claim_sum = {{(SUM_W - SP_W) {1'b0}}, stok_count};
     for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
       claimed[part_index] = {{(WIDE_W - COUNT_W) {1'b0}}, held_reg[part_index]}
                             + {{(WIDE_W - LOAD_W) {1'b0}}, loaded_reg[part_index]}
                             + {{(WIDE_W - SP_W) {1'b0}}, token_count[part_index]};
+      claim_sum = claim_sum + {{(SUM_W - WIDE_W) {1'b0}}, claimed[part_index]};
       reserve_wide = {{(WIDE_W - RES_W) {1'b0}}, cfg_reserve[part_index*RES_W+:RES_W]};
       left_wide = (reserve_wide > claimed[part_index]) ? (reserve_wide - claimed[part_index])
                                                        : {WIDE_W{1'b0}};
@@ -349,6 +355,8 @@ module gk_tracker_pool #(
     end
     shared_left = (ENTRIES_WIDE > taken) ? (ENTRIES_WIDE - taken) : {SUM_W{1'b0}};
     shared_room = (shared_left > {{(SUM_W - SP_W) {1'b0}}, SP_SAT}) ? SP_SAT : shared_left[SP_W-1:0];
+    pool_short = (taken > ENTRIES_WIDE);
+    unclaimed_left = (claim_sum < ENTRIES_WIDE);
   end
 
   // ==========================================================================
@@ -378,6 +386,7 @@ module gk_tracker_pool #(
 
   reg [       SP_IDX_W-1:0] rptr_reg       [0:NUM_PART-1];
   reg [       SP_IDX_W-1:0] sptr_reg;
+  reg [NUM_SP*NUM_PART-1:0] rtok_room;
   reg [NUM_SP*NUM_PART-1:0] rtok_issue;
   reg [         NUM_SP-1:0] stok_issue;
   reg [         NUM_SP-1:0] want_any;
@@ -396,11 +405,23 @@ module gk_tracker_pool #(
       for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
         want_part[port_index] = want[port_index*NUM_PART+part_index];
       end
-      rtok_issue_any[part_index] = 1'b0;
       for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
-        rtok_issue[port_index*NUM_PART+part_index] = want_part[port_index] &&
+        rtok_room[port_index*NUM_PART+part_index] = want_part[port_index] &&
             (rank_of(want_part, rptr_reg[part_index], port_index[SP_IDX_W-1:0]) <
              reserve_room[part_index]);
+      end
+    end
+
+    // Short pool: one reserve token per cycle, lowest port and partition
+    // first, and only into an unclaimed entry
+    if (pool_short) begin
+      rtok_issue = unclaimed_left ? (rtok_room & (~rtok_room + 1'b1)) : {(NUM_SP * NUM_PART) {1'b0}};
+    end else begin
+      rtok_issue = rtok_room;
+    end
+    for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
+      rtok_issue_any[part_index] = 1'b0;
+      for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
         rtok_issue_any[part_index] = rtok_issue_any[part_index] ||
                                      rtok_issue[port_index*NUM_PART+part_index];
       end
@@ -433,7 +454,7 @@ module gk_tracker_pool #(
 
   // Reserve tokens of a partition that a port no longer wants are taken
   // back. A shared token stays at an idle port, so the first piece of a
-  // burst loads without waiting for a token.
+  // burst loads without waiting for a token, but a short pool withdraws it.
   always @(posedge clk) begin
     if (!rst_n) begin
       rtok_reg <= {(NUM_SP * NUM_PART) {1'b0}};
@@ -441,7 +462,7 @@ module gk_tracker_pool #(
       sptr_reg <= {SP_IDX_W{1'b0}};
     end else begin
       rtok_reg <= (rtok_reg & ~rtok_used & want) | rtok_issue;
-      stok_reg <= (stok_reg & ~stok_used) | stok_issue;
+      stok_reg <= pool_short ? {NUM_SP{1'b0}} : ((stok_reg & ~stok_used) | stok_issue);
       if (|stok_issue) begin
         sptr_reg <= sptr_reg + 1'b1;
       end

@@ -36,7 +36,7 @@ module tb_gk_tracker;
   logic init_busy = 1'b1;
   always #5 clk = ~clk;
 
-  logic [NUM_PART*RES_W-1:0] cfg_reserve = '0;
+  logic [ NUM_PART*RES_W-1:0] cfg_reserve = '0;
   logic [NUM_SP*NUM_PART-1:0] sp_want = '0;
   logic [         NUM_SP-1:0] sp_load_valid;
   logic [  NUM_SP*PART_W-1:0] sp_load_part;
@@ -52,35 +52,35 @@ module tb_gk_tracker;
   logic [  NUM_SP*BEAT_W-1:0] sp_req_beat_last = '0;
   logic [         NUM_SP-1:0] sp_req_full = '0;
 
-  logic [         BANKS-1:0] lk_valid;
-  logic [         BANKS-1:0] lk_ready = '0;
-  logic [ BANKS*ENTRY_W-1:0] lk_entry;
-  logic [BANKS*`GK_OP_W-1:0] lk_op;
-  logic [         BANKS-1:0] lk_head;
-  logic [BANKS*SSADDR_W-1:0] lk_ssaddr;
-  logic [  BANKS*PART_W-1:0] lk_part;
-  logic [       BANKS*2-1:0] lk_port;
-  logic [   BANKS*TAG_W-1:0] lk_tag;
-  logic [  BANKS*BEAT_W-1:0] lk_beat_first;
-  logic [  BANKS*BEAT_W-1:0] lk_beat_last;
-  logic [         BANKS-1:0] lk_full;
+  logic [          BANKS-1:0] lk_valid;
+  logic [          BANKS-1:0] lk_ready = '0;
+  logic [  BANKS*ENTRY_W-1:0] lk_entry;
+  logic [ BANKS*`GK_OP_W-1:0] lk_op;
+  logic [          BANKS-1:0] lk_head;
+  logic [ BANKS*SSADDR_W-1:0] lk_ssaddr;
+  logic [   BANKS*PART_W-1:0] lk_part;
+  logic [        BANKS*2-1:0] lk_port;
+  logic [    BANKS*TAG_W-1:0] lk_tag;
+  logic [   BANKS*BEAT_W-1:0] lk_beat_first;
+  logic [   BANKS*BEAT_W-1:0] lk_beat_last;
+  logic [          BANKS-1:0] lk_full;
 
-  logic [         BANKS-1:0] srch_valid = '0;
-  logic [ BANKS*ENTRY_W-1:0] srch_entry = '0;
-  logic [BANKS*SECTOR_W-1:0] srch_sector = '0;
-  logic [         BANKS-1:0] srch_chain;
+  logic [          BANKS-1:0] srch_valid = '0;
+  logic [  BANKS*ENTRY_W-1:0] srch_entry = '0;
+  logic [ BANKS*SECTOR_W-1:0] srch_sector = '0;
+  logic [          BANKS-1:0] srch_chain;
 
-  logic [        BANKS-1:0] dec_valid = '0;
-  logic [BANKS*ENTRY_W-1:0] dec_entry = '0;
-  logic [  BANKS*DEC_W-1:0] dec_kind = '0;
-  logic [  BANKS*RPL_W-1:0] dec_reason = '0;
-  logic [BANKS*SSADDR_W-1:0] dec_ssaddr = '0;
+  logic [          BANKS-1:0] dec_valid = '0;
+  logic [  BANKS*ENTRY_W-1:0] dec_entry = '0;
+  logic [    BANKS*DEC_W-1:0] dec_kind = '0;
+  logic [    BANKS*RPL_W-1:0] dec_reason = '0;
+  logic [ BANKS*SSADDR_W-1:0] dec_ssaddr = '0;
 
-  logic               done_valid = 1'b0;
-  logic [ENTRY_W-1:0] done_entry = '0;
-  logic               rel_valid = 1'b0;
-  logic [  SET_W-1:0] rel_set = '0;
-  logic               idle;
+  logic                       done_valid = 1'b0;
+  logic [        ENTRY_W-1:0] done_entry = '0;
+  logic                       rel_valid = 1'b0;
+  logic [          SET_W-1:0] rel_set = '0;
+  logic                       idle;
 
   gk_tracker #(
       .NUM_SP  (NUM_SP),
@@ -190,6 +190,7 @@ module tb_gk_tracker;
     bit                  in_lookup;
     bit                  retired;
     int                  accept_cycle;
+    int                  load_cycle;
     int                  ready_cycle;
     bit                  replay_fifo;
     int                  replay_cycle;
@@ -197,36 +198,39 @@ module tb_gk_tracker;
     int                  refusals[$];
   } request_t;
 
-  request_t req           [     $];
-  int       port_queue    [NUM_SP] [NUM_PART] [$];
-  int       port_current  [NUM_SP];
-  int       port_last_part[NUM_SP];
-  bit       tag_busy      [NUM_SP] [    TAGS];
-  int       by_tag        [NUM_SP] [    TAGS];
+  request_t req                  [       $];
+  int       port_queue           [  NUM_SP]                 [NUM_PART] [$];
+  int       port_current         [  NUM_SP];
+  int       port_last_part       [  NUM_SP];
+  bit       tag_busy             [  NUM_SP]                 [    TAGS];
+  int       by_tag               [  NUM_SP]                 [    TAGS];
 
   // chain of each sector, oldest first, and the T5 order of every request
-  int chain       [logic  [SECTOR_W-1:0]][$];
-  int t5_order    [logic  [SECTOR_W-1:0]][$];
-  int replay_order[BANKS]                [$];
+  int       chain                [logic      [SECTOR_W-1:0]][       $];
+  int       t5_order             [logic      [SECTOR_W-1:0]][       $];
+  int       replay_order         [   BANKS]                 [       $];
 
-  int held              [NUM_PART];
-  int entry_owner       [ ENTRIES];
-  int waiting_rel       [       $];
-  int recent_rel        [       $];
-  int outstanding = 0;
-  int cycle = 0;
-  int errors = 0;
-  int finals = 0;
-  int stat_chain = 0;
-  int stat_replay = 0;
-  int stat_woken = 0;
-  int stat_timeout = 0;
-  int stat_withdraw = 0;
-  int stat_loaded = 0;
-  int stat_refused = 0;
-  int max_wait = 0;
-  int waited            [NUM_PART];
-  int room_seen         [NUM_PART];
+  int       held                 [NUM_PART];
+  int       entry_owner          [ ENTRIES];
+  int       waiting_rel          [       $];
+  int       recent_rel           [       $];
+  int       outstanding = 0;
+  int       cycle = 0;
+  int       errors = 0;
+  int       finals = 0;
+  int       stat_chain = 0;
+  int       stat_replay = 0;
+  int       stat_woken = 0;
+  int       stat_timeout = 0;
+  int       stat_withdraw = 0;
+  int       stat_loaded = 0;
+  int       stat_refused = 0;
+  int       max_wait = 0;
+  int       waited               [  NUM_SP];
+  int       commit_cycle = -1000;
+  int       over_released = 0;
+  int       max_commit_wait = 0;
+  int       room_seen            [NUM_PART];
 
   function automatic logic [SECTOR_W-1:0] sector_of(input logic [SSADDR_W-1:0] ssaddr);
     return ssaddr[SSADDR_W-1:`GK_SUB_W];
@@ -266,6 +270,7 @@ module tb_gk_tracker;
     r.in_lookup    = 1'b0;
     r.retired      = 1'b0;
     r.accept_cycle = 0;
+    r.load_cycle   = 0;
     r.ready_cycle  = 0;
     r.replay_fifo  = 1'b0;
     r.replay_cycle = 0;
@@ -274,6 +279,12 @@ module tb_gk_tracker;
     outstanding++;
     port_queue[port][part].push_back(req.size() - 1);
     return req.size() - 1;
+  endfunction
+
+  function automatic int held_total();
+    int sum = 0;
+    for (int p = 0; p < NUM_PART; p++) sum += held[p];
+    return sum;
   endfunction
 
   function automatic int shared_free();
@@ -321,9 +332,10 @@ module tb_gk_tracker;
     for (int sp = 0; sp < NUM_SP; sp++) begin
       int id = port_current[sp];
       if (cand_id[sp] >= 0 && sp_load_valid[sp]) begin
-        id               = cand_id[sp];
-        port_current[sp] = id;
-        cand_id[sp]      = -1;
+        id                 = cand_id[sp];
+        port_current[sp]   = id;
+        req[id].load_cycle = cycle;
+        cand_id[sp]        = -1;
         stat_loaded++;
       end else if (cand_id[sp] >= 0 && !sp_port_ok[sp*NUM_PART+cand_part[sp]]) begin
         port_queue[sp][cand_part[sp]].push_front(cand_id[sp]);
@@ -338,17 +350,17 @@ module tb_gk_tracker;
             int tag = -1;
             for (int t = 0; t < TAGS && tag < 0; t++) if (!tag_busy[sp][t]) tag = t;
             if (tag >= 0) begin
-              cand_id[sp]        = port_queue[sp][p].pop_front();
-              cand_part[sp]      = p;
+              cand_id[sp]          = port_queue[sp][p].pop_front();
+              cand_part[sp]        = p;
               req[cand_id[sp]].tag = tag;
-              tag_busy[sp][tag]  = 1'b1;
-              port_last_part[sp] = p;
+              tag_busy[sp][tag]    = 1'b1;
+              port_last_part[sp]   = p;
             end
           end
         end
       end
       for (int p = 0; p < NUM_PART; p++)
-        want_v[sp*NUM_PART+p] = !init_busy &&
+      want_v[sp*NUM_PART+p] = !init_busy &&
                                 (port_queue[sp][p].size() != 0 || (cand_id[sp] >= 0 && cand_part[sp] == p));
       if (id >= 0) begin
         valid_v[sp]                     = 1'b1;
@@ -468,9 +480,9 @@ module tb_gk_tracker;
     history[bank][0].sector = sector_of(pipe[bank][6].ssaddr);
     history[bank][0].kind   = pipe[bank][6].kind;
 
-    pipe[bank][6] = t5;
+    pipe[bank][6]           = t5;
     // T4 takes the registered search answer on its way to T5
-    pipe[bank][5] = pipe[bank][4];
+    pipe[bank][5]           = pipe[bank][4];
     if (pipe[bank][5].valid) pipe[bank][5].chain_seen = srch_chain[bank];
     pipe[bank][4]       = pipe[bank][3];
     pipe[bank][3]       = pipe[bank][2];
@@ -510,10 +522,10 @@ module tb_gk_tracker;
         srch_sector_v[bank*SECTOR_W+:SECTOR_W] = sector_of(pipe[bank][3].ssaddr);
       end
       if (pipe[bank][6].valid) begin
-        dec_valid_v[bank]                  = 1'b1;
-        dec_entry_v[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(pipe[bank][6].entry);
-        dec_kind_v[bank*DEC_W+:DEC_W]      = DEC_W'(pipe[bank][6].kind);
-        dec_reason_v[bank*RPL_W+:RPL_W]    = RPL_W'(pipe[bank][6].reason);
+        dec_valid_v[bank]                     = 1'b1;
+        dec_entry_v[bank*ENTRY_W+:ENTRY_W]    = ENTRY_W'(pipe[bank][6].entry);
+        dec_kind_v[bank*DEC_W+:DEC_W]         = DEC_W'(pipe[bank][6].kind);
+        dec_reason_v[bank*RPL_W+:RPL_W]       = RPL_W'(pipe[bank][6].reason);
         dec_ssaddr_v[bank*SSADDR_W+:SSADDR_W] = pipe[bank][6].ssaddr;
       end
       ready_v[bank] = !init_busy && chance(lk_ready_pct);
@@ -573,7 +585,8 @@ module tb_gk_tracker;
           req[id].accepted        = 1'b1;
           req[id].accept_cycle    = cycle;
           by_tag[sp][req[id].tag] = id;
-          new_count[req[id].part]++;
+          if (req[id].load_cycle > commit_cycle + 1) new_count[req[id].part]++;
+          else held[req[id].part]++;
           port_current[sp] = -1;
         end
       end
@@ -598,22 +611,15 @@ module tb_gk_tracker;
     for (int p = 0; p < NUM_PART; p++) held[p] += new_count[p];
   endtask
 
+  // Every presented piece is taken within BOUND cycles in which every bank
+  // takes a lookup, whatever the reserves
   task automatic observe_bound();
-    for (int p = 0; p < NUM_PART; p++) begin
-      bit presented = 1'b0;
-      bit granted = 1'b0;
-      for (int sp = 0; sp < NUM_SP; sp++) begin
-        int id = port_current[sp];
-        if (sp_req_valid[sp] && id >= 0 && req[id].part == p) begin
-          presented = 1'b1;
-          if (sp_req_ready[sp]) granted = 1'b1;
-        end
-      end
-      if (!presented || granted || held[p] >= reserve_of(p)) waited[p] = 0;
-      else if (&lk_ready) waited[p]++;
-      if (waited[p] > max_wait) max_wait = waited[p];
-      if (waited[p] > BOUND)
-        fail($sformatf("partition %0d waited %0d cycles below its reserve", p, waited[p]));
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      if (!sp_req_valid[sp] || sp_req_ready[sp] || port_current[sp] < 0) waited[sp] = 0;
+      else if (&lk_ready) waited[sp]++;
+      if (waited[sp] > max_wait) max_wait = waited[sp];
+      if (waited[sp] > BOUND)
+        fail($sformatf("port %0d presented a piece for %0d cycles", sp, waited[sp]));
     end
   endtask
 
@@ -681,6 +687,7 @@ module tb_gk_tracker;
   endtask
 
   task automatic release_request(input int id);
+    if (held[req[id].part] > reserve_of(req[id].part)) over_released++;
     held[req[id].part]--;
     tag_busy[req[id].port][req[id].tag] = 1'b0;
     by_tag[req[id].port][req[id].tag]   = -1;
@@ -859,10 +866,10 @@ module tb_gk_tracker;
       end
     end
     for (int p = 0; p < NUM_PART; p++) begin
-      held[p]   = 0;
-      waited[p] = 0;
+      held[p]      = 0;
       room_seen[p] = 0;
     end
+    for (int sp = 0; sp < NUM_SP; sp++) waited[sp] = 0;
   endtask
 
   task automatic do_reset(input int init_cycles);
@@ -913,6 +920,8 @@ module tb_gk_tracker;
     for (int p = 0; p < NUM_PART; p++) begin
       cfg_reserve[p*RES_W+:RES_W] = RES_W'((p == 0) ? first : others);
     end
+    commit_cycle  = cycle;
+    over_released = 0;
   endfunction
 
   function automatic void set_knobs(input int ready, input int refuse, input int inflight);
@@ -1035,6 +1044,60 @@ module tb_gk_tracker;
     set_reserves(0, 0);
   endtask
 
+  // Every entry held by partitions 1 and up on the other ports, then a
+  // commit raises partition 0's reserve while its pieces wait on port 0.
+  // Its first piece after the commit must be allocated within BOUND + 6
+  // cycles of the later of the commit and the release of as many entries
+  // above their reserves as the raise, because the shortfall is at most
+  // the raise and falls by one at each such release.
+  task automatic test_commit();
+    int raise = (NUM_SP < 4) ? NUM_SP : 4;
+    int start;
+    int from;
+    int first_accept;
+    $display("test commit");
+    set_knobs(100, 0, 0);
+    done_delay_max = 150;
+    set_reserves(0, 0);
+    for (int n = 0; n < 6 * ENTRIES; n++) begin
+      void'(add_request(1 + n % (NUM_SP - 1), 1 + n % (NUM_PART - 1), 1'b1,
+                        address(8 + n, int'(below(16))), 1'b0));
+    end
+    start = cycle;
+    // The idle port 0 keeps its shared token, so one entry stays unheld
+    while (held_total() < ENTRIES - 1 && cycle - start < 20 * ENTRIES) @(negedge clk);
+    if (held_total() < ENTRIES - 1) fail($sformatf("flood took %0d entries", held_total()));
+    for (int n = 0; n < 8; n++) void'(add_request(0, 0, 1'b1, address(4 + 8 * n, n), 1'b0));
+    repeat (20) @(negedge clk);
+    set_reserves(raise, 0);
+    first_accept = -1;
+    from = -1;
+    start = cycle;
+    while (first_accept < 0 && cycle - start < 100000) begin
+      @(negedge clk);
+      if (from < 0 && over_released >= raise) from = cycle;
+      for (int i = req.size() - 8; i < req.size(); i++) begin
+        if (req[i].accepted && req[i].accept_cycle > commit_cycle && first_accept < 0) begin
+          first_accept = req[i].accept_cycle;
+        end
+      end
+    end
+    if (first_accept < 0) fail("partition 0 got no entry after the commit");
+    else begin
+      if (from < 0 || from > first_accept) from = first_accept;
+      if (first_accept - from > max_commit_wait) max_commit_wait = first_accept - from;
+      if (first_accept - from > BOUND + 6) begin
+        fail($sformatf(
+             "partition 0 allocated %0d cycles after the shortfall could end", first_accept - from
+             ));
+      end
+      $display("  commit at %0d, %0d releases above reserve needed, allocated at %0d",
+               commit_cycle, raise, first_accept);
+    end
+    wait_drained(200000);
+    set_reserves(0, 0);
+  endtask
+
   // Random contention on a few sectors
   task automatic test_random(input int count, input int sectors);
     $display("test random %0d requests over %0d sectors", count, sectors);
@@ -1115,6 +1178,7 @@ module tb_gk_tracker;
     if (test == "all" || test == "inflight") test_inflight();
     if (test == "all" || test == "reserve") test_reserve();
     if (test == "all" || test == "bound") test_bound();
+    if (test == "all" || test == "commit") test_commit();
     if (test == "all" || test == "random") test_random(3000, 6);
     if (test == "all" || test == "random") test_random(3000, 64);
     if (test == "all" || test == "reset") test_reset();
@@ -1123,8 +1187,8 @@ module tb_gk_tracker;
         "  chain %0d, replay %0d, woken %0d, inflight timeouts %0d, withdrawn %0d, waiting cycles %0d",
         stat_chain, stat_replay, stat_woken, stat_timeout, stat_withdraw, stat_refused);
     $display(
-        "tracker %0d ports %0d entries seed %0d: %0d requests acted, longest reserved wait %0d (bound %0d), %0d errors",
-        NUM_SP, ENTRIES, seed, finals, max_wait, BOUND, errors);
+        "tracker %0d ports %0d entries seed %0d: %0d requests acted, longest presented wait %0d (bound %0d), wait after commit %0d (bound %0d), %0d errors",
+        NUM_SP, ENTRIES, seed, finals, max_wait, BOUND, max_commit_wait, BOUND + 6, errors);
     if (errors != 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
