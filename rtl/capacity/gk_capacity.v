@@ -56,40 +56,44 @@ module gk_capacity #(
   // ==========================================================================
   // Approval rule
   // ==========================================================================
-  // Banks are taken in rotating order. A request is granted when
-  //   - its victim belongs to the requester, or the requester stays at or
-  //     below its maximum after this grant, and
-  //   - it has no valid victim, or the victim belongs to the requester, or
-  //     the victim's partition stays at or above its minimum.
-  // Every request and grant comes from a register. A grant is charged a
-  // cycle later, when the bank reports that it used it, so a grant given
-  // earlier in the same cycle is counted against a later request only in
-  // the direction that narrows its margin. The chain needs the margins only
-  // up to BANKS and compares no counter-wide number.
+  // Banks are taken in rotating order. A request that takes no sector from
+  // another partition (its victim is its own) is always granted. Otherwise
+  // it is granted when the requester's room below its maximum exceeds the
+  // number of earlier banks in the order that ask to gain for the same
+  // requester, and its victim's room above its minimum exceeds the number
+  // of earlier banks that ask to take from the same partition. Requests are
+  // counted whether or not they are granted, so no grant depends on another
+  // grant of its cycle. The rooms are registered and already count every
+  // grant of the last cycle as used, because those are charged only now.
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam NET_W = BANK_W + 1;
+  localparam COUNT_W = BANK_W + 1;
   localparam DELTA_W = BANK_W + 3;
-  localparam MARGIN_W = BANK_W + 4;
+  localparam MARGIN_W = BANK_W + 5;
   localparam SUM_W = MARGIN_W + 1;
-  localparam [BANK_W:0] BANK_COUNT = BANKS;
   localparam [BANK_W:0] LAST_BANK_WIDE = BANKS - 1;
   localparam [BANK_W-1:0] LAST_BANK = LAST_BANK_WIDE[BANK_W-1:0];
-  localparam [OCC_W+1:0] HELD_CAP = 5 * BANKS;
-  localparam [SUM_W-1:0] CHAIN_CAP = BANKS;
+  localparam [OCC_W+1:0] HELD_CAP = 6 * BANKS;
+  localparam [OCC_W+1:0] HELD_FLOOR = ~HELD_CAP + 1'b1;
   localparam [SUM_W-1:0] ROOM_CAP = (1 << (ROOM_W - 1)) - 1;
+  localparam [SUM_W-1:0] ROOM_FLOOR = ~ROOM_CAP + 1'b1;
 
   // ==========================================================================
   // Registered state
   // ==========================================================================
-  // The margins are registered one cycle early, clipped to 5 * BANKS, and
-  // corrected by the change of the last cycle and of this one, at most
-  // 4 * BANKS between them. Changes reach the wide counters a cycle later.
+  // The held margins are registered from the occupancy one cycle early and
+  // clipped to 6 * BANKS. The change of the last cycle, this cycle's charges
+  // and drops and this cycle's grants correct them by at most 5 * BANKS.
+  // Each grant room is kept as a thermometer, bit k set when the room
+  // exceeds k.
   reg [NUM_PART*OCC_W-1:0] occupancy_reg;
   reg [NUM_PART*DELTA_W-1:0] delta_reg;
   reg [NUM_PART*MARGIN_W-1:0] above_min_reg;
   reg [NUM_PART*MARGIN_W-1:0] below_max_reg;
+  reg [NUM_PART*BANKS-1:0] gain_room_reg;
+  reg [NUM_PART*BANKS-1:0] loss_room_reg;
   reg [NUM_PART*ROOM_W-1:0] room_min_reg;
   reg [NUM_PART*ROOM_W-1:0] room_max_reg;
+  reg [BANKS*BANKS-1:0] before_reg;
   reg [BANK_W-1:0] start_reg;
 
   // ==========================================================================
@@ -100,6 +104,7 @@ module gk_capacity #(
 
   integer p;
   integer b;
+  integer c;
   always @(*) begin
     for (p = 0; p < NUM_PART; p = p + 1) begin
       change = {DELTA_W{1'b0}};
@@ -120,6 +125,67 @@ module gk_capacity #(
   end
 
   // ==========================================================================
+  // Parallel approval
+  // ==========================================================================
+  // before_reg[c*BANKS+b] is set when bank c comes ahead of bank b in this
+  // cycle's order
+  reg [BANKS-1:0] gains;
+  reg [BANKS-1:0] takes;
+  reg [BANKS-1:0] grant_all;
+  reg [BANK_W-1:0] gain_ahead;
+  reg [BANK_W-1:0] take_ahead;
+  reg [BANKS-1:0] gain_room;
+  reg [BANKS-1:0] loss_room;
+  reg [`GK_PART_W-1:0] requester;
+  reg [`GK_PART_W-1:0] victim;
+  reg max_ok;
+  reg min_ok;
+
+  always @(*) begin
+    for (b = 0; b < BANKS; b = b + 1) begin
+      gains[b] = req_valid[b] &&
+          !(req_victim_valid[b] &&
+            (req_victim_part[b*`GK_PART_W+:`GK_PART_W] == req_part[b*`GK_PART_W+:`GK_PART_W]));
+      takes[b] = gains[b] && req_victim_valid[b];
+    end
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      requester  = req_part[b*`GK_PART_W+:`GK_PART_W];
+      victim     = req_victim_part[b*`GK_PART_W+:`GK_PART_W];
+
+      gain_ahead = {BANK_W{1'b0}};
+      take_ahead = {BANK_W{1'b0}};
+      for (c = 0; c < BANKS; c = c + 1) begin
+        if (before_reg[c*BANKS+b] && gains[c] &&
+            (req_part[c*`GK_PART_W+:`GK_PART_W] == requester)) begin
+          gain_ahead = gain_ahead + 1'b1;
+        end
+        if (before_reg[c*BANKS+b] && takes[c] &&
+            (req_victim_part[c*`GK_PART_W+:`GK_PART_W] == victim)) begin
+          take_ahead = take_ahead + 1'b1;
+        end
+      end
+
+      gain_room = {BANKS{1'b0}};
+      loss_room = {BANKS{1'b0}};
+      for (p = 0; p < NUM_PART; p = p + 1) begin
+        if (requester == p[`GK_PART_W-1:0]) begin
+          gain_room = gain_room_reg[p*BANKS+:BANKS];
+        end
+        if (victim == p[`GK_PART_W-1:0]) begin
+          loss_room = loss_room_reg[p*BANKS+:BANKS];
+        end
+      end
+
+      max_ok       = !gains[b] || gain_room[gain_ahead];
+      min_ok       = !takes[b] || loss_room[take_ahead];
+      grant_all[b] = req_valid[b] && max_ok && min_ok;
+    end
+  end
+
+  assign grant = grant_all;
+
+  // ==========================================================================
   // Margins after every charge so far
   // ==========================================================================
   function [SUM_W-1:0] widen_delta;
@@ -136,27 +202,12 @@ module gk_capacity #(
     end
   endfunction
 
-  // Chain margins run from 0 to BANKS, because a margin at or below zero
-  // refuses as surely as any smaller one
-  function [NET_W-1:0] chain_margin;
-    input [SUM_W-1:0] margin;
-    begin
-      if (margin[SUM_W-1]) begin
-        chain_margin = {NET_W{1'b0}};
-      end else if (margin > CHAIN_CAP) begin
-        chain_margin = CHAIN_CAP[NET_W-1:0];
-      end else begin
-        chain_margin = margin[NET_W-1:0];
-      end
-    end
-  endfunction
-
   function [ROOM_W-1:0] room_margin;
     input [SUM_W-1:0] margin;
     begin
       if (!margin[SUM_W-1] && (margin > ROOM_CAP)) begin
         room_margin = ROOM_CAP[ROOM_W-1:0];
-      end else if (margin[SUM_W-1] && (~margin + 1'b1 > ROOM_CAP)) begin
+      end else if (margin[SUM_W-1] && (margin < ROOM_FLOOR)) begin
         room_margin = ~ROOM_CAP[ROOM_W-1:0] + 1'b1;
       end else begin
         room_margin = margin[ROOM_W-1:0];
@@ -164,11 +215,34 @@ module gk_capacity #(
     end
   endfunction
 
+  // Bit k is set when the signed margin less used exceeds k. The margin is
+  // compared with constants only, and used selects among the results.
+  function [BANKS-1:0] thermometer;
+    input [SUM_W-1:0] margin;
+    input [COUNT_W-1:0] used;
+    integer j;
+    integer k;
+    reg [2*BANKS-1:0] exceeds;
+    reg [COUNT_W-1:0] at;
+    begin
+      for (j = 0; j < 2 * BANKS; j = j + 1) begin
+        exceeds[j] = !margin[SUM_W-1] && (margin > j[SUM_W-1:0]);
+      end
+      thermometer = {BANKS{1'b0}};
+      for (k = 0; k < BANKS; k = k + 1) begin
+        at = k[COUNT_W-1:0] + used;
+        thermometer[k] = exceeds[at];
+      end
+    end
+  endfunction
+
   reg [NUM_PART*SUM_W-1:0] margin_min;
   reg [NUM_PART*SUM_W-1:0] margin_max;
-  reg [NUM_PART*NET_W-1:0] chain_min;
-  reg [NUM_PART*NET_W-1:0] chain_max;
+  reg [NUM_PART*BANKS-1:0] gain_room_next;
+  reg [NUM_PART*BANKS-1:0] loss_room_next;
   reg [SUM_W-1:0] moved;
+  reg [COUNT_W-1:0] gained;
+  reg [COUNT_W-1:0] lost;
 
   always @(*) begin
     for (p = 0; p < NUM_PART; p = p + 1) begin
@@ -176,89 +250,58 @@ module gk_capacity #(
           widen_delta(delta_next[p*DELTA_W+:DELTA_W]);
       margin_min[p*SUM_W+:SUM_W] = widen_margin(above_min_reg[p*MARGIN_W+:MARGIN_W]) + moved;
       margin_max[p*SUM_W+:SUM_W] = widen_margin(below_max_reg[p*MARGIN_W+:MARGIN_W]) - moved;
-      chain_min[p*NET_W+:NET_W] = chain_margin(margin_min[p*SUM_W+:SUM_W]);
-      chain_max[p*NET_W+:NET_W] = chain_margin(margin_max[p*SUM_W+:SUM_W]);
+
+      gained = {COUNT_W{1'b0}};
+      lost = {COUNT_W{1'b0}};
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (grant_all[b] && gains[b] && (req_part[b*`GK_PART_W+:`GK_PART_W] == p[`GK_PART_W-1:0]))
+        begin
+          gained = gained + 1'b1;
+        end
+        if (grant_all[b] && takes[b] &&
+            (req_victim_part[b*`GK_PART_W+:`GK_PART_W] == p[`GK_PART_W-1:0])) begin
+          lost = lost + 1'b1;
+        end
+      end
+      gain_room_next[p*BANKS+:BANKS] = thermometer(margin_max[p*SUM_W+:SUM_W], gained);
+      loss_room_next[p*BANKS+:BANKS] = thermometer(margin_min[p*SUM_W+:SUM_W], lost);
     end
   end
 
-  // ==========================================================================
-  // Approval chain
-  // ==========================================================================
-  reg [BANKS-1:0] grant_chain;
-  reg [NUM_PART*NET_W-1:0] gained;
-  reg [NUM_PART*NET_W-1:0] lost;
-  reg [BANK_W:0] position;
-  reg [BANK_W-1:0] bank;
-  reg [`GK_PART_W-1:0] requester;
-  reg [`GK_PART_W-1:0] victim;
-  reg own_victim;
-  reg max_ok;
-  reg min_ok;
-  reg [NET_W:0] requester_need;
-  reg [NET_W:0] victim_need;
-  reg [NET_W:0] requester_room;
-  reg [NET_W:0] victim_room;
-
-  integer k;
-  always @(*) begin
-    gained      = {NUM_PART * NET_W{1'b0}};
-    lost        = {NUM_PART * NET_W{1'b0}};
-    grant_chain = {BANKS{1'b0}};
-    for (k = 0; k < BANKS; k = k + 1) begin
-      position = {1'b0, start_reg} + k[BANK_W:0];
-      if (position >= BANK_COUNT) begin
-        position = position - BANK_COUNT;
-      end
-      bank           = position[BANK_W-1:0];
-      requester      = req_part[bank*`GK_PART_W+:`GK_PART_W];
-      victim         = req_victim_part[bank*`GK_PART_W+:`GK_PART_W];
-      own_victim     = req_victim_valid[bank] && (victim == requester);
-
-      requester_need = {(NET_W + 1) {1'b0}};
-      victim_need    = {(NET_W + 1) {1'b0}};
-      requester_room = {(NET_W + 1) {1'b0}};
-      victim_room    = {(NET_W + 1) {1'b0}};
-      for (p = 0; p < NUM_PART; p = p + 1) begin
-        if (requester == p[`GK_PART_W-1:0]) begin
-          requester_need = {1'b0, gained[p*NET_W+:NET_W]} + 1'b1;
-          requester_room = {1'b0, chain_max[p*NET_W+:NET_W]};
-        end
-        if (victim == p[`GK_PART_W-1:0]) begin
-          victim_need = {1'b0, lost[p*NET_W+:NET_W]} + 1'b1;
-          victim_room = {1'b0, chain_min[p*NET_W+:NET_W]};
-        end
-      end
-
-      max_ok = own_victim || (requester_need <= requester_room);
-      min_ok = !req_victim_valid[bank] || own_victim || (victim_need <= victim_room);
-      grant_chain[bank] = req_valid[bank] && max_ok && min_ok;
-
-      if (grant_chain[bank] && !own_victim) begin
-        for (p = 0; p < NUM_PART; p = p + 1) begin
-          if (requester == p[`GK_PART_W-1:0]) begin
-            gained[p*NET_W+:NET_W] = gained[p*NET_W+:NET_W] + 1'b1;
-          end
-          if (req_victim_valid[bank] && (victim == p[`GK_PART_W-1:0])) begin
-            lost[p*NET_W+:NET_W] = lost[p*NET_W+:NET_W] + 1'b1;
-          end
+  // Order of the next cycle. The ranks wrap at BANKS, which is a power of two.
+  function [BANKS*BANKS-1:0] order;
+    input [BANK_W-1:0] first;
+    integer i;
+    integer j;
+    reg [BANK_W-1:0] rank_i;
+    reg [BANK_W-1:0] rank_j;
+    begin
+      order = {BANKS * BANKS{1'b0}};
+      for (i = 0; i < BANKS; i = i + 1) begin
+        for (j = 0; j < BANKS; j = j + 1) begin
+          rank_i = i[BANK_W-1:0] - first;
+          rank_j = j[BANK_W-1:0] - first;
+          order[j*BANKS+i] = rank_j < rank_i;
         end
       end
     end
-  end
+  endfunction
 
-  assign grant = grant_chain;
+  localparam [BANKS*BANKS-1:0] FIRST_ORDER = order({BANK_W{1'b0}});
+
+  wire [BANK_W-1:0] start_next = (start_reg == LAST_BANK) ? {BANK_W{1'b0}} : start_reg + 1'b1;
+  wire [BANKS*BANKS-1:0] before_next = order(start_next);
 
   // ==========================================================================
   // Counters and next margins
   // ==========================================================================
-  // occupancy_now includes every charge and drop before this cycle. It
-  // saturates rather than wraps if an error drop meets an empty count.
+  // occupancy_now includes every charge and drop before this cycle
   function [MARGIN_W-1:0] held_margin;
     input [OCC_W+1:0] difference;
     begin
       if (!difference[OCC_W+1] && (difference > HELD_CAP)) begin
         held_margin = HELD_CAP[MARGIN_W-1:0];
-      end else if (difference[OCC_W+1] && (~difference + 1'b1 > HELD_CAP)) begin
+      end else if (difference[OCC_W+1] && (difference < HELD_FLOOR)) begin
         held_margin = ~HELD_CAP[MARGIN_W-1:0] + 1'b1;
       end else begin
         held_margin = difference[MARGIN_W-1:0];
@@ -267,19 +310,11 @@ module gk_capacity #(
   endfunction
 
   reg [NUM_PART*OCC_W-1:0] occupancy_now;
-  reg [OCC_W+1:0] sum;
 
   always @(*) begin
     for (p = 0; p < NUM_PART; p = p + 1) begin
-      sum = {2'b00, occupancy_reg[p*OCC_W+:OCC_W]} +
-          {{(OCC_W + 2 - DELTA_W) {delta_reg[p*DELTA_W+DELTA_W-1]}}, delta_reg[p*DELTA_W+:DELTA_W]};
-      if (sum[OCC_W+1]) begin
-        occupancy_now[p*OCC_W+:OCC_W] = {OCC_W{1'b0}};
-      end else if (sum[OCC_W]) begin
-        occupancy_now[p*OCC_W+:OCC_W] = {OCC_W{1'b1}};
-      end else begin
-        occupancy_now[p*OCC_W+:OCC_W] = sum[OCC_W-1:0];
-      end
+      occupancy_now[p*OCC_W+:OCC_W] = occupancy_reg[p*OCC_W+:OCC_W] +
+          {{(OCC_W - DELTA_W) {delta_reg[p*DELTA_W+DELTA_W-1]}}, delta_reg[p*DELTA_W+:DELTA_W]};
     end
   end
 
@@ -289,8 +324,11 @@ module gk_capacity #(
       delta_reg     <= {NUM_PART * DELTA_W{1'b0}};
       above_min_reg <= {NUM_PART * MARGIN_W{1'b0}};
       below_max_reg <= {NUM_PART * MARGIN_W{1'b0}};
+      gain_room_reg <= {NUM_PART * BANKS{1'b0}};
+      loss_room_reg <= {NUM_PART * BANKS{1'b0}};
       room_min_reg  <= {NUM_PART * ROOM_W{1'b0}};
       room_max_reg  <= {NUM_PART * ROOM_W{1'b0}};
+      before_reg    <= FIRST_ORDER;
       start_reg     <= {BANK_W{1'b0}};
     end else begin
       occupancy_reg <= occupancy_now;
@@ -305,7 +343,10 @@ module gk_capacity #(
         room_min_reg[p*ROOM_W+:ROOM_W] <= room_margin(margin_min[p*SUM_W+:SUM_W]);
         room_max_reg[p*ROOM_W+:ROOM_W] <= room_margin(margin_max[p*SUM_W+:SUM_W]);
       end
-      start_reg <= (start_reg == LAST_BANK) ? {BANK_W{1'b0}} : start_reg + 1'b1;
+      gain_room_reg <= gain_room_next;
+      loss_room_reg <= loss_room_next;
+      before_reg    <= before_next;
+      start_reg     <= start_next;
     end
   end
 

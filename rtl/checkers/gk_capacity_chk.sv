@@ -17,9 +17,16 @@ module gk_capacity_chk #(
     input logic [ NUM_PART*ROOM_W-1:0] room_min,
     input logic [ NUM_PART*ROOM_W-1:0] room_max,
     input logic [           BANKS-1:0] req_valid,
+    input logic [BANKS*`GK_PART_W-1:0] req_part,
+    input logic [           BANKS-1:0] req_victim_valid,
+    input logic [BANKS*`GK_PART_W-1:0] req_victim_part,
     input logic [           BANKS-1:0] grant,
     input logic [           BANKS-1:0] charge_valid,
+    input logic [BANKS*`GK_PART_W-1:0] charge_part,
+    input logic [           BANKS-1:0] charge_victim_valid,
+    input logic [BANKS*`GK_PART_W-1:0] charge_victim_part,
     input logic [           BANKS-1:0] drop_valid,
+    input logic [BANKS*`GK_PART_W-1:0] drop_part,
     input logic [  NUM_PART*OCC_W-1:0] occupancy,
     input logic [NUM_PART*DELTA_W-1:0] delta_next
 );
@@ -38,6 +45,14 @@ module gk_capacity_chk #(
   a_grant_requested :
   assert property ((grant & ~req_valid) == '0);
 
+  // A request that replaces its own partition's way changes no count
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_grant_own :
+    assert property (req_valid[b] && req_victim_valid[b] &&
+                     (req_victim_part[b*`GK_PART_W+:`GK_PART_W] ==
+                      req_part[b*`GK_PART_W+:`GK_PART_W]) |-> grant[b]);
+  end
+
   // Without charges or drops nothing moves
   a_occupancy_still :
   assert property ((charge_valid == '0) && (drop_valid == '0) |-> delta_next == '0);
@@ -49,7 +64,37 @@ module gk_capacity_chk #(
     return int'((value > cap) ? cap : (value < -cap) ? -cap : value);
   endfunction
 
+  // Shadow counts kept from the charge and drop events alone
+  function automatic longint change_of(int part);
+    longint change = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (charge_valid[b] && int'(charge_part[b*`GK_PART_W+:`GK_PART_W]) == part) change++;
+      if (charge_valid[b] && charge_victim_valid[b] &&
+          int'(charge_victim_part[b*`GK_PART_W+:`GK_PART_W]) == part)
+        change--;
+      if (drop_valid[b] && int'(drop_part[b*`GK_PART_W+:`GK_PART_W]) == part) change--;
+    end
+    return change;
+  endfunction
+
+  localparam longint OCC_LIMIT = (longint'(1) << OCC_W) - 1;
+
   for (genvar p = 0; p < NUM_PART; p++) begin : g_part
+    longint shadow;
+    always_ff @(posedge clk) begin
+      if (!rst_n) shadow <= 0;
+      else shadow <= shadow + change_of(p);
+    end
+
+    a_occupancy_shadow :
+    assert property (longint'(occupancy[p*OCC_W+:OCC_W]) == shadow);
+
+    // A count never goes below zero or past the counter
+    a_occupancy_floor :
+    assert property (shadow + change_of(p) >= 0);
+    a_occupancy_ceiling :
+    assert property (shadow + change_of(p) <= OCC_LIMIT);
+
     longint after_reg;
     always_ff @(posedge clk)
       after_reg <= longint'(occupancy[p*OCC_W+:OCC_W]) +
@@ -82,16 +127,23 @@ bind gk_capacity gk_capacity_chk #(
     .DELTA_W (DELTA_W),
     .ROOM_W  (ROOM_W)
 ) u_capacity_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .cfg_min     (cfg_min),
-    .cfg_max     (cfg_max),
-    .room_min    (room_min),
-    .room_max    (room_max),
-    .req_valid   (req_valid),
-    .grant       (grant),
-    .charge_valid(charge_valid),
-    .drop_valid  (drop_valid),
-    .occupancy   (occupancy),
-    .delta_next  (delta_next)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cfg_min            (cfg_min),
+    .cfg_max            (cfg_max),
+    .room_min           (room_min),
+    .room_max           (room_max),
+    .req_valid          (req_valid),
+    .req_part           (req_part),
+    .req_victim_valid   (req_victim_valid),
+    .req_victim_part    (req_victim_part),
+    .grant              (grant),
+    .charge_valid       (charge_valid),
+    .charge_part        (charge_part),
+    .charge_victim_valid(charge_victim_valid),
+    .charge_victim_part (charge_victim_part),
+    .drop_valid         (drop_valid),
+    .drop_part          (drop_part),
+    .occupancy          (occupancy),
+    .delta_next         (delta_next)
 );

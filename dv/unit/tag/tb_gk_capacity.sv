@@ -69,8 +69,10 @@ module tb_gk_capacity;
 
   // ==========================================================================
   // Model: full-width counters, banks in rotating order from bank 0 after
-  // reset. A grant counts against later requests of its cycle only in the
-  // direction that narrows their margins, because it may go unused.
+  // reset. A request is checked against the occupancy after every earlier
+  // cycle's charges and drops, less the last cycle's grants where they
+  // narrow its room, and against the requests ahead of it in this cycle's
+  // order, granted or not.
   // ==========================================================================
   int m_occ[NUM_PART];
   int m_min[NUM_PART];
@@ -80,6 +82,9 @@ module tb_gk_capacity;
   int m_min_prev2[NUM_PART];
   int m_max_prev2[NUM_PART];
   int m_after_prev[NUM_PART];
+  int m_gained_prev[NUM_PART];
+  int m_lost_prev[NUM_PART];
+  int m_drops_prev[NUM_PART];
   int quiet_cycles = 0;
   int start = 0;
   int first_cycle = 0;
@@ -128,9 +133,11 @@ module tb_gk_capacity;
                          m_max[p]));
       end
 
-      // This cycle's charges and drops
+      // This cycle's charges and drops. A drop is not counted by the
+      // approvals of its own cycle, so the minimum check adds back the last
+      // cycle's drops.
       after = m_occ;
-      charged = m_occ;
+      foreach (charged[p]) charged[p] = m_occ[p] + m_drops_prev[p];
       for (int b = 0; b < BANKS; b++) begin
         if (charge_valid[b]) begin
           after[int'(charge_part[b*4+:4])]++;
@@ -144,20 +151,20 @@ module tb_gk_capacity;
       end
 
       // No charge takes a partition below its minimum or another above its
-      // maximum, counted over charges alone with quotas held for three cycles
-      if (quiet_cycles >= 3)
+      // maximum, counted over charges alone with quotas held for four cycles
+      if (quiet_cycles >= 4)
         for (int b = 0; b < BANKS; b++)
           if (charge_valid[b] && !(charge_victim_valid[b] &&
                                    charge_victim_part[b*4+:4] == charge_part[b*4+:4])) begin
             automatic int r = int'(charge_part[b*4+:4]);
             automatic int v = int'(charge_victim_part[b*4+:4]);
             max_checks++;
-            if (charged[r] > m_max[r] && charged[r] > m_occ[r])
+            if (charged[r] > m_max[r] && charged[r] > m_occ[r] + m_drops_prev[r])
               fail($sformatf("partition %0d charged to %0d above its maximum %0d", r, charged[r],
                              m_max[r]));
             if (charge_victim_valid[b]) begin
               min_checks++;
-              if (charged[v] < m_min[v] && charged[v] < m_occ[v])
+              if (charged[v] < m_min[v] && charged[v] < m_occ[v] + m_drops_prev[v])
                 fail($sformatf("partition %0d charged to %0d below its minimum %0d", v,
                                charged[v], m_min[v]));
             end
@@ -173,15 +180,28 @@ module tb_gk_capacity;
         automatic int vic = int'(req_victim_part[b*4+:4]);
         automatic logic own = req_victim_valid[b] && vic == req;
         automatic logic ok = req_valid[b] &&
-            (own || gained[req] + 1 <= m_max_prev[req] - after[req]) &&
-            (!req_victim_valid[b] || own || lost[vic] + 1 <= after[vic] - m_min_prev[vic]);
-        if (ok) begin
-          expect_grant[b] = 1'b1;
-          if (!own) begin
-            gained[req]++;
-            if (req_victim_valid[b]) lost[vic]++;
-          end
+            (own || gained[req] + 1 <= m_max_prev2[req] - m_occ[req] - m_gained_prev[req]) &&
+            (!req_victim_valid[b] || own ||
+             lost[vic] + 1 <= m_occ[vic] - m_lost_prev[vic] - m_min_prev2[vic]);
+        expect_grant[b] = ok;
+        if (req_valid[b] && !own) begin
+          gained[req]++;
+          if (req_victim_valid[b]) lost[vic]++;
         end
+      end
+      foreach (m_gained_prev[p]) begin
+        m_gained_prev[p] = 0;
+        m_lost_prev[p]   = 0;
+        m_drops_prev[p]  = 0;
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        automatic int req = int'(req_part[b*4+:4]);
+        automatic int vic = int'(req_victim_part[b*4+:4]);
+        if (expect_grant[b] && !(req_victim_valid[b] && vic == req)) begin
+          m_gained_prev[req]++;
+          if (req_victim_valid[b]) m_lost_prev[vic]++;
+        end
+        if (drop_valid[b]) m_drops_prev[int'(drop_part[b*4+:4])]++;
       end
       if (grant != expect_grant) begin
         fail($sformatf("grant %b, expected %b, start %0d", grant, expect_grant, start));
@@ -227,10 +247,15 @@ module tb_gk_capacity;
     for (int p = 0; p < NUM_PART; p++) begin
       m_occ[p] = 0;
       m_after_prev[p] = 0;
+      m_gained_prev[p] = 0;
+      m_lost_prev[p] = 0;
+      m_drops_prev[p] = 0;
     end
     random_quotas();
     m_min_prev = m_min;
     m_max_prev = m_max;
+    m_min_prev2 = m_min;
+    m_max_prev2 = m_max;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     first_cycle = cyc + 1;
