@@ -33,9 +33,7 @@ module gk_tag_bank_chk #(
     input logic                    spend_fe,
 
     input logic              install,
-    input logic              victim_found,
-    input logic [ WAY_W-1:0] victim_way,
-    input logic [  WAYS-1:0] victim_busy,
+    input logic              victim_busy,
     input logic              t5_valid,
     input logic              t5_internal,
     input logic [DROW_W-1:0] t5_row,
@@ -101,8 +99,9 @@ module gk_tag_bank_chk #(
   // ==========================================================================
   // Victims and forwarding
   // ==========================================================================
+  // An install never takes a busy way or one chosen from a stale view
   a_victim_not_busy :
-  assert property (victim_found |-> !victim_busy[victim_way]);
+  assert property (install |-> !victim_busy);
 
   // The row written at T6 is the forwarded row with at most the action way
   // changed, and the set poison flag changed only by a poison clear
@@ -160,9 +159,7 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .spend_nr     (u_resolve.decide_stream),
     .spend_fe     (u_resolve.decide_dispatch),
     .install      (u_resolve.decide_cap_want && u_resolve.cap_use),
-    .victim_found (u_compare.t4_victim_found),
-    .victim_way   (u_compare.t4_victim_way),
-    .victim_busy  (u_compare.t4_busy),
+    .victim_busy  (u_resolve.t5_victim_busy_reg || u_resolve.t5_view_stale_reg),
     .t5_valid     (t5_valid_reg),
     .t5_internal  (t5_info_reg[I_INTERNAL]),
     .t5_row       (u_resolve.t5_set_row),

@@ -27,8 +27,8 @@ localparam ROW_W = SET_W - `GK_BANK_W;
 localparam ID_W = TAG_W + `GK_PART_W;
 localparam ST_W = 2 * `GK_SUBS + 1;
 localparam WAY_BITS = ID_W + ST_W;
-localparam ID_CHK = check_bits(ID_W);
-localparam ST_CHK = check_bits(ST_W);
+localparam ID_CHK = check_bits(ID_W + 1);
+localparam ST_CHK = check_bits(ST_W + `GK_PART_W);
 localparam ERR_W = 15 * WAYS + 2;
 localparam PLRU_W = WAYS - 1;
 

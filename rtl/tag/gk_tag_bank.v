@@ -148,6 +148,7 @@ module gk_tag_bank #(
     input  wire                      hint_displace_valid,
     input  wire [  `GK_SECTOR_W-1:0] hint_displace_sector,
     input  wire [    `GK_PART_W-1:0] hint_displace_part,
+    output wire                      hint_displace_ready,
     output wire [      `GK_NT_W-1:0] nt_maint_slot,
     output wire                      nt_maint_visit,
     input  wire                      nt_maint_valid,
@@ -245,6 +246,9 @@ module gk_tag_bank #(
   wire [WAY_W-1:0] t5_hit_way_reg;
   wire t5_victim_found_reg;
   wire [WAY_W-1:0] t5_victim_way_reg;
+  wire t5_victim_busy_reg;
+  wire t5_victim_record_reg;
+  wire t5_view_stale_reg;
   wire [WAYS-1:0] t5_busy_sub_reg;
   wire t5_chain_reg;
   wire [2:0] t5_same_row_reg;
@@ -388,6 +392,7 @@ module gk_tag_bank #(
       .displace_valid(hint_displace_valid && (hint_displace_sector[`GK_BANK_W-1:0] == BANK_ID)),
       .displace_sector(hint_displace_sector[`GK_SECTOR_W-1:2]),
       .displace_part(hint_displace_part),
+      .displace_ready(hint_displace_ready),
       .t3_valid_reg(t3_valid_reg),
       .t3_info_reg(t3_info_reg),
       .t3_row_reg(t3_row_reg),
@@ -467,6 +472,9 @@ module gk_tag_bank #(
       .t5_hit_way_reg         (t5_hit_way_reg),
       .t5_victim_found_reg    (t5_victim_found_reg),
       .t5_victim_way_reg      (t5_victim_way_reg),
+      .t5_victim_busy_reg     (t5_victim_busy_reg),
+      .t5_victim_record_reg   (t5_victim_record_reg),
+      .t5_view_stale_reg      (t5_view_stale_reg),
       .t5_busy_sub_reg        (t5_busy_sub_reg),
       .t5_chain_reg           (t5_chain_reg),
       .t5_same_row_reg        (t5_same_row_reg),
@@ -565,6 +573,9 @@ module gk_tag_bank #(
       .t5_hit_way_reg         (t5_hit_way_reg),
       .t5_victim_found_reg    (t5_victim_found_reg),
       .t5_victim_way_reg      (t5_victim_way_reg),
+      .t5_victim_busy_reg     (t5_victim_busy_reg),
+      .t5_victim_record_reg   (t5_victim_record_reg),
+      .t5_view_stale_reg      (t5_view_stale_reg),
       .t5_busy_sub_reg        (t5_busy_sub_reg),
       .t5_chain_reg           (t5_chain_reg),
       .t5_same_row_reg        (t5_same_row_reg),

@@ -76,6 +76,9 @@ module gk_tag_compare #(
     output reg  [       WAY_W-1:0] t5_hit_way_reg,
     output reg                     t5_victim_found_reg,
     output reg  [       WAY_W-1:0] t5_victim_way_reg,
+    output reg                     t5_victim_busy_reg,
+    output reg                     t5_victim_record_reg,
+    output reg                     t5_view_stale_reg,
     output reg  [        WAYS-1:0] t5_busy_sub_reg,
     output reg                     t5_chain_reg,
     output reg  [             2:0] t5_same_row_reg,
@@ -286,7 +289,6 @@ module gk_tag_compare #(
   ) u_victim (
       .present  (t4_present),
       .owner    (t4_owner),
-      .busy     (t4_busy),
       .waymask  (cfg_waymask[t4_part*WAYS+:WAYS]),
       .part     (t4_part),
       .over_max (t4_over_max),
@@ -299,6 +301,22 @@ module gk_tag_compare #(
   );
 
   // ==========================================================================
+  // T4: busy victim and stale view
+  // ==========================================================================
+  // A victim held by a record waits for a record release of the set. One
+  // claimed only by a lookup ahead in the pipeline retries after a short
+  // delay, because no release may follow.
+  wire [WAYS-1:0] t4_record_ways = fsrch_busy_ways |
+                                   ({WAYS{t4_ahead_s1 && shadow_dispatch}} & (one << shadow_way));
+  wire t4_victim_busy = t4_victim_found && t4_busy[t4_victim_way];
+  wire t4_victim_record = t4_victim_found && t4_record_ways[t4_victim_way];
+
+  // The lookup in T5 is undecided, and victim choice assumes its install
+  // and sees no row change. When it may install or drop a way, a sector
+  // miss behind it decides nothing and replays.
+  wire t4_view_stale = t4_ahead_t5 && ((!t5_internal && t5_cap_req_reg) || t5_maint);
+
+  // ==========================================================================
   // T4: capacity request for T5
   // ==========================================================================
   // Every lookup that may install at T5 asks, so that the approval at T5
@@ -306,8 +324,8 @@ module gk_tag_compare #(
   wire t4_port_op = (t4_info_reg[I_OP+:`GK_OP_W] == `GK_OP_READ) ||
                     (t4_info_reg[I_OP+:`GK_OP_W] == `GK_OP_WRITE);
   wire t4_cap_req = t4_valid_reg && !t4_info_reg[I_INTERNAL] && t4_port_op && !t4_hit &&
-                    t4_victim_found && !t4_set_row[DROW_W-1] && !t4_hint_reg &&
-                    (t4_info_reg[I_HEAD] || !srch_chain);
+                    t4_victim_found && !t4_victim_busy && !t4_view_stale &&
+                    !t4_set_row[DROW_W-1] && !t4_hint_reg && (t4_info_reg[I_HEAD] || !srch_chain);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -326,6 +344,9 @@ module gk_tag_compare #(
     t5_hit_way_reg <= t4_hit_way;
     t5_victim_found_reg <= t4_victim_found;
     t5_victim_way_reg <= t4_victim_way;
+    t5_victim_busy_reg <= t4_victim_busy;
+    t5_victim_record_reg <= t4_victim_record;
+    t5_view_stale_reg <= t4_view_stale;
     t5_busy_sub_reg <= fsrch_busy_sub;
     t5_chain_reg <= srch_chain;
     t5_same_row_reg <= {t4_ahead_s1, t4_ahead_t6, t4_ahead_t5};

@@ -30,6 +30,9 @@ module gk_tag_decide #(
     input wire [                             WAY_W-1:0] hit_way,
     input wire                                          victim_found,
     input wire [                             WAY_W-1:0] victim_way,
+    input wire                                          victim_busy,
+    input wire                                          victim_record,
+    input wire                                          view_stale,
 
     // ------------------------------------------------------------------------
     // Hazards and resources
@@ -254,10 +257,15 @@ module gk_tag_decide #(
   wire want_nt_access = open_path && nt_here && !nt_busy;
   wire want_around = open_path && !nt_here && set_poisoned && !(hit && (sub_held || busy_sub));
   wire sector_miss = open_path && !hit && !nt_here && !set_poisoned;
-  wire want_place = sector_miss && victim_found && !miss_hint_nt;
+
+  // A miss waits for a busy victim instead of placing elsewhere, so where it
+  // goes does not depend on when older transfers end
+  wire main_miss = sector_miss && !miss_hint_nt;
+  wire want_wait = main_miss && (view_stale || (victim_found && victim_busy));
+  wire want_place = main_miss && victim_found && !want_wait;
   wire want_install = want_place && !nt_sector_held;
   wire want_flush = want_place && nt_sector_held;
-  wire want_nt_fill = sector_miss && (miss_hint_nt || !victim_found);
+  wire want_nt_fill = sector_miss && (miss_hint_nt || (!victim_found && !view_stale));
 
   // A sector is installed only when none of its subsectors is buffered. The
   // lookup writes back or drops one buffered subsector per pass and replays.
@@ -300,6 +308,8 @@ module gk_tag_decide #(
       dec_reason = `GK_RPL_RESOURCE;
     end else if (open_path && hit && busy_sub) begin
       dec_reason = `GK_RPL_INFLIGHT;
+    end else if (want_wait) begin
+      dec_reason = (victim_record && !view_stale) ? `GK_RPL_INFLIGHT : `GK_RPL_RESOURCE;
     end else if (want_nt_fill || want_flush) begin
       dec_reason = `GK_RPL_RESOURCE;
     end else if (want_install || sector_miss) begin

@@ -57,7 +57,7 @@ module gk_tag_err_drain #(
   reg  [              WAYS-1:0] id_double_reg;
   reg  [              WAYS-1:0] st_double_reg;
   reg  [              WAYS-1:0] dirty_reg;
-  reg  [              WAYS-1:0] present_reg;
+  reg  [              WAYS-1:0] counted_reg;
   reg  [   WAYS*`GK_PART_W-1:0] owner_reg;
   reg  [WAYS*(`GK_SUB_W+1)-1:0] count_reg;
 
@@ -99,7 +99,7 @@ module gk_tag_err_drain #(
       id_double_reg <= load_id_double;
       st_double_reg <= load_st_double;
       dirty_reg     <= load_errors[4*WAYS+2+:WAYS];
-      present_reg   <= load_errors[5*WAYS+2+:WAYS];
+      counted_reg   <= load_errors[5*WAYS+2+:WAYS];
       owner_reg     <= load_errors[6*WAYS+2+:WAYS*`GK_PART_W];
       count_reg     <= load_errors[10*WAYS+2+:WAYS*(`GK_SUB_W+1)];
     end
@@ -137,8 +137,9 @@ module gk_tag_err_drain #(
   assign err_valid  = event_found;
   assign err_set    = set_reg;
 
-  // A sector lost with its identity word leaves the occupancy count
-  assign drop_valid = event_found && lost_id && present_reg[event_way];
+  // A way that was counted and is invalidated leaves the occupancy count of
+  // the partition that the surviving word names
+  assign drop_valid = event_found && lost_id && counted_reg[event_way];
   assign drop_part  = owner_reg[event_way*`GK_PART_W+:`GK_PART_W];
 
   // A way that is invalidated or poisoned whole loses its valid subsectors

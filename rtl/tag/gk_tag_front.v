@@ -53,6 +53,11 @@ module gk_tag_front #(
     input wire [                        `GK_PART_W-1:0] displace_part,
 
     // ------------------------------------------------------------------------
+    // Room for another displacement
+    // ------------------------------------------------------------------------
+    output wire displace_ready,
+
+    // ------------------------------------------------------------------------
     // T3 stage
     // ------------------------------------------------------------------------
     output reg                                          t3_valid_reg,
@@ -79,7 +84,7 @@ module gk_tag_front #(
   localparam ID_W = TAG_W + `GK_PART_W;
   localparam ST_W = 2 * `GK_SUBS + 1;
   localparam DROW_W = WAYS * (ID_W + ST_W) + 1;
-  localparam RAW_W = WAYS * (ID_W + ID_CHK + ST_W + ST_CHK) + 4;
+  localparam RAW_W = WAYS * (ID_W + 1 + ID_CHK + ST_W + `GK_PART_W + ST_CHK) + 4;
   localparam ERR_W = 15 * WAYS + 2;
   localparam PLRU_W = WAYS - 1;
   localparam WALK_W = (ROW_W > `GK_HINT_SLICE_W) ? ROW_W : `GK_HINT_SLICE_W;
@@ -223,6 +228,7 @@ module gk_tag_front #(
       .displace_valid (displace_valid),
       .displace_sector(displace_sector),
       .displace_part  (displace_part),
+      .displace_ready (displace_ready),
       .clear_valid    (init_busy_reg),
       .clear_index    (walk_reg[`GK_HINT_SLICE_W-1:0]),
       .update_valid   (update_valid && hint_write),

@@ -24,9 +24,10 @@ module gk_tag_hint (
     // ------------------------------------------------------------------------
     // Return to temporal when an NT buffer entry is displaced
     // ------------------------------------------------------------------------
-    input wire                    displace_valid,
-    input wire [`GK_SECTOR_W-1:2] displace_sector,
-    input wire [  `GK_PART_W-1:0] displace_part,
+    input  wire                    displace_valid,
+    input  wire [`GK_SECTOR_W-1:2] displace_sector,
+    input  wire [  `GK_PART_W-1:0] displace_part,
+    output wire                    displace_ready,
 
     // ------------------------------------------------------------------------
     // Probe, answered the next cycle
@@ -60,38 +61,92 @@ module gk_tag_hint (
   endfunction
 
   // ==========================================================================
-  // Table
+  // Pending displacements
   // ==========================================================================
-  // A displacement write waits in a register for a cycle with no eviction
-  // update. A second one arriving meanwhile replaces it, which only loses a
-  // placement hint.
-  reg                         displace_pend_reg;
-  reg  [`GK_HINT_SLICE_W-1:0] displace_index_reg;
+  // A displacement is held until a cycle with no clear and no eviction
+  // update. Every held displacement writes temporal, so they leave in any
+  // order. An eviction update of the same entry is newer and replaces it.
+  // The source may send one more after displace_ready falls, because its
+  // hint register is one cycle behind the grant, so ready leaves two free.
+  localparam PENDING = 4;
+  localparam [2:0] READY_LIMIT = PENDING - 1;
+  localparam INDEX_W = `GK_HINT_SLICE_W;
 
-  wire                        displace_write = displace_pend_reg && !clear_valid && !update_valid;
+  reg     [PENDING-1:0] pend_valid_reg;
+  reg     [INDEX_W-1:0] pend_index_reg                                              [0:PENDING-1];
+  reg     [PENDING-1:0] pend_free_pick;
+  reg     [PENDING-1:0] pend_write_pick;
+  reg     [        2:0] pend_count;
+  integer               entry;
+
+  wire    [INDEX_W-1:0] displace_index = hint_index(displace_sector, displace_part);
+  wire    [INDEX_W-1:0] update_index = hint_index(update_sector, update_part);
+  wire                  port_free = !clear_valid && !update_valid;
+  wire                  displace_write = |pend_valid_reg && port_free;
+
+  // Lowest free and lowest held entries
+  always @(*) begin
+    pend_free_pick  = {PENDING{1'b0}};
+    pend_write_pick = {PENDING{1'b0}};
+    pend_count      = 3'd0;
+    for (entry = PENDING - 1; entry >= 0; entry = entry - 1) begin
+      if (!pend_valid_reg[entry]) begin
+        pend_free_pick = {PENDING{1'b0}};
+        pend_free_pick[entry] = 1'b1;
+      end
+      if (pend_valid_reg[entry]) begin
+        pend_write_pick = {PENDING{1'b0}};
+        pend_write_pick[entry] = 1'b1;
+      end
+      pend_count = pend_count + {2'd0, pend_valid_reg[entry]};
+    end
+  end
+
+  assign displace_ready = pend_count < READY_LIMIT;
+
+  reg [INDEX_W-1:0] pend_write_index;
+
+  always @(*) begin
+    pend_write_index = {INDEX_W{1'b0}};
+    for (entry = 0; entry < PENDING; entry = entry + 1) begin
+      if (pend_write_pick[entry]) begin
+        pend_write_index = pend_write_index | pend_index_reg[entry];
+      end
+    end
+  end
+
+  wire displace_push = displace_valid && !(update_valid && (update_index == displace_index));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      displace_pend_reg <= 1'b0;
-    end else if (displace_valid) begin
-      displace_pend_reg <= 1'b1;
-    end else if (displace_write) begin
-      displace_pend_reg <= 1'b0;
+      pend_valid_reg <= {PENDING{1'b0}};
+    end else begin
+      for (entry = 0; entry < PENDING; entry = entry + 1) begin
+        if ((displace_write && pend_write_pick[entry]) ||
+            (update_valid && (pend_index_reg[entry] == update_index))) begin
+          pend_valid_reg[entry] <= 1'b0;
+        end
+        if (displace_push && pend_free_pick[entry]) begin
+          pend_valid_reg[entry] <= 1'b1;
+        end
+      end
     end
   end
-
-  wire [`GK_HINT_SLICE_W-1:0] displace_index = hint_index(displace_sector, displace_part);
 
   always @(posedge clk) begin
-    if (displace_valid) begin
-      displace_index_reg <= displace_index;
+    for (entry = 0; entry < PENDING; entry = entry + 1) begin
+      if (displace_push && pend_free_pick[entry]) begin
+        pend_index_reg[entry] <= displace_index;
+      end
     end
   end
 
+  // ==========================================================================
+  // Table write
+  // ==========================================================================
   wire write_enable = clear_valid || update_valid || displace_write;
-  wire [`GK_HINT_SLICE_W-1:0] write_index = clear_valid ? clear_index : update_valid ? hint_index(
-      update_sector, update_part
-  ) : displace_index_reg;
+  wire [INDEX_W-1:0] write_index = clear_valid ? clear_index :
+      update_valid ? update_index : pend_write_index;
   wire write_value = !clear_valid && update_valid && update_nt;
 
   // ==========================================================================
@@ -100,9 +155,9 @@ module gk_tag_hint (
   // The probe is answered from the table as it was five cycles before T5.
   // The newest write to the entry since then, or a displacement still
   // waiting, decides instead, so a piece sees the hint written by the piece
-  // ahead of it.
+  // ahead of it. A held displacement is newer than every write in the
+  // history, because an update of its entry would have replaced it.
   localparam HISTORY = 6;
-  localparam INDEX_W = `GK_HINT_SLICE_W;
 
   reg     [HISTORY-1:0] history_valid_reg;
   reg     [HISTORY-1:0] history_value_reg;
@@ -136,17 +191,19 @@ module gk_tag_hint (
         recheck_nt  = history_value_reg[age];
       end
     end
-    if (displace_pend_reg && (displace_index_reg == recheck_index)) begin
+    for (entry = 0; entry < PENDING; entry = entry + 1) begin
+      if (pend_valid_reg[entry] && (pend_index_reg[entry] == recheck_index)) begin
+        recheck_hit = 1'b1;
+        recheck_nt  = 1'b0;
+      end
+    end
+    if (displace_valid && (displace_index == recheck_index)) begin
       recheck_hit = 1'b1;
       recheck_nt  = 1'b0;
     end
     if (write_enable && (write_index == recheck_index)) begin
       recheck_hit = 1'b1;
       recheck_nt  = write_value;
-    end
-    if (displace_valid && (hint_index(displace_sector, displace_part) == recheck_index)) begin
-      recheck_hit = 1'b1;
-      recheck_nt  = 1'b0;
     end
   end
 

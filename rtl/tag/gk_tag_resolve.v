@@ -27,6 +27,9 @@ module gk_tag_resolve #(
     input wire [     WAY_W-1:0] t5_hit_way_reg,
     input wire                  t5_victim_found_reg,
     input wire [     WAY_W-1:0] t5_victim_way_reg,
+    input wire                  t5_victim_busy_reg,
+    input wire                  t5_victim_record_reg,
+    input wire                  t5_view_stale_reg,
     input wire [      WAYS-1:0] t5_busy_sub_reg,
     input wire                  t5_chain_reg,
     input wire [           2:0] t5_same_row_reg,
@@ -356,6 +359,9 @@ module gk_tag_resolve #(
       .hit_way             (t5_hit_way),
       .victim_found        (t5_victim_found_reg),
       .victim_way          (t5_victim_way_reg),
+      .victim_busy         (t5_victim_busy_reg),
+      .victim_record       (t5_victim_record_reg),
+      .view_stale          (t5_view_stale_reg),
       .chain               (t5_chain),
       .busy_sub            (t5_busy_sub),
       .stale               (t5_stale),
@@ -501,7 +507,8 @@ module gk_tag_resolve #(
     t6_fe_op_reg <= decide_fe_op;
     t6_way_reg <= decide_way;
     t6_claim_reg <= t5_maint ? (one << t5_mway) :
-        (t5_internal || nt_take || nt_req) ? {WAYS{1'b0}} : t5_claim_final;
+        (t5_internal || nt_take || nt_req || decide_flush || !(decide_stream || decide_dispatch)) ?
+        {WAYS{1'b0}} : t5_claim_final;
     t6_maint_reg <= decide_maint;
     t6_flush_reg <= decide_flush;
     t6_mretry_reg <= decide_maint_retry;

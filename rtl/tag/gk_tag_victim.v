@@ -10,7 +10,6 @@ module gk_tag_victim #(
 ) (
     input  wire [           WAYS-1:0] present,
     input  wire [WAYS*`GK_PART_W-1:0] owner,
-    input  wire [           WAYS-1:0] busy,
     input  wire [           WAYS-1:0] waymask,
     input  wire [     `GK_PART_W-1:0] part,
     input  wire [       NUM_PART-1:0] over_max,
@@ -39,7 +38,9 @@ module gk_tag_victim #(
     end
   endfunction
 
-  wire [WAYS-1:0] candidate = waymask & ~busy;
+  // Busy ways stay candidates, so the choice is the one a sequential order
+  // makes. A lookup whose chosen way is busy waits for it.
+  wire [WAYS-1:0] candidate = waymask;
   reg [WAYS-1:0] invalid_ways;
   reg [WAYS-1:0] over_ways;
   reg [WAYS-1:0] own_ways;

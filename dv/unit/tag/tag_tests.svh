@@ -149,6 +149,45 @@
   endtask
 
   // ==========================================================================
+  // Sector miss whose sequential victim is busy
+  // ==========================================================================
+  // Partition 7 holds one way of the row. A fill of A keeps that way busy
+  // while B misses behind it at every distance, so B must wait for the way
+  // and never go to the NT buffer. B looked up again once the records have
+  // ended evicts A.
+  task automatic test_busy_victim();
+    int row = 12;
+    int no_candidate_before = no_candidate_count;
+    int wait_before = victim_wait_count;
+    logic [TAG_W-1:0] a;
+    logic [TAG_W-1:0] b;
+    record_life_min = 40;
+    record_life_max = 60;
+    cfg_mask[7] = '0;
+    cfg_mask[7][2] = 1'b1;
+    for (int d = 1; d <= 12; d++) begin
+      a = tag_of(1100 + 2 * d);
+      b = tag_of(1101 + 2 * d);
+      issue(make(`GK_OP_READ, row, a, d % SUBS, 7, 80));
+      issue(make(d % 2 == 0 ? `GK_OP_WRITE : `GK_OP_READ, row, b, (d + 3) % SUBS, 7, d));
+    end
+    drain();
+    repeat (80) @(posedge clk);
+    issue(make(`GK_OP_READ, row, b, 0, 7, 1));
+    drain();
+    compare_arrays("busy victim");
+    if (no_candidate_count != no_candidate_before)
+      fail("a miss with a busy victim went to the NT buffer");
+    if (victim_wait_count - wait_before < 12)
+      fail($sformatf("%0d waits for a busy victim, expected 12", victim_wait_count - wait_before));
+    if (m_ways[row][2].tag != b || !present(m_ways[row][2]))
+      fail("the miss looked up again did not evict the filled sector");
+    record_life_min = 4;
+    record_life_max = 30;
+    open_quotas();
+  endtask
+
+  // ==========================================================================
   // Full row write queue (design-review case L1)
   // ==========================================================================
   task automatic test_queue_full();
@@ -235,8 +274,8 @@
 
     // Single errors in an identity, a state word, a check bit and the flag
     flip(row, clean_way * CODE_W + 3);
-    flip(row, dirty_way * CODE_W + ID_W + ID_CHK + 7);
-    flip(row, other_way * CODE_W + ID_W + 1);
+    flip(row, dirty_way * CODE_W + ST_AT + 7);
+    flip(row, other_way * CODE_W + RID_W + 1);
     flip(row, FLAG_AT + 2);
     if (clean_way < other_way) begin
       expect_err(0, row, clean_way);
@@ -252,8 +291,8 @@
     compare_arrays("ecc single");
 
     // Uncorrectable state word with a good identity: every subsector poisoned
-    flip(row, other_way * CODE_W + ID_W + ID_CHK + 2);
-    flip(row, other_way * CODE_W + ID_W + ID_CHK + 9);
+    flip(row, other_way * CODE_W + ST_AT + 2);
+    flip(row, other_way * CODE_W + ST_AT + 9);
     m_ways[row][other_way].valid = '0;
     m_ways[row][other_way].dirty = '1;
     m_ways[row][other_way].reuse = 1'b0;
@@ -301,8 +340,8 @@
     // Both words lost, and the flag codeword lost
     flip(row, other_way * CODE_W + 0);
     flip(row, other_way * CODE_W + 6);
-    flip(row, other_way * CODE_W + ID_W + ID_CHK + 0);
-    flip(row, other_way * CODE_W + ID_W + ID_CHK + 1);
+    flip(row, other_way * CODE_W + ST_AT + 0);
+    flip(row, other_way * CODE_W + ST_AT + 1);
     flip(row, FLAG_AT + 0);
     flip(row, FLAG_AT + 1);
     m_ways[row][other_way] = '0;
@@ -329,6 +368,67 @@
         if (err_seen[i] != err_expect[i])
           fail($sformatf("error report %0d: kind %0d set %0d way %0d, expected %0d %0d %0d", i,
                          err_seen[i].kind, err_seen[i].set, err_seen[i].way, err_expect[i].kind,
+                         err_expect[i].set, err_expect[i].way));
+    end
+  endtask
+
+  // ==========================================================================
+  // Uncorrectable words that must leave the occupancy equal to the rows
+  // ==========================================================================
+  task automatic test_ecc_empty_way();
+    int row = 60;
+    int drops_before;
+    int used_way;
+    int empty_way;
+    set_t ways;
+    issue(make(`GK_OP_READ, row, tag_of(2000), 0, 2, 10));
+    issue(make(`GK_OP_READ, row, tag_of(2001), 1, 5, 40));
+    drain();
+    compare_arrays("ecc_empty_way setup");
+    for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+    used_way  = find_way(ways, tag_of(2000));
+    empty_way = find_way(ways, tag_of(2001)) == 0 ? 1 : 0;
+    if (empty_way == used_way) empty_way = WAYS - 1;
+    if (present(m_ways[row][empty_way])) fail("ecc_empty_way: no empty way to damage");
+    err_expect.delete();
+    err_seen.delete();
+    drops_before = drops_seen.size();
+
+    // Lost state word of an empty way: stays empty and uncharged
+    flip(row, empty_way * CODE_W + ST_AT + 4);
+    flip(row, empty_way * CODE_W + ST_AT + 20);
+    expect_err(3, row, empty_way);
+    issue(make(`GK_OP_READ, row, tag_of(2000), 0, 2, 10));
+    drain();
+    compare_arrays("ecc_empty_way state");
+
+    // Lost identity word whose partition bits are damaged: the drop goes to
+    // the partition in the state word
+    flip(row, used_way * CODE_W + TAG_W + 0);
+    flip(row, used_way * CODE_W + TAG_W + 3);
+    m_ways[row][used_way] = '0;
+    m_occ[2]--;
+    expect_err(1, row, used_way);
+    issue(make(`GK_OP_READ, row, tag_of(2001), 1, 5, 10));
+    drain();
+    if (drops_seen.size() != drops_before + 1 || drops_seen[$] != 2)
+      fail("ecc_empty_way: capacity drop for the invalidated way");
+    compare_arrays("ecc_empty_way identity");
+
+    // Misses of the set take the repaired ways as invalid ones
+    issue(make(`GK_OP_READ, row, tag_of(2002), 2, 6, 10));
+    issue(make(`GK_OP_WRITE, row, tag_of(2003), 3, 6, 40));
+    drain();
+    compare_arrays("ecc_empty_way refill");
+
+    if (err_seen.size() != err_expect.size()) begin
+      fail($sformatf("ecc_empty_way: %0d error reports, expected %0d", err_seen.size(),
+                     err_expect.size()));
+    end else begin
+      foreach (err_expect[i])
+        if (err_seen[i] != err_expect[i])
+          fail($sformatf("ecc_empty_way: error report %0d: kind %0d set %0d way %0d, expected %0d %0d %0d",
+                         i, err_seen[i].kind, err_seen[i].set, err_seen[i].way, err_expect[i].kind,
                          err_expect[i].set, err_expect[i].way));
     end
   endtask
@@ -421,7 +521,9 @@
     test_queue_full();
     test_credits();
     test_chain();
+    test_busy_victim();
     test_ecc();
+    test_ecc_empty_way();
     test_reset_in_traffic();
     test_random(20000);
 
@@ -431,15 +533,19 @@
     $display("replays: inflight %0d capacity %0d resource %0d", reason_count[`GK_RPL_INFLIGHT],
              reason_count[`GK_RPL_CAPACITY], reason_count[`GK_RPL_RESOURCE]);
     $display("NT fills with no candidate way: %0d", no_candidate_count);
+    $display("waits for a busy victim: %0d, behind an unsure view: %0d", victim_wait_count,
+             stale_wait_count);
     $display("forwarding: queue %0d T4 %0d T5 %0d hit rechecks %0d", seen_queue_forward,
              seen_t4_forward, seen_t5_forward, seen_recheck);
     $display("same-set distance 1..8: %0d %0d %0d %0d %0d %0d %0d %0d", distance_count[1],
              distance_count[2], distance_count[3], distance_count[4], distance_count[5],
              distance_count[6], distance_count[7], distance_count[8]);
     for (int d = 1; d <= 8; d++) if (distance_count[d] == 0) fail($sformatf("no distance %0d", d));
-    // A miss with no candidate way goes to the NT buffer, so capacity
-    // replays come only from refused approvals and are rare here
+    // A miss with no candidate way goes to the NT buffer and one with a busy
+    // victim waits, so capacity replays come only from refused approvals
+    // and are rare here
     if (reason_count[`GK_RPL_INFLIGHT] == 0 || no_candidate_count == 0 ||
+        victim_wait_count == 0 || stale_wait_count == 0 ||
         reason_count[`GK_RPL_RESOURCE] == 0 || kind_count[`GK_DEC_CHAIN] == 0)
       fail("a decision kind or replay reason never occurred");
     if (seen_queue_forward == 0 || seen_t4_forward == 0 || seen_t5_forward == 0 || seen_recheck == 0)

@@ -21,9 +21,12 @@ module tb_gk_tag_bank;
   localparam int SUBS     = 16;
   localparam int ID_W     = TAG_W + 4;
   localparam int ST_W     = 33;
-  localparam int ID_CHK   = check_bits(ID_W);
-  localparam int ST_CHK   = check_bits(ST_W);
-  localparam int CODE_W   = ID_W + ID_CHK + ST_W + ST_CHK;
+  localparam int RID_W    = ID_W + 1;
+  localparam int RST_W    = ST_W + 4;
+  localparam int ID_CHK   = check_bits(RID_W);
+  localparam int ST_CHK   = check_bits(RST_W);
+  localparam int ST_AT    = RID_W + ID_CHK;
+  localparam int CODE_W   = ST_AT + RST_W + ST_CHK;
   localparam int FLAG_AT  = WAYS * CODE_W;
   localparam int RAW_W    = FLAG_AT + 4;
 
@@ -252,6 +255,7 @@ module tb_gk_tag_bank;
       .hint_displace_valid (1'b0),
       .hint_displace_sector('0),
       .hint_displace_part  ('0),
+      .hint_displace_ready (),
       .nt_maint_slot       (),
       .nt_maint_visit      (),
       .nt_maint_valid      (1'b0),
@@ -392,6 +396,8 @@ module tb_gk_tag_bank;
   int       seen_recheck = 0;
   int       reason_count[4];
   int       no_candidate_count;
+  int       victim_wait_count;
+  int       stale_wait_count;
   int       distance_count[9];
   int       queue_full_seen = 0;
 
@@ -435,6 +441,17 @@ module tb_gk_tag_bank;
           ((records[i].create <= at && records[i].finish > at) || records[i].create > at))
         ways[records[i].way] = 1'b1;
     end
+    return ways;
+  endfunction
+
+  // Ways held by a record at the search, or by a dispatch one cycle later
+  // that the first shadow stage still shows
+  function automatic logic [WAYS-1:0] searched_ways(int row, int at);
+    logic [WAYS-1:0] ways = '0;
+    foreach (records[i])
+      if (records[i].row == row &&
+          ((records[i].create <= at && records[i].finish > at) || records[i].create == at + 1))
+        ways[records[i].way] = 1'b1;
     return ways;
   endfunction
 
@@ -565,9 +582,10 @@ module tb_gk_tag_bank;
   endfunction
 
   // Victim order: invalid, over its maximum, then own before others above
-  // their minimum unless the requester is below its own minimum
-  function automatic int choose_victim(set_t ways, logic [WAYS-1:0] busy, int part,
-                                       int occ[NUM_PART], logic [WAYS-2:0] bits);
+  // their minimum unless the requester is below its own minimum. Busy ways
+  // stay candidates.
+  function automatic int choose_victim(set_t ways, int part, int occ[NUM_PART],
+                                       logic [WAYS-2:0] bits);
     logic [WAYS-1:0] cls[4];
     logic starved = occ[part] < cfg_min[part];
     for (int c = 0; c < 4; c++) cls[c] = '0;
@@ -575,12 +593,12 @@ module tb_gk_tag_bank;
     if (occ[part] >= cfg_max[part]) begin
       logic [WAYS-1:0] own = '0;
       for (int w = 0; w < WAYS; w++)
-        if (cfg_mask[part][w] && !busy[w] && present(ways[w]) && int'(ways[w].part) == part) own[w] = 1'b1;
+        if (cfg_mask[part][w] && present(ways[w]) && int'(ways[w].part) == part) own[w] = 1'b1;
       return (own != '0) ? plru_choose(bits, own) : -1;
     end
     for (int w = 0; w < WAYS; w++) begin
       int owner = int'(ways[w].part);
-      if (!cfg_mask[part][w] || busy[w]) continue;
+      if (!cfg_mask[part][w]) continue;
       if (!present(ways[w])) cls[0][w] = 1'b1;
       else if (owner < NUM_PART && occ[owner] > cfg_max[owner]) cls[1][w] = 1'b1;
       else if (owner == part) cls[starved ? 3 : 2][w] = 1'b1;
@@ -624,6 +642,9 @@ module tb_gk_tag_bank;
     logic [WAYS-2:0] view_plru;
     int              view_occ[NUM_PART];
     logic [WAYS-1:0] busy;
+    logic            stale;
+    logic            victim_busy;
+    logic            victim_record;
     int              hit4;
     int              hit;
     int              victim;
@@ -674,8 +695,16 @@ module tb_gk_tag_bank;
     end
 
     hit4   = find_way(view, l.tag);
-    victim = choose_victim(view, busy, l.part, view_occ, view_plru);
+    victim = choose_victim(view, l.part, view_occ, view_plru);
     hit    = find_way(seq, l.tag);
+    victim_busy   = (victim >= 0) && busy[victim];
+    victim_record = (victim >= 0) && searched_ways(row, t3)[victim];
+
+    // A lookup one ahead in the set that asked for capacity leaves the view
+    // at T4 unsure, so a sector miss behind it waits
+    stale = 1'b0;
+    foreach (history[i])
+      if (history[i].issue == l.issue - 1 && history[i].row == row && history[i].asked) stale = 1'b1;
 
     h = '{default: 0};
     h.issue = l.issue;
@@ -689,7 +718,8 @@ module tb_gk_tag_bank;
     // at T5 sees the newest write to it
     hint_stale = (m_hint_cyc[hint_at] < n - 5) ? m_hint[hint_at] : m_hint_prev[hint_at];
     hint_nt = m_hint[hint_at];
-    h.asked = (hit4 < 0) && (victim >= 0) && !m_flag[row] && (l.head || !l.chain) && !hint_stale;
+    h.asked = (hit4 < 0) && (victim >= 0) && !victim_busy && !stale && !m_flag[row] &&
+              (l.head || !l.chain) && !hint_stale;
     if (h.asked) begin
       h.asked_victim      = present(view[victim]);
       h.asked_victim_part = int'(view[victim].part);
@@ -760,6 +790,11 @@ module tb_gk_tag_bank;
         e.op   = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
         e.way  = victim >= 0 ? victim : 0;
       end
+    end else if (!hint_nt && (stale || victim_busy)) begin
+      // The sequential victim is busy or unsure: wait, never place elsewhere
+      e.reason = (victim_record && !stale) ? `GK_RPL_INFLIGHT : `GK_RPL_RESOURCE;
+      if (victim_busy) victim_wait_count++;
+      if (stale) stale_wait_count++;
     end else if (hint_nt || victim < 0) begin
       if (fe_ok && !hint_nt) no_candidate_count++;
       if (fe_ok) begin
@@ -782,8 +817,10 @@ module tb_gk_tag_bank;
       install = 1'b1;
     end
 
-    // Apply the decision to the model
+    // Apply the decision to the model. A lookup that chains or replays
+    // leaves no claim behind it.
     acted = (e.kind == `GK_DEC_STREAM) || (e.kind == `GK_DEC_DISPATCH);
+    if (!acted) h.claim_final = '0;
     h.kind = e.kind;
     h.old_plru = m_plru[row];
     if (acted && !around && (hit >= 0 || install)) begin
@@ -1100,8 +1137,11 @@ module tb_gk_tag_bank;
       for (int w = 0; w < WAYS; w++) begin
         way_t m = m_ways[r][w];
         logic [ID_W-1:0] id = raw[w*CODE_W+:ID_W];
-        logic [ST_W-1:0] st = raw[w*CODE_W+ID_W+ID_CHK+:ST_W];
-        if (st != {m.reuse, m.dirty, m.valid} || (present(m) && id != {m.part, m.tag})) begin
+        logic id_present = raw[w*CODE_W+ID_W];
+        logic [ST_W-1:0] st = raw[w*CODE_W+ST_AT+:ST_W];
+        logic [3:0] part_copy = raw[w*CODE_W+ST_AT+ST_W+:4];
+        if (st != {m.reuse, m.dirty, m.valid} || id_present != present(m) ||
+            (present(m) && (id != {m.part, m.tag} || part_copy != m.part))) begin
           bad++;
           if (bad < 4)
             $display("  row %0d way %0d: state %h id %h, model %h %h", r, w, st, id,
@@ -1124,6 +1164,23 @@ module tb_gk_tag_bank;
       end
     end
     if (bad != 0) fail($sformatf("%s: %0d array entries differ from the model", name, bad));
+    compare_occupancy(name);
+  endtask
+
+  // Charges and drops seen against the valid ways that the rows assign to
+  // each partition
+  task automatic compare_occupancy(string name);
+    int rows_occ[NUM_PART];
+    foreach (rows_occ[p]) rows_occ[p] = 0;
+    for (int r = 0; r < ROWS; r++) begin
+      logic [RAW_W-1:0] raw = u_bank.u_front.u_row_ram.g_flop.mem[r];
+      for (int w = 0; w < WAYS; w++)
+        if (|raw[w*CODE_W+ST_AT+:2*SUBS]) rows_occ[int'(raw[w*CODE_W+TAG_W+:4])]++;
+    end
+    foreach (rows_occ[p])
+      if (rows_occ[p] != tb_occ[p] || tb_occ[p] < 0)
+        fail($sformatf("%s: partition %0d occupancy %0d from charges and drops, %0d in the rows",
+                       name, p, tb_occ[p], rows_occ[p]));
   endtask
 
   // ==========================================================================
