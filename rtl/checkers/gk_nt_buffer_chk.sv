@@ -5,18 +5,25 @@ module gk_nt_buffer_chk #(
     parameter int BANKS   = 4,
     parameter int ENTRIES = 64,
     parameter int SLOT_W  = 6,
-    parameter int ADDR_W  = 40
+    parameter int ADDR_W  = 40,
+    parameter int MOVES   = 4,
+    parameter int SUB_W   = 4
 ) (
     input logic                    clk,
     input logic                    rst_n,
     input logic [       BANKS-1:0] fill_grant,
     input logic [      SLOT_W-1:0] grant_slot,
+    input logic [       BANKS-1:0] hint_ready,
     input logic [       BANKS-1:0] take_valid,
     input logic [BANKS*SLOT_W-1:0] t5_slot,
     input logic [BANKS*ADDR_W-1:0] fill_ssaddr,
     input logic [      ADDR_W-1:0] addr_reg      [ENTRIES],
-    input logic [      ADDR_W-1:0] new_addr_reg  [ENTRIES],
-    input logic [     ENTRIES-1:0] new_valid_reg,
+    input logic [       MOVES-1:0] move_valid_reg,
+    input logic [      SLOT_W-1:0] move_slot_reg [  MOVES],
+    input logic [      ADDR_W-1:0] move_addr_reg [  MOVES],
+    input logic [BANKS*SLOT_W-1:0] maint_slot,
+    input logic [       BANKS-1:0] maint_take,
+    input logic [BANKS*ADDR_W-1:0] probed_reg,
     input logic [     ENTRIES-1:0] valid_reg,
     input logic [     ENTRIES-1:0] dirty_reg,
     input logic [     ENTRIES-1:0] poison_reg,
@@ -43,26 +50,57 @@ module gk_nt_buffer_chk #(
   assert property ((|fill_grant) |-> !pin_reg[grant_slot] && !leave_reg[grant_slot])
   else $error("NT buffer: fill granted a pinned or leaving entry %0d", grant_slot);
 
+  // A displacement is granted only while every hint queue has room, so its
+  // hint is never overwritten or dropped
+  assert property ((|fill_grant) && valid_reg[grant_slot] |-> &hint_ready)
+  else $error("NT buffer: entry %0d displaced while a hint queue was full", grant_slot);
+
   // A subsector is never placed in a second entry, counting the subsector
   // that a leaving entry will take
   logic [ENTRIES-1:0] fill_present;
+  logic [  MOVES-1:0] fill_moving;
 
   always_comb begin
     fill_present = '0;
+    fill_moving  = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (fill_grant[bank]) begin
         for (int slot = 0; slot < ENTRIES; slot++) begin
-          fill_present[slot] = (valid_reg[slot] &&
-                                (addr_reg[slot] == fill_ssaddr[bank*ADDR_W+:ADDR_W])) ||
-                               (leave_reg[slot] && new_valid_reg[slot] &&
-                                (new_addr_reg[slot] == fill_ssaddr[bank*ADDR_W+:ADDR_W]));
+          fill_present[slot] = valid_reg[slot] &&
+              (addr_reg[slot] == fill_ssaddr[bank*ADDR_W+:ADDR_W]);
+        end
+        for (int move = 0; move < MOVES; move++) begin
+          fill_moving[move] = move_valid_reg[move] &&
+              (move_addr_reg[move] == fill_ssaddr[bank*ADDR_W+:ADDR_W]);
         end
       end
     end
   end
 
-  assert property (fill_present == '0)
-  else $error("NT buffer: fill of a subsector already held, entries %h", fill_present);
+  assert property (fill_present == '0 && fill_moving == '0)
+  else
+    $error(
+        "NT buffer: fill of a subsector already held, entries %h, moves %h",
+        fill_present,
+        fill_moving
+    );
+
+  // A move entry belongs to one leaving entry
+  generate
+    for (genvar move = 0; move < MOVES; move++) begin : g_move
+      assert property (move_valid_reg[move] |-> leave_reg[move_slot_reg[move]])
+      else
+        $error(
+            "NT buffer: move %0d names slot %0d, which is not leaving", move, move_slot_reg[move]
+        );
+
+      for (genvar other = move + 1; other < MOVES; other++) begin : g_other
+        assert property (move_valid_reg[move] && move_valid_reg[other] |->
+                         (move_slot_reg[move] != move_slot_reg[other]))
+        else $error("NT buffer: moves %0d and %0d name one slot", move, other);
+      end
+    end
+  endgenerate
 
   generate
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -75,6 +113,20 @@ module gk_nt_buffer_chk #(
       assert property (take_valid[bank] && (|fill_grant) |->
                        (t5_slot[bank*SLOT_W+:SLOT_W] != grant_slot))
       else $error("NT buffer: bank %0d hit the entry granted to a fill", bank);
+
+      // A bank other than 0 takes only the entry its last probe found by
+      // sector, so the sector in its view is that probe's
+      if (bank > 0) begin : g_visit
+        assert property (maint_take[bank] |->
+                         (addr_reg[maint_slot[bank*SLOT_W+:SLOT_W]][ADDR_W-1:SUB_W] ==
+                          probed_reg[bank*ADDR_W+SUB_W+:ADDR_W-SUB_W]))
+        else
+          $error(
+              "NT buffer: bank %0d took entry %0d of another sector",
+              bank,
+              maint_slot[bank*SLOT_W+:SLOT_W]
+          );
+      end
 
       for (genvar other = bank + 1; other < BANKS; other++) begin : g_other
         assert property (take_valid[bank] && take_valid[other] |->
@@ -146,12 +198,17 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .rst_n         (rst_n),
     .fill_grant    (fill_grant),
     .grant_slot    (grant_slot),
+    .hint_ready    (hint_ready),
     .take_valid    (take_valid),
     .t5_slot       (t5_slot),
     .fill_ssaddr   (fill_ssaddr),
     .addr_reg      (u_tags.addr_reg),
-    .new_addr_reg  (u_tags.new_addr_reg),
-    .new_valid_reg (u_tags.new_valid_reg),
+    .move_valid_reg(u_tags.move_valid_reg),
+    .move_slot_reg (u_tags.move_slot_reg),
+    .move_addr_reg (u_tags.move_addr_reg),
+    .maint_slot    (maint_slot),
+    .maint_take    (maint_take),
+    .probed_reg    (u_tags.probed_reg),
     .valid_reg     (u_tags.valid_reg),
     .dirty_reg     (u_tags.dirty_reg),
     .poison_reg    (u_tags.poison_reg),

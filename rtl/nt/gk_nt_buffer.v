@@ -40,6 +40,7 @@ module gk_nt_buffer #(
     output wire                          hint_valid,
     output wire [      `GK_SECTOR_W-1:0] hint_sector,
     output wire [        `GK_PART_W-1:0] hint_part,
+    input  wire [             BANKS-1:0] hint_ready,
 
     // ------------------------------------------------------------------------
     // Entry visits, one per bank
@@ -181,6 +182,7 @@ module gk_nt_buffer #(
       .hint_valid        (hint_valid),
       .hint_sector       (hint_sector),
       .hint_part         (hint_part),
+      .hint_ready        (hint_ready),
       .idle              (tags_idle)
   );
 

@@ -16,9 +16,9 @@ module gk_nt_tags #(
     // Probes at T4, answered in the same cycle
     // ------------------------------------------------------------------------
     input  wire [BANKS*`GK_SSADDR_W-1:0] probe_ssaddr,
-    output reg  [             BANKS-1:0] probe_match,
+    output wire [             BANKS-1:0] probe_match,
     output wire [      BANKS*SLOT_W-1:0] probe_slot,
-    output reg  [             BANKS-1:0] probe_sector_match,
+    output wire [             BANKS-1:0] probe_sector_match,
     output wire [      BANKS*SLOT_W-1:0] probe_sector_slot,
 
     // ------------------------------------------------------------------------
@@ -81,9 +81,10 @@ module gk_nt_tags #(
     // ------------------------------------------------------------------------
     // Hint of a displaced sector, to the bank of its set
     // ------------------------------------------------------------------------
-    output reg                    hint_valid,
-    output reg [`GK_SECTOR_W-1:0] hint_sector,
-    output reg [  `GK_PART_W-1:0] hint_part,
+    output reg                     hint_valid,
+    output reg  [`GK_SECTOR_W-1:0] hint_sector,
+    output reg  [  `GK_PART_W-1:0] hint_part,
+    input  wire [       BANKS-1:0] hint_ready,
 
     output wire idle
 );
@@ -101,7 +102,8 @@ module gk_nt_tags #(
   // An entry displaced or cleaned with dirty or poisoned data keeps its old
   // address while leave_reg is set, so lookups of that subsector see it busy
   // until the read-out has taken the data and its write-back record guards
-  // far memory. The state it takes afterwards waits in the new_* fields.
+  // far memory. The state it takes afterwards waits in the new_* fields, and
+  // the address of a displacing fill waits in a move entry.
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] dirty_reg;
   reg [ENTRIES-1:0] poison_reg;
@@ -113,8 +115,6 @@ module gk_nt_tags #(
   reg [ENTRIES-1:0] new_poison_reg;
   reg [SSADDR_W-1:0] addr_reg[0:ENTRIES-1];
   reg [PART_W-1:0] part_reg[0:ENTRIES-1];
-  reg [SSADDR_W-1:0] new_addr_reg[0:ENTRIES-1];
-  reg [PART_W-1:0] new_part_reg[0:ENTRIES-1];
   reg [ENTRY_W-1:0] owner_reg[0:ENTRIES-1];
 
   assign state_valid   = valid_reg;
@@ -122,6 +122,49 @@ module gk_nt_tags #(
   assign state_changed = changed_reg;
   assign state_poison  = poison_reg;
   assign idle          = ~|(pin_reg | leave_reg);
+
+  // ==========================================================================
+  // Moves
+  // ==========================================================================
+  // A fill that displaces a dirty or poisoned entry parks its subsector
+  // here until the read-out ends. The grant of such a victim waits while
+  // every move entry is in use.
+  localparam MOVES = 4;
+
+  reg     [   MOVES-1:0] move_valid_reg;
+  reg     [  SLOT_W-1:0] move_slot_reg               [0:MOVES-1];
+  reg     [SSADDR_W-1:0] move_addr_reg               [0:MOVES-1];
+  reg     [  PART_W-1:0] move_part_reg               [0:MOVES-1];
+  reg     [   MOVES-1:0] move_free_pick;
+  reg     [   MOVES-1:0] move_done;
+  reg     [SSADDR_W-1:0] move_done_addr;
+  reg     [  PART_W-1:0] move_done_part;
+  integer                move;
+
+  wire                   move_full = &move_valid_reg;
+
+  always @(*) begin
+    move_free_pick = {MOVES{1'b0}};
+    for (move = MOVES - 1; move >= 0; move = move - 1) begin
+      if (!move_valid_reg[move]) begin
+        move_free_pick = {MOVES{1'b0}};
+        move_free_pick[move] = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    move_done_addr = {SSADDR_W{1'b0}};
+    move_done_part = {PART_W{1'b0}};
+    for (move = 0; move < MOVES; move = move + 1) begin
+      move_done[move] = rdo_done_valid && move_valid_reg[move] &&
+          (move_slot_reg[move] == rdo_done_slot);
+      if (move_done[move]) begin
+        move_done_addr = move_done_addr | move_addr_reg[move];
+        move_done_part = move_done_part | move_part_reg[move];
+      end
+    end
+  end
 
   // ==========================================================================
   // Probes
@@ -134,39 +177,48 @@ module gk_nt_tags #(
 
   reg [BANKS*ENTRIES-1:0] probe_hits;
   reg [BANKS*ENTRIES-1:0] sector_hits;
+  reg [  BANKS*MOVES-1:0] move_hits;
+  reg [  BANKS*MOVES-1:0] move_sector_hits;
   reg [     SSADDR_W-1:0] probe_addr;
-  reg                     old_sector;
-  reg                     new_sector;
+  reg                     same_sector;
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       probe_addr = probe_ssaddr[bank*SSADDR_W+:SSADDR_W];
       for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
-        old_sector = valid_reg[slot] &&
+        same_sector = valid_reg[slot] &&
             (addr_reg[slot][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
-        new_sector = leave_reg[slot] && new_valid_reg[slot] &&
-            (new_addr_reg[slot][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
-        sector_hits[bank*ENTRIES+slot] = old_sector || new_sector;
-        probe_hits[bank*ENTRIES+slot] =
-            (old_sector && (addr_reg[slot][SUB_W-1:0] == probe_addr[SUB_W-1:0])) ||
-            (new_sector && (new_addr_reg[slot][SUB_W-1:0] == probe_addr[SUB_W-1:0]));
+        sector_hits[bank*ENTRIES+slot] = same_sector;
+        probe_hits[bank*ENTRIES+slot] = same_sector &&
+            (addr_reg[slot][SUB_W-1:0] == probe_addr[SUB_W-1:0]);
       end
-      probe_match[bank]        = |probe_hits[bank*ENTRIES+:ENTRIES];
-      probe_sector_match[bank] = |sector_hits[bank*ENTRIES+:ENTRIES];
+      for (move = 0; move < MOVES; move = move + 1) begin
+        same_sector = move_valid_reg[move] &&
+            (move_addr_reg[move][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
+        move_sector_hits[bank*MOVES+move] = same_sector;
+        move_hits[bank*MOVES+move] = same_sector &&
+            (move_addr_reg[move][SUB_W-1:0] == probe_addr[SUB_W-1:0]);
+      end
     end
   end
 
+  // The lowest matching entry, whether it matched by its own address or by
+  // the subsector moving into it
   genvar gbank;
   generate
     for (gbank = 0; gbank < BANKS; gbank = gbank + 1) begin : g_probe
-      /* verilator lint_off PINCONNECTEMPTY */
+      wire              entry_match;
+      wire [SLOT_W-1:0] entry_slot;
+      wire              entry_sector_match;
+      wire [SLOT_W-1:0] entry_sector_slot;
+
       gk_prio_enc #(
           .N    (ENTRIES),
           .IDX_W(SLOT_W)
       ) u_probe_enc (
           .in   (probe_hits[gbank*ENTRIES+:ENTRIES]),
-          .valid(),
-          .idx  (probe_slot[gbank*SLOT_W+:SLOT_W])
+          .valid(entry_match),
+          .idx  (entry_slot)
       );
 
       gk_prio_enc #(
@@ -174,10 +226,45 @@ module gk_nt_tags #(
           .IDX_W(SLOT_W)
       ) u_sector_enc (
           .in   (sector_hits[gbank*ENTRIES+:ENTRIES]),
-          .valid(),
-          .idx  (probe_sector_slot[gbank*SLOT_W+:SLOT_W])
+          .valid(entry_sector_match),
+          .idx  (entry_sector_slot)
       );
-      /* verilator lint_on PINCONNECTEMPTY */
+
+      reg                  moved_match;
+      reg     [SLOT_W-1:0] moved_slot;
+      reg                  moved_sector_match;
+      reg     [SLOT_W-1:0] moved_sector_slot;
+      integer              pick;
+
+      always @(*) begin
+        moved_match        = 1'b0;
+        moved_slot         = SLOT_NONE;
+        moved_sector_match = 1'b0;
+        moved_sector_slot  = SLOT_NONE;
+        for (pick = 0; pick < MOVES; pick = pick + 1) begin
+          if (move_hits[gbank*MOVES+pick] && (!moved_match || (move_slot_reg[pick] < moved_slot)))
+          begin
+            moved_match = 1'b1;
+            moved_slot  = move_slot_reg[pick];
+          end
+          if (move_sector_hits[gbank*MOVES+pick] &&
+              (!moved_sector_match || (move_slot_reg[pick] < moved_sector_slot))) begin
+            moved_sector_match = 1'b1;
+            moved_sector_slot  = move_slot_reg[pick];
+          end
+        end
+      end
+
+      wire use_entry = entry_match && (!moved_match || (entry_slot < moved_slot));
+      wire use_sector_entry = entry_sector_match &&
+          (!moved_sector_match || (entry_sector_slot < moved_sector_slot));
+
+      assign probe_slot[gbank*SLOT_W+:SLOT_W] = use_entry ? entry_slot : moved_slot;
+      assign probe_sector_slot[gbank*SLOT_W+:SLOT_W] = use_sector_entry ? entry_sector_slot :
+          moved_sector_slot;
+
+      assign probe_match[gbank] = entry_match || moved_match;
+      assign probe_sector_match[gbank] = entry_sector_match || moved_sector_match;
     end
   endgenerate
 
@@ -257,15 +344,21 @@ module gk_nt_tags #(
   // candidate that a lookup in T5 has matched is kept for that lookup, and
   // one taken by a visit is withheld. A visit that takes nothing must not
   // block, or a lookup that wants an NT fill and finds its own sector in
-  // the LRU entry would replay forever.
+  // the LRU entry would replay forever. A valid candidate is withheld while
+  // any bank's hint queue lacks room, so its displacement hint is never
+  // dropped, and a dirty one while no move entry is free.
+  wire victim_dirty = valid_reg[cand_slot_reg] &&
+      (dirty_reg[cand_slot_reg] || poison_reg[cand_slot_reg]);
+
   reg [`GK_BANK_W-1:0] rotate_reg;
-  reg                  cand_blocked;
-  reg                  granted;
+  reg cand_blocked;
+  reg granted;
   reg [`GK_BANK_W-1:0] grant_bank;
   reg [`GK_BANK_W-1:0] scan;
 
   always @(*) begin
-    cand_blocked = pin_reg[cand_slot_reg] || leave_reg[cand_slot_reg];
+    cand_blocked = pin_reg[cand_slot_reg] || leave_reg[cand_slot_reg] ||
+        (valid_reg[cand_slot_reg] && !(&hint_ready)) || (victim_dirty && move_full);
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (t5_match[bank] && (t5_slot[bank*SLOT_W+:SLOT_W] == cand_slot_reg)) begin
         cand_blocked = 1'b1;
@@ -288,9 +381,6 @@ module gk_nt_tags #(
       fill_grant[grant_bank] = 1'b1;
     end
   end
-
-  wire victim_dirty = valid_reg[cand_slot_reg] &&
-      (dirty_reg[cand_slot_reg] || poison_reg[cand_slot_reg]);
 
   assign grant_slot      = cand_slot_reg;
   assign grant_wb        = victim_dirty;
@@ -321,15 +411,30 @@ module gk_nt_tags #(
   // Visit view
   // ==========================================================================
   // Only bank 0 visits for maintenance and a bank writes back only entries of
-  // its own sets, so a lower bank wins when two visits name one entry.
-  reg     [SLOT_W-1:0] view_slot;
-  integer              other;
+  // its own sets, so a lower bank wins when two visits name one entry. The
+  // other banks visit only the entry that their last probe found by sector,
+  // so their view takes the sector from that probe and only the subsector
+  // and partition from the entry. An entry whose address changed since the
+  // probe is pinned, leaving or just changed, and the visit sees it busy.
+  reg     [        SLOT_W-1:0] view_slot;
+  reg     [BANKS*SSADDR_W-1:0] probed_reg;
+  integer                      other;
+
+  always @(posedge clk) begin
+    probed_reg <= probe_ssaddr;
+  end
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       view_slot = maint_slot[bank*SLOT_W+:SLOT_W];
       maint_valid[bank] = valid_reg[view_slot];
-      maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr_reg[view_slot];
+      if (bank == 0) begin
+        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr_reg[view_slot];
+      end else begin
+        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = {
+          probed_reg[bank*SSADDR_W+SUB_W+:SSADDR_W-SUB_W], addr_reg[view_slot][SUB_W-1:0]
+        };
+      end
       maint_part[bank*PART_W+:PART_W] = part_reg[view_slot];
       maint_dirty[bank] = dirty_reg[view_slot];
       maint_poison[bank] = poison_reg[view_slot];
@@ -437,9 +542,9 @@ module gk_nt_tags #(
   end
 
   always @(posedge clk) begin
-    if (rdo_done_valid && leave_reg[rdo_done_slot]) begin
-      addr_reg[rdo_done_slot] <= new_addr_reg[rdo_done_slot];
-      part_reg[rdo_done_slot] <= new_part_reg[rdo_done_slot];
+    if (|move_done) begin
+      addr_reg[rdo_done_slot] <= move_done_addr;
+      part_reg[rdo_done_slot] <= move_done_part;
     end
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (take_valid[bank]) begin
@@ -448,18 +553,36 @@ module gk_nt_tags #(
     end
     if (granted) begin
       owner_reg[cand_slot_reg] <= take_entry[grant_bank*ENTRY_W+:ENTRY_W];
-      if (victim_dirty) begin
-        new_addr_reg[cand_slot_reg] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
-        new_part_reg[cand_slot_reg] <= fill_part[grant_bank*PART_W+:PART_W];
-      end else begin
+      if (!victim_dirty) begin
         addr_reg[cand_slot_reg] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
         part_reg[cand_slot_reg] <= fill_part[grant_bank*PART_W+:PART_W];
       end
     end
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (maint_take[bank] && maint_clean[bank] && maint_wb[bank]) begin
-        new_addr_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= addr_reg[maint_slot[bank*SLOT_W+:SLOT_W]];
-        new_part_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= part_reg[maint_slot[bank*SLOT_W+:SLOT_W]];
+  end
+
+  // A move entry is taken by a displacing grant and freed when the read-out
+  // of its slot ends
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      move_valid_reg <= {MOVES{1'b0}};
+    end else begin
+      for (move = 0; move < MOVES; move = move + 1) begin
+        if (move_done[move]) begin
+          move_valid_reg[move] <= 1'b0;
+        end
+        if (granted && victim_dirty && move_free_pick[move]) begin
+          move_valid_reg[move] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (move = 0; move < MOVES; move = move + 1) begin
+      if (granted && victim_dirty && move_free_pick[move]) begin
+        move_slot_reg[move] <= cand_slot_reg;
+        move_addr_reg[move] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
+        move_part_reg[move] <= fill_part[grant_bank*PART_W+:PART_W];
       end
     end
   end

@@ -22,7 +22,8 @@ done
 
 rtl_files="rtl/lib/gk_prio_enc.v rtl/lib/gk_fifo.v rtl/lib/gk_ram_1r1w.v rtl/lib/gk_ram_1r1w_tiles.v
   rtl/nt/gk_nt_lru.v rtl/nt/gk_nt_tags.v rtl/nt/gk_nt_store.v rtl/nt/gk_nt_buffer.v"
-checker_files="rtl/checkers/gk_nt_buffer_chk.sv"
+hint_file="rtl/tag/gk_tag_hint.v"
+checker_files="rtl/checkers/gk_nt_buffer_chk.sv rtl/checkers/gk_tag_hint_chk.sv"
 
 # ============================================================================
 # Lint, both builds
@@ -46,7 +47,7 @@ done
 # ============================================================================
 # Simulation, both builds
 # ============================================================================
-tests="random:1 random:5 random:9 pair:3 maint_race:1"
+tests="random:1 random:5 random:9 pair:3 maint_race:1 hint_burst:1 hint_burst:2 move_burst:4"
 for build_name in large small; do
   define=""
   [ "$build_name" = small ] && define="-DGK_BUILD_SMALL"
@@ -55,7 +56,7 @@ for build_name in large small; do
   if ! verilator --binary --timing --assert -j 2 --build-jobs 2 \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Wno-fatal -Wno-lint -Wno-style \
       $define -Irtl/include --top-module tb_gk_nt -Mdir "$obj" \
-      $rtl_files $checker_files dv/unit/nt/tb_gk_nt.sv \
+      $rtl_files $hint_file $checker_files dv/unit/nt/tb_gk_nt.sv \
       > "$build/build_$build_name.log" 2>&1; then
     fail "build $build_name (build/nt/build_$build_name.log)"
     continue

@@ -42,6 +42,7 @@ module tb_gk_nt;
   logic hint_valid;
   logic [`GK_SECTOR_W-1:0] hint_sector;
   logic [3:0] hint_part;
+  logic [BANKS-1:0] hint_ready;
   logic [SLOT_W-1:0] maint_slot;
   logic maint_valid;
   logic [SSADDR_W-1:0] maint_ssaddr;
@@ -125,6 +126,7 @@ module tb_gk_nt;
       .hint_valid     (hint_valid),
       .hint_sector    (hint_sector),
       .hint_part      (hint_part),
+      .hint_ready     (hint_ready),
       .probe_sector_match(probe_sector_match),
       .probe_sector_slot (probe_sector_slot),
       .maint_slot     ({{((BANKS - 1) * SLOT_W){1'b0}}, maint_slot}),
@@ -182,6 +184,62 @@ module tb_gk_nt;
       .done_entry     (done_entry),
       .idle           (idle)
   );
+
+  // ==========================================================================
+  // Hint table slices, one per bank as in the tag banks
+  // ==========================================================================
+  localparam int HINT_W = `GK_HINT_SLICE_W;
+  localparam int HINTS = 1 << HINT_W;
+
+  logic                        hint_clear;
+  logic [          HINT_W-1:0] hint_clear_index;
+  logic [           BANKS-1:0] update_valid;
+  logic [`GK_SECTOR_W-1:0]     update_sector   [BANKS];
+  logic [               3:0]   update_part     [BANKS];
+  logic [           BANKS-1:0] update_nt;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_hint
+    gk_tag_hint u_hint (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .clear_valid    (hint_clear),
+        .clear_index    (hint_clear_index),
+        .update_valid   (update_valid[bank]),
+        .update_sector  (update_sector[bank][`GK_SECTOR_W-1:2]),
+        .update_part    (update_part[bank]),
+        .update_nt      (update_nt[bank]),
+        .displace_valid (hint_valid && (hint_sector[1:0] == 2'(bank))),
+        .displace_sector(hint_sector[`GK_SECTOR_W-1:2]),
+        .displace_part  (hint_part),
+        .displace_ready (hint_ready[bank]),
+        .probe_valid    (1'b0),
+        .probe_sector   ('0),
+        .probe_part     ('0),
+        .probe_nt       (),
+        .recheck_sector ('0),
+        .recheck_part   ('0),
+        .recheck_hit    (),
+        .recheck_nt     ()
+    );
+  end
+
+  // Slice and index of a sector, written from the specification's hash
+  function automatic int hint_slot(bit [`GK_SECTOR_W-1:0] sector, bit [3:0] part);
+    bit [47:0] pa = {sector, 12'h000};
+    bit [9:0] index = pa[23:14] ^ pa[33:24] ^ pa[43:34] ^ {pa[47:44], part, 2'b00};
+    return int'(pa[13:12]) * HINTS + int'(index);
+  endfunction
+
+  bit expected_hint[BANKS*HINTS];
+
+  function automatic bit table_entry(int slot);
+    case (slot / HINTS)
+      0: return g_hint[0].u_hint.u_table.g_flop.mem[slot%HINTS];
+      1: return g_hint[1].u_hint.u_table.g_flop.mem[slot%HINTS];
+      2: return g_hint[2].u_hint.u_table.g_flop.mem[slot%HINTS];
+      default: return g_hint[3].u_hint.u_table.g_flop.mem[slot%HINTS];
+    endcase
+  endfunction
 
   // ==========================================================================
   // Reference model
@@ -252,6 +310,12 @@ module tb_gk_nt;
     hr_ready = '1;
     fe_done_valid = 1'b0;
     fe_done_entry = '0;
+    hint_clear = 1'b0;
+    hint_clear_index = '0;
+    update_valid = '0;
+    update_nt = '0;
+    foreach (update_sector[bank]) update_sector[bank] = '0;
+    foreach (update_part[bank]) update_part[bank] = '0;
   endtask
 
   task automatic cycles(int count);
@@ -521,6 +585,215 @@ module tb_gk_nt;
     cycles(2);
   endtask
 
+  // Displacements in consecutive cycles into one hint slice while eviction
+  // updates hold its write port, so the held hints queue up and the grant
+  // waits for room. Every table entry is compared at the end.
+  task automatic hint_burst();
+    bit [SSADDR_W-1:0] addr;
+    bit [SSADDR_W-1:0] wanted[BANKS];
+    bit [BANKS-1:0] asking;
+    int fill_count = 0;
+    int withheld = 0;
+    int late_slot = -1;
+    int next_entry = 0;
+    int owners[$];
+
+    hint_clear = 1'b1;
+    for (int index = 0; index < HINTS; index++) begin
+      hint_clear_index = HINT_W'(index);
+      cycles(1);
+    end
+    hint_clear = 1'b0;
+    foreach (expected_hint[slot]) expected_hint[slot] = 1'b0;
+
+    // Fill every entry with a subsector of a slice-0 sector, marked NT
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      addr = {$urandom(), $urandom()};
+      addr[5:4] = 2'b00;
+      fill(slot % BANKS, addr, 1'b0, slot % 16);
+      update_valid[0] = 1'b1;
+      update_sector[0] = addr[SSADDR_W-1:4];
+      update_part[0] = addr[3:0];
+      update_nt[0] = 1'b1;
+      expected_hint[hint_slot(addr[SSADDR_W-1:4], addr[3:0])] = 1'b1;
+      cycles(1);
+      update_valid = '0;
+    end
+
+    // Every bank asks for a fill each cycle while slice 0 is busy with
+    // updates for the first twelve cycles
+    asking = '0;
+    for (int cycle = 0; cycle < 40 && fill_count < 24; cycle++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (!asking[bank] && fill_count + $countones(asking) < 24) begin
+          wanted[bank] = {$urandom(), $urandom()};
+          asking[bank] = 1'b1;
+        end
+        fill_req[bank] = asking[bank];
+        fill_ssaddr[bank*SSADDR_W+:SSADDR_W] = wanted[bank];
+        fill_part[bank*4+:4] = 4'(wanted[bank][3:0]);
+        fill_write[bank] = 1'b0;
+        t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(16 + next_entry % 16);
+      end
+      update_valid[0] = cycle < 12;
+      update_sector[0] = {$urandom(), $urandom()};
+      update_sector[0][1:0] = 2'b00;
+      update_part[0] = 4'($urandom());
+      update_nt[0] = 1'b1;
+      #0.1;
+
+      // The displacement granted last cycle reaches its slice now, ahead of
+      // this cycle's update
+      if (late_slot >= 0) expected_hint[late_slot] = 1'b0;
+      late_slot = -1;
+      if (update_valid[0]) expected_hint[hint_slot(update_sector[0], update_part[0])] = 1'b1;
+
+      if (!(&hint_ready)) begin
+        check(fill_grant == '0, "fill granted over a displacement while a hint queue was full");
+        withheld++;
+      end
+      if (fill_grant != '0) begin
+        int bank = $clog2(fill_grant);
+        int slot = int'(grant_slot);
+        check(slot == model_victim(), $sformatf("burst fill took slot %0d, model %0d", slot,
+                                                model_victim()));
+        if (model[slot].valid) begin
+          late_slot = hint_slot(model[slot].addr[SSADDR_W-1:4], model[slot].addr[3:0]);
+          displaced++;
+        end
+        model[slot].valid = 1'b1;
+        model[slot].addr = wanted[bank];
+        model[slot].dirty = 1'b0;
+        model[slot].poison = 1'b0;
+        model[slot].pin = 1'b1;
+        model[slot].stamp = ++clock_count;
+        owners.push_back(slot);
+        asking[bank] = 1'b0;
+        fill_count++;
+        next_entry++;
+      end
+      cycles(1);
+    end
+    fill_req = '0;
+    update_valid = '0;
+    if (late_slot >= 0) expected_hint[late_slot] = 1'b0;
+    check(fill_count == 24, $sformatf("%0d of 24 burst fills granted", fill_count));
+    check(withheld > 0, "no fill waited for hint queue room");
+    cycles(8);
+
+    // Release the burst's pins
+    for (int entry = 16; entry < 32; entry++) begin
+      fe_done_valid = 1'b1;
+      fe_done_entry = ENTRY_W'(entry);
+      cycles(1);
+    end
+    fe_done_valid = 1'b0;
+    foreach (owners[index]) model[owners[index]].pin = 1'b0;
+    fills += fill_count;
+    cycles(2);
+
+    for (int slot = 0; slot < BANKS * HINTS; slot++) begin
+      check(table_entry(slot) == expected_hint[slot],
+            $sformatf("hint slice %0d entry %0d is %0b, expected %0b", slot / HINTS,
+                      slot % HINTS, table_entry(slot), expected_hint[slot]));
+    end
+    $display("Burst of %0d displacing fills with %0d cycles withheld for hint room", fill_count, withheld);
+  endtask
+
+  // Dirty displacements in consecutive cycles with no read-out: each leaving
+  // entry parks its incoming subsector in a move entry, and a grant of a
+  // dirty victim waits while no move entry is free
+  task automatic move_burst();
+    localparam int MOVES = 4;
+    bit [SSADDR_W-1:0] wanted[BANKS];
+    bit [SSADDR_W-1:0] old_addr[$];
+    bit [SSADDR_W-1:0] new_addr[$];
+    bit [511:0] old_data[8][4];
+    bit [511:0] slot_data[4];
+    int leaving[$];
+    int next_addr = ENTRIES;
+    int withheld = 0;
+
+    for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot % 16);
+
+    for (int bank = 0; bank < BANKS; bank++) wanted[bank] = pool[next_addr++];
+    for (int cycle = 0; cycle < 12; cycle++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        fill_req[bank] = 1'b1;
+        fill_ssaddr[bank*SSADDR_W+:SSADDR_W] = wanted[bank];
+        fill_part[bank*4+:4] = 4'(wanted[bank][3:0]);
+        fill_write[bank] = 1'b0;
+        t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(16 + leaving.size());
+      end
+      #0.1;
+      if (fill_grant != '0) begin
+        int bank = $clog2(fill_grant);
+        int slot = int'(grant_slot);
+        check(slot == model_victim(), $sformatf("move fill took slot %0d, model %0d", slot,
+                                                model_victim()));
+        check(grant_wb && grant_wb_ssaddr == model[slot].addr, "dirty victim write-back");
+        if (leaving.size() < 8) old_data[leaving.size()] = model[slot].data;
+        leaving.push_back(slot);
+        old_addr.push_back(model[slot].addr);
+        new_addr.push_back(wanted[bank]);
+        model[slot].pin = 1'b1;
+        model[slot].stamp = ++clock_count;
+        wanted[bank] = pool[next_addr++];
+        displaced++;
+      end else begin
+        withheld++;
+      end
+      cycles(1);
+    end
+    fill_req = '0;
+    check(leaving.size() == MOVES, $sformatf("%0d dirty displacements without a read-out, %0d moves",
+                                             leaving.size(), MOVES));
+    check(withheld > 0, "no grant waited for a move entry");
+
+    // Every bank finds both subsectors of each leaving entry
+    foreach (leaving[index]) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = (index + bank) % 2 ? old_addr[index] : new_addr[index];
+      end
+      #0.1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        check(probe_match[bank] && probe_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(leaving[index]),
+              $sformatf("bank %0d probe of leaving slot %0d", bank, leaving[index]));
+        check(probe_sector_match[bank], $sformatf("bank %0d sector probe of leaving slot %0d",
+                                                  bank, leaving[index]));
+      end
+    end
+    probe_ssaddr = '0;
+
+    // Read-outs in reverse order, each ending one move
+    for (int index = leaving.size() - 1; index >= 0; index--) begin
+      slot_data = old_data[index%8];
+      store_read_out(leaving[index], slot_data);
+      cycles(1);
+      model[leaving[index]].addr = new_addr[index];
+      model[leaving[index]].dirty = 1'b0;
+      model[leaving[index]].poison = 1'b0;
+      probe_ssaddr[0+:SSADDR_W] = old_addr[index];
+      #0.1;
+      check(!probe_match[0], $sformatf("slot %0d still matches its old subsector", leaving[index]));
+      probe_ssaddr[0+:SSADDR_W] = new_addr[index];
+      #0.1;
+      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(leaving[index]),
+            $sformatf("slot %0d does not match its new subsector", leaving[index]));
+      probe_ssaddr = '0;
+    end
+    foreach (leaving[index]) begin
+      fe_done_valid = 1'b1;
+      fe_done_entry = ENTRY_W'(16 + index);
+      cycles(1);
+      model[leaving[index]].pin = 1'b0;
+    end
+    fe_done_valid = 1'b0;
+    fills += leaving.size();
+    cycles(2);
+    $display("Move burst: %0d dirty displacements, %0d cycles withheld", leaving.size(), withheld);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -559,6 +832,10 @@ module tb_gk_nt;
         end
       end
       check(state_busy == '0, "pins released");
+    end else if (test == "move_burst") begin
+      move_burst();
+    end else if (test == "hint_burst") begin
+      hint_burst();
     end else if (test == "maint_race") begin
       for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
       cycles(4);
