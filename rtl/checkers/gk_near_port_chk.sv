@@ -10,6 +10,7 @@ module gk_near_port_chk #(
     input logic               active,
     input logic               m_rvalid,
     input logic               m_rready,
+    input logic               held,
     input logic               r_valid,
     input logic               r_readout,
     input logic [        1:0] r_port,
@@ -28,11 +29,16 @@ module gk_near_port_chk #(
   // ==========================================================================
   // Intake
   // ==========================================================================
+  // A beat is taken only while the buffer has room for it and for the beat
+  // in the intake register
   a_rready :
-  assert property (m_rready == (active && !(&valid)));
+  assert property (m_rready == (active && ($countones(~valid) > int'(held))));
 
   a_push_free :
-  assert property (m_rvalid && m_rready |-> !valid[free_idx]);
+  assert property (held |-> !valid[free_idx]);
+
+  a_held_lands :
+  assert property (m_rvalid && m_rready |=> held);
 
   // ==========================================================================
   // Release
@@ -71,6 +77,7 @@ bind gk_near_port gk_near_port_chk #(
     .active   (active_reg),
     .m_rvalid (m_rvalid),
     .m_rready (m_rready),
+    .held     (rs_valid_reg),
     .r_valid  (r_valid),
     .r_readout(r_readout),
     .r_port   (r_port),

@@ -356,24 +356,58 @@ module gk_near_port #(
   // ========================================================================
   // Read routing table, indexed by sequence number
   // ========================================================================
-  // Kept as two narrow arrays so neither passes the flow's 4,096-bit limit
-  // for arrays built from flops
-  localparam INFO_LOW_W = INFO_W / 2;
-  localparam INFO_HIGH_W = INFO_W - INFO_LOW_W;
+  // An entry is written when its read enters the AR register and read when
+  // a beat of the read is taken, so it is settled before any beat returns.
+  wire                  route_write;
+  wire                  r_take;
+  wire [    INFO_W-1:0] rinfo;
+  reg  [`GK_BEAT_W-1:0] beat_mem    [0:SEQS-1];
 
-  reg [ INFO_LOW_W-1:0] info_low_mem [0:SEQS-1];
-  reg [INFO_HIGH_W-1:0] info_high_mem[0:SEQS-1];
-  reg [ `GK_BEAT_W-1:0] beat_mem     [0:SEQS-1];
+  assign route_write = ar_load && |ar_req;
+
+  gk_ram_1r1w #(
+      .WIDTH (INFO_W),
+      .DEPTH (SEQS),
+      .ADDR_W(SEQ_W)
+  ) u_route (
+      .clk  (clk),
+      .re   (r_take),
+      .raddr(m_rid),
+      .rdata(rinfo),
+      .we   (route_write),
+      .waddr(src_seq[ar_grant_idx]),
+      .wdata(src_info[ar_grant_idx])
+  );
+
+  // ========================================================================
+  // R intake register
+  // ========================================================================
+  // A taken beat waits here one cycle for its routing entry and then always
+  // moves into the return buffer, so a beat is taken only while the buffer
+  // has room for it and for the beat already held here.
+  reg                     rs_valid_reg;
+  reg [`GK_MP_DATA_W-1:0] rs_data_reg;
+  reg [              1:0] rs_resp_reg;
+  reg [   `GK_BEAT_W-1:0] rs_count_reg;
 
   always @(posedge clk) begin
-    if (ar_load && |ar_req) begin
-      info_low_mem[src_seq[ar_grant_idx]]  <= src_info[ar_grant_idx][INFO_LOW_W-1:0];
-      info_high_mem[src_seq[ar_grant_idx]] <= src_info[ar_grant_idx][INFO_W-1:INFO_LOW_W];
+    if (!rst_n) begin
+      rs_valid_reg <= 1'b0;
+    end else begin
+      rs_valid_reg <= r_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      rs_data_reg  <= m_rdata;
+      rs_resp_reg  <= m_rresp;
+      rs_count_reg <= beat_mem[m_rid];
     end
   end
 
   // ========================================================================
-  // R decode into the return buffer
+  // Return buffer
   // ========================================================================
   // Beats leave out of order across destinations and oldest first within
   // one, so a beat whose slave port is taken by the other near port does
@@ -388,10 +422,10 @@ module gk_near_port #(
   reg  [       SIDE_W-1:0] rb_side_mem    [0:R_DEPTH-1];
   wire                     r_push;
   wire                     r_pop;
-  wire [       INFO_W-1:0] rinfo;
   wire [   `GK_BEAT_W-1:0] rbeat;
   wire [      R_PTR_W-1:0] rb_free_idx;
   wire [      R_PTR_W-1:0] rb_pick_idx;
+  reg  [        R_PTR_W:0] rb_free_count;
   reg  [      R_DEPTH-1:0] rb_match;
   reg  [      R_DEPTH-1:0] rb_pick;
   reg  [      R_DEPTH-1:0] rb_oldest;
@@ -406,10 +440,17 @@ module gk_near_port #(
     end
   endfunction
 
-  assign m_rready = active_reg && !(&rb_valid_reg);
-  assign r_push   = m_rvalid && m_rready;
-  assign rinfo    = {info_high_mem[m_rid], info_low_mem[m_rid]};
-  assign rbeat    = rinfo[`GK_BEAT_W-1:0] + beat_mem[m_rid];
+  always @(*) begin
+    rb_free_count = {(R_PTR_W + 1) {1'b0}};
+    for (index = 0; index < R_DEPTH; index = index + 1) begin
+      rb_free_count = rb_free_count + {{R_PTR_W{1'b0}}, !rb_valid_reg[index]};
+    end
+  end
+
+  assign m_rready = active_reg && (rb_free_count > {{R_PTR_W{1'b0}}, rs_valid_reg});
+  assign r_take   = m_rvalid && m_rready;
+  assign r_push   = rs_valid_reg;
+  assign rbeat    = rinfo[`GK_BEAT_W-1:0] + rs_count_reg;
 
   gk_prio_enc #(
       .N    (R_DEPTH),
@@ -420,13 +461,12 @@ module gk_near_port #(
       .idx  (rb_free_idx)
   );
 
-  // Oldest entry overall, and the oldest for the named destination
+  // Held destinations and the oldest entry's, from registers only. The pick
+  // below is kept apart because the wanted destination is made from these.
   always @(*) begin
     held_mask   = {DEST_CODES{1'b0}};
     oldest_dest = {DEST_W{1'b0}};
     for (index = 0; index < R_DEPTH; index = index + 1) begin
-      rb_match[index] = rb_valid_reg[index] &&
-          (dest_code(rb_readout_reg[index], rb_port_reg[index]) == r_want);
       rb_oldest[index] = rb_valid_reg[index] && !(|(rb_valid_reg & rb_older_reg[index]));
       if (rb_valid_reg[index]) begin
         held_mask = held_mask | ({{(DEST_CODES - 1) {1'b0}}, 1'b1} <<
@@ -435,6 +475,14 @@ module gk_near_port #(
       if (rb_oldest[index]) begin
         oldest_dest = dest_code(rb_readout_reg[index], rb_port_reg[index]);
       end
+    end
+  end
+
+  // Oldest entry for the wanted destination
+  always @(*) begin
+    for (index = 0; index < R_DEPTH; index = index + 1) begin
+      rb_match[index] = rb_valid_reg[index] &&
+          (dest_code(rb_readout_reg[index], rb_port_reg[index]) == r_want);
     end
     for (index = 0; index < R_DEPTH; index = index + 1) begin
       rb_pick[index] = rb_match[index] && !(|(rb_match & rb_older_reg[index]));
@@ -455,8 +503,8 @@ module gk_near_port #(
 
   always @(posedge clk) begin
     if (r_push) begin
-      rb_data_mem[rb_free_idx]    <= m_rdata;
-      rb_side_mem[rb_free_idx]    <= {rinfo[INFO_W-4:`GK_BEAT_W], rbeat, m_rresp};
+      rb_data_mem[rb_free_idx]    <= rs_data_reg;
+      rb_side_mem[rb_free_idx]    <= {rinfo[INFO_W-4:`GK_BEAT_W], rbeat, rs_resp_reg};
       rb_port_reg[rb_free_idx]    <= rinfo[INFO_W-2:INFO_W-3];
       rb_readout_reg[rb_free_idx] <= rinfo[INFO_W-1];
     end
@@ -496,7 +544,7 @@ module gk_near_port #(
       for (index = 0; index < SEQS; index = index + 1) begin
         beat_mem[index] <= {`GK_BEAT_W{1'b0}};
       end
-    end else if (r_push) begin
+    end else if (r_take) begin
       beat_mem[m_rid] <= m_rlast ? {`GK_BEAT_W{1'b0}} : beat_mem[m_rid] + 1'b1;
     end
   end
@@ -508,7 +556,7 @@ module gk_near_port #(
       seq_done_reg <= {SEQS{1'b0}};
     end else begin
       seq_in_reg <= seq_in_next;
-      if (r_push && m_rlast) begin
+      if (r_take && m_rlast) begin
         seq_done_reg[m_rid] <= 1'b1;
       end
       if (seq_pending != 0 && seq_done_reg[seq_head_reg]) begin
@@ -642,6 +690,6 @@ module gk_near_port #(
   assign wb_resp = m_bresp;
 
   assign idle = (seq_pending == 0) && !(|hq_valid) && !roq_valid && !(|wq_used_reg)
-                  && !aw_valid_reg && (b_pending_reg == 0) && !ar_valid_reg && !(|rb_valid_reg);
+                  && !aw_valid_reg && (b_pending_reg == 0) && !ar_valid_reg && !rs_valid_reg && !(|rb_valid_reg);
 
 endmodule

@@ -113,9 +113,11 @@ module gk_near_sched #(
   localparam IN_BANKS = BANKS / NUM_NP;
   localparam NP_BIT = 12 + WAY_W;
 
-  // Two near ports share the slave ports, so each gets a deeper return buffer
-  localparam R_DEPTH = (NUM_NP > 1) ? 8 : 2;
-  localparam R_PTR_W = (NUM_NP > 1) ? 3 : 1;
+  // Two near ports share the slave ports, so each gets a deeper return
+  // buffer. One port needs four entries to take a beat every cycle behind
+  // its intake register.
+  localparam R_DEPTH = (NUM_NP > 1) ? 8 : 4;
+  localparam R_PTR_W = (NUM_NP > 1) ? 3 : 2;
 
   genvar np;
   genvar slot;
@@ -350,20 +352,29 @@ module gk_near_sched #(
   // ========================================================================
   // Hit data to the slave ports
   // ========================================================================
-  // Each slave port takes one beat per cycle; the near ports that target it
-  // share it round robin.
+  // Each slave port takes one beat per cycle from its own output register;
+  // the near ports that target it share it round robin.
   genvar port;
   wire [NUM_SP*NUM_NP-1:0] port_grant;
+  wire [       NUM_SP-1:0] out_busy;
 
   generate
     for (port = 0; port < NUM_SP; port = port + 1) begin : g_sp
-      wire [NUM_NP-1:0] want;
-      wire [NUM_NP-1:0] grant;
-      wire              grant_idx;
+      wire [        NUM_NP-1:0] want;
+      wire [        NUM_NP-1:0] grant;
+      wire                      grant_idx;
+      wire                      load;
+      reg                       out_valid_reg;
+      reg  [`GK_PORT_TAG_W-1:0] out_tag_reg;
+      reg  [    `GK_BEAT_W-1:0] out_beat_reg;
+      reg  [ `GK_MP_DATA_W-1:0] out_data_reg;
+      reg  [               1:0] out_resp_reg;
 
       for (slot = 0; slot < NUM_NP; slot = slot + 1) begin : g_want
         assign want[slot] = r_valid[slot] && !r_readout[slot] && (r_port[slot*2+:2] == port);
       end
+
+      assign load = !out_valid_reg || rd_ready[port];
 
       if (NUM_NP == 1) begin : g_one
         assign grant     = want;
@@ -377,20 +388,38 @@ module gk_near_sched #(
             .clk      (clk),
             .rst_n    (rst_n),
             .req      (want),
-            .advance  (rd_ready[port]),
+            .advance  (load),
             .grant    (grant),
             .grant_idx(arb_idx)
         );
         assign grant_idx = arb_idx[0];
       end
 
-      assign rd_valid[port] = |want;
-      assign rd_tag[port*`GK_PORT_TAG_W +: `GK_PORT_TAG_W]        = r_tag[grant_idx*`GK_PORT_TAG_W +: `GK_PORT_TAG_W];
-      assign rd_beat[port*`GK_BEAT_W+:`GK_BEAT_W] = r_beat[grant_idx*`GK_BEAT_W+:`GK_BEAT_W];
-      assign rd_data[port*`GK_MP_DATA_W +: `GK_MP_DATA_W]         = r_data[grant_idx*`GK_MP_DATA_W +: `GK_MP_DATA_W];
-      assign rd_poison[port] = r_resp[grant_idx*2+1];
-      assign rd_resp[port*2+:2] = r_resp[grant_idx*2+:2];
-      assign port_grant[port*NUM_NP+:NUM_NP] = grant & {NUM_NP{rd_ready[port]}};
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          out_valid_reg <= 1'b0;
+        end else if (load) begin
+          out_valid_reg <= |want;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load && |want) begin
+          out_tag_reg  <= r_tag[grant_idx*`GK_PORT_TAG_W+:`GK_PORT_TAG_W];
+          out_beat_reg <= r_beat[grant_idx*`GK_BEAT_W+:`GK_BEAT_W];
+          out_data_reg <= r_data[grant_idx*`GK_MP_DATA_W+:`GK_MP_DATA_W];
+          out_resp_reg <= r_resp[grant_idx*2+:2];
+        end
+      end
+
+      assign rd_valid[port]                              = out_valid_reg;
+      assign rd_tag[port*`GK_PORT_TAG_W+:`GK_PORT_TAG_W] = out_tag_reg;
+      assign rd_beat[port*`GK_BEAT_W+:`GK_BEAT_W]        = out_beat_reg;
+      assign rd_data[port*`GK_MP_DATA_W+:`GK_MP_DATA_W]  = out_data_reg;
+      assign rd_poison[port]                             = out_resp_reg[1];
+      assign rd_resp[port*2+:2]                          = out_resp_reg;
+      assign port_grant[port*NUM_NP+:NUM_NP]             = grant & {NUM_NP{load}};
+      assign out_busy[port]                              = out_valid_reg;
     end
   endgenerate
 
@@ -407,6 +436,6 @@ module gk_near_sched #(
     end
   endgenerate
 
-  assign idle = &port_idle;
+  assign idle = (&port_idle) && !(|out_busy);
 
 endmodule

@@ -517,6 +517,7 @@ module gk_slc (
   wire                             nt_hint_valid;
   wire [         `GK_SECTOR_W-1:0] nt_hint_sector;
   wire [           `GK_PART_W-1:0] nt_hint_part;
+  wire [                BANKS-1:0] nt_hint_ready;
   wire [       BANKS*`GK_NT_W-1:0] nt_maint_slot;
   wire [                BANKS-1:0] nt_maint_visit;
   wire [                BANKS-1:0] nt_maint_valid;
@@ -873,6 +874,7 @@ module gk_slc (
           .hint_displace_valid    (nt_hint_valid),
           .hint_displace_sector   (nt_hint_sector),
           .hint_displace_part     (nt_hint_part),
+          .hint_displace_ready    (nt_hint_ready[bank]),
           .nt_maint_slot          (nt_maint_slot[bank*`GK_NT_W+:`GK_NT_W]),
           .nt_maint_visit         (nt_maint_visit[bank]),
           .nt_maint_valid         (nt_maint_valid[bank]),
@@ -1210,6 +1212,7 @@ module gk_slc (
       .hint_valid        (nt_hint_valid),
       .hint_sector       (nt_hint_sector),
       .hint_part         (nt_hint_part),
+      .hint_ready        (nt_hint_ready),
       .maint_slot        (nt_maint_slot),
       .maint_visit       (nt_maint_visit),
       .maint_valid       (nt_maint_valid),
