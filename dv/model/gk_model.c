@@ -833,6 +833,13 @@ int gk_model_hint(unsigned long long addr, int part)
   return m.hint[gk_model_hint_index(addr, part)];
 }
 
+int gk_model_hint_entry(int index)
+{
+  if (index < 0 || index >= HINT_ENTRIES)
+    return fail("hint_entry: index %d out of range", index);
+  return m.hint[index];
+}
+
 /* ----------------------------------------------------------------------------
  * Victim choice
  * ------------------------------------------------------------------------- */
@@ -2042,14 +2049,17 @@ int gk_model_tag_error(int set_index, int way, int kind)
   case GK_TERR_CORRECTED:
     return 0;
 
+  /* the present bit in the identity word keeps an empty way empty */
   case GK_TERR_STATE:
     if (!way_present(entry))
-      return fail("tag_error: state word error on an empty way");
+      return 3;
     m.valid_subsectors[entry->part] -= (u64)popcount16(entry->valid);
     entry->valid = 0;
     entry->dirty = 0xFFFF;
+    entry->reuse = 0;
     return 3;
 
+  /* a poisoned subsector keeps its dirty bit, so it sets the poison flag too */
   case GK_TERR_IDENTITY:
   case GK_TERR_BOTH: {
     int dirty = entry->dirty != 0;

@@ -288,6 +288,7 @@ unsigned int gk_model_way_dirty_mask(int set, int way);
 int gk_model_way_reuse(int set, int way);
 int gk_model_hint_index(unsigned long long addr, int part);  /* slice * 1024 + index */
 int gk_model_hint(unsigned long long addr, int part);        /* 1 = non-temporal */
+int gk_model_hint_entry(int index);  /* entry slice * 1024 + index, 1 = non-temporal */
 int gk_model_nt_lookup(unsigned long long addr);  /* slot holding the subsector or -1 */
 int gk_model_set_poisoned(int set);
 

@@ -155,6 +155,7 @@ package gk_model_pkg;
   import "DPI-C" function int gk_model_way_reuse(input int set, input int way);
   import "DPI-C" function int gk_model_hint_index(input longint unsigned addr, input int part);
   import "DPI-C" function int gk_model_hint(input longint unsigned addr, input int part);
+  import "DPI-C" function int gk_model_hint_entry(input int index);
   import "DPI-C" function int gk_model_nt_lookup(input longint unsigned addr);
   import "DPI-C" function int gk_model_set_poisoned(input int set);
   import "DPI-C" function int gk_model_tags_known();

@@ -498,7 +498,15 @@ static void test_errors(void)
   setup(GK_BUILD_SMALL, 4);
   read32(2, base + 0x200);
   way = (int)gk_model_lookup_field(0, GK_LF_WAY);
+  CHECK(gk_model_way_reuse(0, way) == 0, "installed way has its reuse bit clear");
+  read32(2, base + 0x200);
+  CHECK(gk_model_way_reuse(0, way) == 1, "hit sets the reuse bit");
   CHECK(gk_model_tag_error(0, way, GK_TERR_STATE) == 3, "STATE");
+  CHECK(gk_model_way_reuse(0, way) == 0, "state word error clears the reuse bit");
+  CHECK(gk_model_counter(2, GK_CNT_OCCUPANCY) == 1 &&
+        gk_model_counter(2, GK_CNT_VALID_SUBSECTORS) == 0, "poisoned way stays counted");
+  CHECK(gk_model_tag_error(0, way ^ 1, GK_TERR_STATE) == 3 && !gk_model_way_valid(0, way ^ 1) &&
+        gk_model_counter(2, GK_CNT_OCCUPANCY) == 1, "state word error on an empty way");
   CHECK(read32(2, base + 0x200) == GK_KIND_POISON_HIT &&
         gk_model_lookup_field(0, GK_LF_POISON) == 1, "poisoned hit");
   CHECK(gk_model_maint(GK_MAINT_CLEAN_INV, GK_SCOPE_PART, 2, 0, 0) == 0, "flush partition 2");
