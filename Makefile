@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elaboration, models and synthesis
+# Makefile : lint, test, coverage, proofs, models and synthesis
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -30,17 +30,18 @@ export DV_LOCKS       ?= $(abspath $(BUILD)/locks)
 UNIT_TESTS  := lib regs port tracker tag fill nt far model
 
 .PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area clean \
-        test-top unit-model dv-build
+        test-top unit-model dv-build coverage
 
 all: lint test elab
 
-# Every check of CI shares one job server of JOBS slots. The top-level
-# builds come first because the runs and the top-level mutants wait for
-# them, and -k keeps every failure in the output.
+# Every check of CI shares one job server of JOBS slots. The proofs and
+# the top-level builds come first because they run longest and the runs
+# and the top-level mutants wait for the builds, and -k keeps every
+# failure in the output.
 ci:
 	+$(MAKE) -k -j $(JOBS) ci-checks
 
-ci-checks: dv-build mutants test lint elab
+ci-checks: formal dv-build mutants test lint elab coverage
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -99,10 +100,26 @@ model:
 	bash model/run.sh
 
 # ----------------------------------------------------------------------------
-# Proofs (outside CI until every unit runs at the top level)
+# Coverage
 # ----------------------------------------------------------------------------
-formal:
-	bash formal/tracker/run.sh
+# The top-level runs of make test leave one coverage data file each, and the
+# report merges them. It fails below the line or branch target or when a
+# cover point of the test plan is never hit.
+coverage: test-top
+	python3 dv/coverage/report.py --build $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+# Every formal/<unit>/run.sh is one job, and each prints a PASS or FAIL line
+# per property
+FORMAL_UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/run.sh))))
+
+formal: $(addprefix formal-,$(FORMAL_UNITS))
+	@[ -n "$(FORMAL_UNITS)" ] || { echo "formal: no formal/*/run.sh found"; exit 1; }
+
+formal-%:
+	bash formal/$*/run.sh
 
 # ----------------------------------------------------------------------------
 # Mutants

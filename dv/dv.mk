@@ -16,8 +16,9 @@ DV_TB_SRCS    = $(DV_MODEL)/gk_model_pkg.sv \
                 dv/agents/gk_axi_checker.sv \
                 dv/agents/gk_apb_checker.sv \
                 dv/tb/gk_slc_checks.sv \
-                dv/tb/gk_tb_top.sv
-DV_TB_DEPS    = $(wildcard dv/tb/*.sv dv/agents/*.sv dv/mem/*.sv dv/tests/*.sv dv/tests/*.svh \
+                dv/tb/gk_tb_top.sv \
+                dv/tb/gk_coverage.sv
+DV_TB_DEPS    = $(wildcard dv/coverage/*.vlt dv/tb/*.sv dv/agents/*.sv dv/mem/*.sv dv/tests/*.sv dv/tests/*.svh \
                            dv/model/*.c dv/model/*.h rtl/*/*.v rtl/*/*.vh rtl/*/*.sv rtl/*.f)
 DV_CHECKERS   = $(wildcard rtl/checkers/*.sv)
 DV_MODEL    ?= dv/model
@@ -63,6 +64,14 @@ DV_VFLAGS     = --cc --exe --main --timing --assert --verilate-jobs 2 --output-g
                 -CFLAGS -I$(abspath $(DV_MODEL)) \
                 --top-module gk_tb_top
 DV_OPT        = OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1
+
+# Line, branch and cover-point counters. Every run writes its own data file
+# for make coverage, so the tests are not run a second time for it. The
+# testbench and the bound checkers are left out of the counters.
+DV_COVERAGE  ?= 1
+ifeq ($(DV_COVERAGE),1)
+DV_VFLAGS    += --coverage-line --coverage-user dv/coverage/coverage.vlt
+endif
 
 DV_DESIGN_large = $(DV_RTL_LARGE)
 DV_DESIGN_small = +define+GK_BUILD_SMALL $(DV_RTL_SMALL)

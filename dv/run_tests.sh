@@ -48,7 +48,7 @@ if [ "${1:-}" = "-r" ]; then
   start=$(date +%s)
   TIMEFORMAT=%U
   { time timeout "$wall_limit" "$build_dir/$build/Vgk_tb_top" +GK_TEST="$name" +GK_SEED="$seed" \
-    +verilator+seed+"$seed" "$@" > "$log" 2>&1; } 2> "$log.cpu"
+    +verilator+seed+"$seed" +verilator+coverage+file+"${log%.log}.dat" "$@" > "$log" 2>&1; } 2> "$log.cpu"
   code=$?
   seconds="$(($(date +%s) - start))s cpu $(tail -1 "$log.cpu")s"
   if [ $code -eq 0 ] && grep -q "^GK_RESULT PASS" "$log"; then
@@ -136,7 +136,7 @@ fi
 # Builds and runs through one make, longest runs first
 # ----------------------------------------------------------------------------
 mkdir -p "$build_dir/logs"
-rm -f "$build_dir"/logs/*.log "$build_dir"/logs/*.result "$build_dir"/logs/*.cpu
+rm -f "$build_dir"/logs/*.log "$build_dir"/logs/*.result "$build_dir"/logs/*.cpu "$build_dir"/logs/*.dat
 runs_mk="$build_dir/runs.mk"
 mapfile -t ordered < <(printf '%s\n' "${entries[@]}" | sort -s -k1,1nr)
 {

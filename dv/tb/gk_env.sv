@@ -384,9 +384,9 @@ class gk_env;
     end
   endtask
 
-  // A way stays busy until the near write into it is acknowledged, and a
-  // miss that finds every candidate way busy goes to the NT buffer. The next
-  // exact request therefore waits for every near B.
+  // Placement does not depend on when a fill ends, but the near transfers
+  // are matched to the request that made them, so the next exact request
+  // waits for every near B.
   task automatic wait_near_writes();
     longint start = gk_tb::cycle;
     bit     open  = 1'b1;
@@ -450,8 +450,7 @@ class gk_env;
            gk_tb::cycle - start < 2000)
       @(posedge ctrl.clk);
 
-    // A way stays busy until its near transfers are answered, so the next
-    // request must not look up the set before then
+    // Transfers answered late would be taken for the next request's
     while (!near_answered() && gk_tb::cycle - start < 2000) @(posedge ctrl.clk);
     wait_cycles(16);
     for (int index = near_rd_mark; index < near.rd_log.size(); index++)
@@ -627,11 +626,11 @@ class gk_env;
   // --------------------------------------------------------------------------
   // Row layout as given in the specification's section on tag ECC
   function int identity_bits();
-    return 48 - 12 - set_bits + 4;
+    return 48 - 12 - set_bits + 4 + 1;
   endfunction
 
   function int way_field_bits();
-    return identity_bits() + 7 + 33 + 7;
+    return identity_bits() + 7 + 37 + 7;
   endfunction
 
   function int tag_row_bits();
@@ -651,7 +650,7 @@ class gk_env;
   function int check_bit(int way, int word);
     case (word)
       0:       return way * way_field_bits() + identity_bits();
-      1:       return way * way_field_bits() + identity_bits() + 40;
+      1:       return way * way_field_bits() + identity_bits() + 44;
       default: return ways * way_field_bits() + 1;
     endcase
   endfunction
@@ -697,6 +696,40 @@ class gk_env;
     tag_array(gk_tag_access::OP_FLIP_PLRU, set, node, unused);
     if (gk_model_pkg::gk_model_plru_flip(set, node) < 0)
       gk_tb::error($sformatf("model pseudo-LRU flip: %s", gk_model_pkg::gk_model_error()));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Hint table against the model's
+  // --------------------------------------------------------------------------
+  // The model holds the hint table only while tag state is predicted. When
+  // the comparison cannot be made it fails if required, and otherwise says
+  // so in the log.
+  task automatic check_hint_table(bit required);
+    int    differences = 0;
+    string reason = "";
+    if (in_reset) return;
+    if (!gk_hint_access::available)
+      reason = "the testbench has no path to the design's hint table (GK_HINT_BIT)";
+    else if (gk_model_pkg::gk_model_tags_known() == 0)
+      reason = "the model does not predict hints after concurrent traffic";
+    if (reason != "") begin
+      if (required) gk_tb::error({"hint table comparison cannot run: ", reason});
+      else gk_tb::info({"GK_NOTRUN hint table comparison: ", reason});
+      return;
+    end
+    gk_hint_access::pending = 1'b1;
+    do @(posedge ctrl.clk); while (gk_hint_access::pending);
+    for (int index = 0; index < gk_hint_access::ENTRIES; index++) begin
+      int expected = gk_model_pkg::gk_model_hint_entry(index);
+      if (int'(gk_hint_access::entries[index]) != expected) begin
+        differences++;
+        if (differences <= 8)
+          gk_tb::error($sformatf("hint table slice %0d entry %0d is %0d, model %0d", index / 1024,
+                                 index % 1024, gk_hint_access::entries[index], expected));
+      end
+    end
+    if (differences > 8) gk_tb::error($sformatf("hint table: %0d entries differ", differences));
+    if (differences == 0) gk_tb::info("hint table equals the model's");
   endtask
 
   // --------------------------------------------------------------------------

@@ -70,6 +70,12 @@ class gk_maint_scoreboard extends gk_scoreboard;
     error_possible[longint'(addr >> 8)]  = 1'b1;
   endfunction
 
+  // An uncorrectable tag error may poison this subsector until the next
+  // synchronization, with no error response
+  function void mark_poison(bit [47:0] addr);
+    poison_possible[longint'(addr >> 8)] = 1'b1;
+  endfunction
+
   // Quiescent point after a whole-cache clean-invalidate: far memory holds
   // the only value of every byte
   function void sync();

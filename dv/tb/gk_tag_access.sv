@@ -9,6 +9,7 @@ class gk_tag_access;
   localparam int OP_FLIP_ROW   = 1;
   localparam int OP_READ_PLRU  = 2;
   localparam int OP_FLIP_PLRU  = 3;
+  localparam int OP_XOR_ROW    = 4;
   localparam int MAX_ROW_BITS  = 2048;
 
   static bit                      pending;
@@ -17,6 +18,7 @@ class gk_tag_access;
   static int                      row;
   static int                      bit_index;
   static bit [MAX_ROW_BITS-1:0]   data;
+  static bit [MAX_ROW_BITS-1:0]   mask;
   static int                      row_bits;
   static int                      plru_bits;
 

@@ -14,6 +14,8 @@
 `include "gk_far_mem.sv"
 `include "gk_scoreboard.sv"
 `include "gk_tag_access.sv"
+`include "gk_port_log.sv"
+`include "gk_hint_access.sv"
 `include "gk_env.sv"
 `include "gk_test.sv"
 `include "gk_tests.svh"
@@ -338,6 +340,14 @@ module gk_tb_top;
   end
 
   // --------------------------------------------------------------------------
+  // Test plan cover points
+  // --------------------------------------------------------------------------
+  gk_coverage u_coverage (
+      .clk  (clk),
+      .rst_n(ctrl.rst_n)
+  );
+
+  // --------------------------------------------------------------------------
   // Virtual interface handles
   // --------------------------------------------------------------------------
   virtual gk_axi_if slave_vif[4];
@@ -363,6 +373,13 @@ module gk_tb_top;
           gk_tag_access::OP_FLIP_ROW: begin \
             u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row][gk_tag_access::bit_index] = \
                 ~u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row][gk_tag_access::bit_index]; \
+            u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.u_lib_ram_1rw_chk.shadow[gk_tag_access::row] = \
+                u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row]; \
+          end \
+          gk_tag_access::OP_XOR_ROW: begin \
+            u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row] = \
+                u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row] ^ \
+                gk_tag_access::mask[$bits(u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[0])-1:0]; \
             u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.u_lib_ram_1rw_chk.shadow[gk_tag_access::row] = \
                 u_dut.g_bank[BANK].u_bank.u_front.u_row_ram.g_flop.mem[gk_tag_access::row]; \
           end \
@@ -393,6 +410,46 @@ module gk_tb_top;
       gk_tag_access::pending = 1'b0;
     end
 `undef GK_TAG_ARRAYS
+
+  // --------------------------------------------------------------------------
+  // Hint table
+  // --------------------------------------------------------------------------
+  // Each bank's slice of the hint table is a one-bit flop array, and SLICE
+  // is always a literal
+`define GK_HINT_BIT(SLICE, INDEX) \
+      u_dut.g_bank[SLICE].u_bank.u_front.u_hint.u_table.g_flop.mem[INDEX]
+  initial gk_hint_access::available = 1'b1;
+
+  always @(negedge clk)
+    if (gk_hint_access::pending) begin
+      for (int index = 0; index < gk_hint_access::SLICE_ENTRIES; index++) begin
+        gk_hint_access::entries[index] = 1'(`GK_HINT_BIT(0, index));
+        gk_hint_access::entries[gk_hint_access::SLICE_ENTRIES+index] = 1'(`GK_HINT_BIT(1, index));
+        gk_hint_access::entries[2*gk_hint_access::SLICE_ENTRIES+index] = 1'(`GK_HINT_BIT(2, index));
+        gk_hint_access::entries[3*gk_hint_access::SLICE_ENTRIES+index] = 1'(`GK_HINT_BIT(3, index));
+      end
+      gk_hint_access::pending = 1'b0;
+    end
+`undef GK_HINT_BIT
+
+  // --------------------------------------------------------------------------
+  // Port events by clock edge
+  // --------------------------------------------------------------------------
+  // Read in a module process, so every value is the one before the edge
+  logic irq_before;
+
+  always @(posedge clk) begin
+    gk_port_log::edge_count++;
+    if (gk_port_log::enabled) begin
+      if (apb_if.psel && apb_if.penable && apb_if.pready && apb_if.pwrite)
+        gk_port_log::apb_write_edge[apb_if.paddr] = gk_port_log::edge_count;
+      if (far_if.rvalid && far_if.rready) gk_port_log::far_r_edges.push_back(gk_port_log::edge_count);
+      if (far_if.wvalid && far_if.wready) gk_port_log::far_w_edges.push_back(gk_port_log::edge_count);
+      if (irq === 1'b1 && irq_before !== 1'b1)
+        gk_port_log::irq_rise_edges.push_back(gk_port_log::edge_count);
+    end
+    irq_before = irq;
+  end
 
   // --------------------------------------------------------------------------
   // Test sequence
@@ -439,6 +496,10 @@ module gk_tb_top;
     env.start();
     test.run();
     env.end_of_test();
+    if (test_name inside {"worked_sequences", "o4_nt_pin", "l3_nt_displace_write",
+                          "m1_nt_read_write", "nt_refill_displace", "nt_all_busy",
+                          "rc2_hint_recover", "random_traffic", "nt_lost_hint"})
+      env.check_hint_table(1'b0);
     env.sb.report();
     if (gk_tb::errors == 0) begin
       $display("GK_RESULT PASS %s", test_name);

@@ -3,9 +3,9 @@
 // ============================================================================
 // Partition 1 may fill only way 0, and a sector miss in the set arrives
 // while the resident sector is still fetching one of its subsectors. The
-// way is busy until that fill ends, so it is never the victim: the miss has
-// no candidate and is placed in the NT buffer, and the dirty subsector of
-// the resident sector stays in the way with no far write.
+// way is busy until that fill ends, so the miss waits for it and then
+// evicts the resident sector: its dirty subsector is written back after the
+// fill has ended, and the filled subsector, clean, is not.
 class gk_test_corner_evict_filling extends gk_test;
 
   virtual function void configure();
@@ -61,13 +61,16 @@ class gk_test_corner_evict_filling extends gk_test;
       fill = far_burst(env.far.rd_log, rd_mark, absent);
       back = far_burst(env.far.wr_log, wr_mark, dirty);
       if (fill == null) gk_tb::error($sformatf("round %0d: no far read of %012h", round, absent));
-      else if (back != null)
+      else if (back == null)
+        gk_tb::error($sformatf("round %0d: dirty subsector %012h of the evicted sector never written back",
+                               round, dirty));
+      else if (back.t_accept < fill.t_done)
         gk_tb::error($sformatf("round %0d: dirty subsector %012h written back at %0d from a way that the fill of %012h kept busy until %0d",
                                round, dirty, back.t_accept, absent, fill.t_done));
       if (far_burst(env.far.wr_log, wr_mark, absent) != null)
         gk_tb::error($sformatf("round %0d: clean subsector %012h written back", round, absent));
 
-      // Both sectors read back, B from the NT buffer
+      // Both sectors read back
       env.read(0, 1, absent, 7, 5);
       env.read(0, 1, dirty, 7, 5);
       env.read(1 % env.num_sp, 1, b | 48'h500, 7, 5);

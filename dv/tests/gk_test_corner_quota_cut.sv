@@ -8,11 +8,14 @@
 // where it holds no way waits for the NT buffer, which is not built.
 class gk_test_corner_quota_cut extends gk_test;
 
-  int  cut_max = 16;
+  int  cut_max    = 16;
+  int  only_round = -1;
   bit  running;
   int  sectors;
 
   virtual function void configure();
+    void'($value$plusargs("GK_ROUND=%d", only_round));
+    if (only_round > 1) gk_tb::error($sformatf("GK_ROUND=%0d: the rounds are 0 and 1", only_round));
     env.far.latency    = 150;
     env.far.wr_latency = 150;
     for (int port = 0; port < env.num_sp; port++) begin
@@ -60,7 +63,9 @@ class gk_test_corner_quota_cut extends gk_test;
       gk_tb::error($sformatf("partition 2 holds %0d sectors before the cut, %0d written", installed,
                              16 * (env.ways / 2)));
 
+    // GK_ROUND=0 (upper half of the ways) or 1 (way 0 only) runs one round
     for (int round = 0; round < 2; round++) begin
+      if (only_round >= 0 && round != only_round) continue;
       running = 1'b1;
       for (int port = 0; port < env.num_sp; port++) begin
         automatic int p = port;

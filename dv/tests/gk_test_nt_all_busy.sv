@@ -1,10 +1,11 @@
 // ============================================================================
-// gk_test_nt_all_busy.sv : sector miss with every candidate way busy
+// gk_test_nt_all_busy.sv : sector miss whose only candidate way is busy
 // ============================================================================
 // Partition 1 holds one way of the set. A read of A installs A there, and
 // while its slow fill keeps the way busy a read of B misses in the same set.
-// B must go to the NT buffer instead of replaying, so A stays in the main
-// array. The expected counts follow the specification's placement rule.
+// B must wait for the way instead of going to the NT buffer, and then
+// evicts A, whose clear reuse bit makes its hint non-temporal. The expected
+// counts follow the specification's placement rule.
 class gk_test_nt_all_busy extends gk_test;
 
   int set = 1370;
@@ -48,16 +49,16 @@ class gk_test_nt_all_busy extends gk_test;
       gk_tb::error($sformatf("after the pair: %0d hits and %0d misses, expected 0 and 2", hits,
                              misses));
 
-    // A is still in its way and B is an NT hit, so neither misses again
+    // A misses into the NT buffer, and B hits in the way it took
     env.read(0, 1, a, 7, 5);
     env.read(other, 1, b, 7, 5);
     env.write(0, 1, b | 48'h40, 0, 5);
     env.read(other, 1, b, 7, 5);
     read_counts(1, hits, misses);
-    $display("GK_FIGURE %-28s %8d %-12s target %0d", "all-busy misses", misses, "misses", 2);
-    $display("GK_FIGURE %-28s %8d %-12s target %0d", "all-busy hits", hits, "hits", 4);
-    if (hits != 4 || misses != 2)
-      gk_tb::error($sformatf("after the re-reads: %0d hits and %0d misses, expected 4 and 2", hits,
+    $display("GK_FIGURE %-28s %8d %-12s target %0d", "all-busy misses", misses, "misses", 3);
+    $display("GK_FIGURE %-28s %8d %-12s target %0d", "all-busy hits", hits, "hits", 3);
+    if (hits != 3 || misses != 3)
+      gk_tb::error($sformatf("after the re-reads: %0d hits and %0d misses, expected 3 and 3", hits,
                              misses));
     env.wait_idle();
     env.clean_and_check_image();

@@ -15,6 +15,7 @@ class gk_test_perf_share extends gk_test;
 
   int window = 200000;
   int warmup = 5000;
+  int phase  = -1;
   int shares  [PARTS] = '{12, 8, 6, 4, 2, 0};
   int reserve [PARTS] = '{28, 22, 18, 14, 10, 0};
   int port_of [PARTS];
@@ -24,6 +25,7 @@ class gk_test_perf_share extends gk_test;
   virtual function void configure();
     void'($value$plusargs("GK_WINDOW=%d", window));
     void'($value$plusargs("GK_WARMUP=%d", warmup));
+    void'($value$plusargs("GK_PHASE=%d", phase));
     env.quiet();
     env.far.latency    = 150;
     env.far.wr_latency = 150;
@@ -167,8 +169,11 @@ class gk_test_perf_share extends gk_test;
       part_config(part, 0, capacity(), all_ways(), (part < PARTS) ? reserve[part] : 0, 1,
                   (part < PARTS) ? shares[part] : 0);
     env.commit();
-    measure("shares", all_active);
-    measure("two idle", some_idle);
+
+    // GK_PHASE=0 or 1 runs one phase alone, so that CI can run them side by side
+    if (phase < 0 || phase == 0) measure("shares", all_active);
+    if (phase < 0 || phase == 1) measure("two idle", some_idle);
+    if (phase > 1) gk_tb::error($sformatf("GK_PHASE=%0d: the phases are 0 and 1", phase));
   endtask
 
 endclass

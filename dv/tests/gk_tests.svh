@@ -48,6 +48,13 @@
 `include "gk_test_m1_nt_read_write.sv"
 `include "gk_test_nt_refill_displace.sv"
 `include "gk_test_nt_all_busy.sv"
+`include "gk_test_nt_traffic.sv"
+`include "gk_test_ce_saturate.sv"
+`include "gk_test_clear_same_cycle.sv"
+`include "gk_test_poison_set_far_error.sv"
+`include "gk_test_nt_lost_hint.sv"
+`include "gk_test_hint_table.sv"
+`include "gk_test_reserve_commit.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -103,6 +110,13 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("m1_nt_read_write", gk_test_m1_nt_read_write)
     `GK_TEST_CASE("nt_refill_displace", gk_test_nt_refill_displace)
     `GK_TEST_CASE("nt_all_busy", gk_test_nt_all_busy)
+    `GK_TEST_CASE("nt_traffic", gk_test_nt_traffic)
+    `GK_TEST_CASE("ce_saturate", gk_test_ce_saturate)
+    `GK_TEST_CASE("clear_same_cycle", gk_test_clear_same_cycle)
+    `GK_TEST_CASE("poison_set_far_error", gk_test_poison_set_far_error)
+    `GK_TEST_CASE("nt_lost_hint", gk_test_nt_lost_hint)
+    `GK_TEST_CASE("hint_table", gk_test_hint_table)
+    `GK_TEST_CASE("reserve_commit", gk_test_reserve_commit)
     default: return null;
   endcase
 endfunction
