@@ -77,19 +77,51 @@ burst has no older burst of the same ID still sending, the port holds a
 tracker token of the partition, and it has reorder space. The reorder
 buffer holds 128 slots of 64 bytes. Free slots are found by a priority
 encoder at one per cycle and staged four deep, so a piece of up to four
-blocks can be sent in one cycle. Returned beats are written by piece tag and beat number. A
-sequencer returns one 32-byte R beat per cycle and starts a burst only
-when its first piece has all its data, so bursts are never interleaved.
-Same-ID order is kept by a dependency vector per burst, taken when the
-burst enters and cleared as older bursts finish.
+blocks can be sent in one cycle. Each queue head keeps the burst and size
+of its piece, and a piece linked behind the tail leaves them in the tail's
+entry, so the arbiter reads no piece entry.
+
+A sent piece takes its staged slots and its partition's reorder space in
+the next cycle, so the split and the arbiter never reach those counts in
+one cycle. In that cycle the stage count and the space of every partition
+seen by the arbiter are already reduced by the size of the piece being
+charged, so the arbiter never sees more space than is free. A piece split
+in the current cycle is offered at once only if the stage and its
+partition's space could take a piece of four blocks, which keeps the
+split's size arithmetic off the arbiter's path. A smaller piece that finds
+less room is queued and offered from its queue by its true size.
+
+Returned beats are written by piece tag and beat number. A sequencer
+returns one 32-byte R beat per cycle and starts a burst only when its first
+piece has all its data, so bursts are never interleaved. Each burst holds a
+ready bit, set when its current piece has all its data and is either the
+burst's last piece or already followed by the next one, and the sequencer's
+round robin reads only those bits. A piece becomes ready only by a response
+or by the split of its successor, and both events are checked against the
+current pieces a cycle later, once the piece state has settled.
+
+Same-ID order is kept by links between bursts. The youngest burst of each
+ID holds a tail bit, and a new burst records the tail of its ID and waits
+only for that burst, to send until it has sent its last piece and to return
+data until it has left. Each burst waited in the same way for the one before
+it, so the whole ID stays in order. An error burst has no pieces and counts
+as sent from its start, so the send link skips error bursts and follows the
+youngest burst of the ID that has pieces. The order unit receives the split
+and send events a cycle late, which keeps its per-burst piece counts off
+the arbiter's path. A burst can finish sending only in the cycle after one
+of those events, so their two burst numbers are held for a cycle and
+compared with the links then. Both orders are proved by k-induction on the
+order unit at four bursts and any number of IDs (formal/port), and a bound
+checker asserts them in every simulation.
 
 Write pieces take one of 32 write buffer slots of 256 bytes at their first
 W beat. Beats to the same 32-byte chunk merge in a staging register, and
 a chunk is written whole into one half of a 64-byte row, so the buffer
-RAMs need no write mask. A chunk is never revisited inside a piece because
-pieces end at wrap points. A piece joins its partition's list once its last
-chunk is written. B is returned in AW order per ID once every piece of the
-burst has completed.
+RAMs need no write mask. The chunk's strobes are kept in the same row. A
+chunk is never revisited inside a piece because pieces end at wrap points.
+A piece joins its partition's list once its last chunk is written, and
+each queue head keeps its piece's burst as on the read side. B is
+returned in AW order per ID once every piece of the burst has completed.
 
 2.3 Port to tracker interface
 -----------------------------
@@ -114,10 +146,17 @@ port holds one and the shared token otherwise, and the pool gives a new
 token at the same edge if there is room, so a port with room can load
 every cycle. A shared token stays at an idle port, so the first piece of a
 read after an idle period loads without waiting and the read-hit budget
-keeps its 8 cycles. Because every loaded piece has been counted, the
-tracker never refuses a piece for want of room. It only waits for a free
-entry number when a commit has raised the reserves above the entries that
-are free.
+keeps its 8 cycles. No token is given beyond the entries that are
+neither held nor claimed, so every loaded piece finds a free entry number
+and the tracker never refuses it.
+
+The pool also sums the claims against the reserves each cycle. When a
+commit raises reserves above what the free entries cover, the pool is in
+shortfall. It then gives no shared token, clears the shared token bits at
+the next edge, and gives at most one reserve token per cycle (to the
+lowest port, and on it the lowest partition, that wants one) while an
+unclaimed entry is left. The shortfall ends after enough entries held above their reserves
+have been released, and the normal issue resumes in the next cycle.
 
 The signals between the port and the tracker start or end at a register as
 listed below.
@@ -199,6 +238,20 @@ leaves no trace in the array. Its capacity request and the charge of the
 lookup in T6 are added to the registered margins in the same way. Charges
 of other banks reach the margins one or two cycles later.
 
+Busy ways are not taken out of the choice, so the way chosen is the one
+that the sequential order gives. Busy ways are the record search answer
+and the ways claimed by the lookups in T5, T6 and the first shadow stage.
+A lookup in T6 claims its ways only if it streamed or dispatched, because
+a lookup that chained or replayed writes nothing. When the chosen way is
+busy, the lookup asks for no approval and replays at T5. The reason is in
+flight when a record holds the way, so the tracker wakes it on a record
+release of the set, and a resource replay when only a claim holds it,
+because no release may follow. The row of the T5 lookup is not seen at T4,
+so when that lookup asked for approval (it may install) or is a
+maintenance visit (it may drop a way), a sector miss right behind it in
+the same set asks for nothing and replays as well. Its next pass sees the
+row through the forwarding paths.
+
 2.6 Dispatch credits
 --------------------
 
@@ -210,8 +263,7 @@ lookup that finds no credit replays.
 2.7 Capacity approval
 ---------------------
 
-Approval takes two stages so that no bank decision feeds the approval
-chain. At T4 a bank asks for approval for every lookup that misses, has a
+Approval takes two stages so that no bank decision feeds the approval. At T4 a bank asks for approval for every lookup that misses, has a
 victim, is not held behind a chain and is not in a poisoned set, and it
 registers the requester, the victim's partition and whether the victim is
 valid. At T5 the capacity unit approves the requests of the four banks in
@@ -221,17 +273,29 @@ reports the installation from its T6 register, and the unit charges it to
 the occupancy counters in that cycle.
 
 The unit keeps, for every partition, the margins above the minimum and
-below the maximum, registered from the occupancy and clipped to 20 (five
-times the banks). At T5 it adds the change of the last cycle and the
-charges and drops presented in this cycle, so the margins count every
-installation decided before the cycle. The chain then needs the margins
-only from 0 to 4. A request that is granted counts against the later
-requests of its cycle as if it will be used, but only where it narrows
-their margins: its requester's gain against their maximum and its victim's
-loss against their minimum. A grant that goes unused can refuse another
-request for one cycle and never admits one wrongly. Maintenance and error
-drops are charged in the cycle they are presented and are not counted by
-approvals given in that cycle.
+below the maximum, registered from the occupancy one cycle early and
+clipped to 24 (six times the banks). Each cycle it adds the change of the
+last cycle and the charges and drops presented in this one, and subtracts
+the grants it gives in this cycle where they narrow a margin: a gain of
+the requester against its maximum, a loss of the victim's partition
+against its minimum. The results are registered as thermometers of four
+bits (bit k set when the margin exceeds k), so the next cycle's approval
+starts from margins that already count every grant that the banks are
+about to charge. No charge or drop presented in a cycle reaches a grant of
+that cycle.
+
+The approval rule is parallel. A request that takes no sector from
+another partition is granted. Any other request is granted when the
+thermometer bit of its requester, indexed by the number of requests ahead
+of it in rotating order that gain for the same partition, is set, and the
+same holds for its victim's partition and the requests ahead that take
+from it. Requests ahead are counted whether or not they are granted, so
+the grants of one cycle do not depend on each other. A request can
+therefore be refused behind one that was itself refused, and it then
+replays. A grant that goes unused can refuse another request for one
+cycle and never admits one wrongly. Maintenance and error drops are
+charged in the cycle they are presented and are not counted by approvals
+given in that cycle.
 
 The margins for victim choice are registered every cycle, clipped to plus
 or minus 3, from the same sums. The table below lists the signals between
@@ -243,13 +307,15 @@ Signal                   Stage     Meaning
 cap_room_min, _max       register  Margins above minimum and below maximum
 cap_req_valid, _part     T5 reg    Approval asked at T4, requester
 cap_req_victim_valid     T5 reg    Victim way valid, and its partition
-cap_grant                T5        Approval, from registers through the chain
+cap_grant                T5        Approval from registers, by the parallel rule
 cap_charge_valid, _part  T6 reg    Installation made, requester and victim
 cap_drop_valid, _part    T6 reg    Sector released by maintenance or an error
 ======================== ========= ==============================================
 
 The grant is the only combinational path between the two units. It starts
-at registers in the banks and the unit and ends at the bank's T6 registers.
+at the banks' T5 registers and the unit's margin registers and ends at the
+bank's T6 registers. The charges and drops of a cycle reach only the
+unit's registers.
 
 3. Near memory
 ==============
@@ -289,11 +355,17 @@ gk_nt_tags holds the 64 entries in flops: the subsector address, the
 partition, valid, dirty, poison and pin bits, the tracker entry that holds
 the pin, and a leave bit with the state the entry takes after its
 read-out. Every bank compares the address of its T4 lookup with all 64
-entries, and the match and entry number are registered into T5 beside the
-tag compare, so the read-hit path gains no stage. A leaving entry matches
-both its old subsector and the one that will take it, so a lookup of the
-incoming subsector finds the entry busy and cannot place a second copy
-while the old data is read out. At T5 the bank drops a match on an entry
+entries through one sector comparator per entry, whose result also gates
+the subsector compare, and the match and entry number are registered into
+T5 beside the tag compare, so the read-hit path gains no stage. A fill
+that displaces a dirty or poisoned entry parks its subsector and
+partition in one of four move entries until the read-out ends, and the
+probes compare the move entries as well. A leaving entry therefore
+matches both its old subsector and the one that will take it, so a
+lookup of the incoming subsector finds the entry busy and cannot place a
+second copy while the old data is read out. The grant of a dirty victim
+waits while every move entry is in use. A clean operation keeps the
+entry's address and takes no move entry. At T5 the bank drops a match on an entry
 that a clean replacement gave a new address at the last edge, and treats a
 pinned or leaving entry as busy. The end of a read-out changes no match,
 because the fill that takes the entry still pins it. An NT fill of the same subsector decided
@@ -305,13 +377,13 @@ as busy, because the tracker's chain does not show it yet.
 
 The T5 decision adds three outcomes: an NT hit, which pins its entry, an
 NT fill and a replay while the entry is busy. A sector miss goes to the NT
-buffer when its hint is non-temporal or when victim choice finds no
-candidate, whether because no class holds one or because every candidate
-way is busy, so no miss replays for capacity without end. The hint is read
+buffer when its hint is non-temporal or when no victim class holds a
+candidate, so no miss replays for capacity without end. A miss whose chosen
+way is busy waits for it (see section 2.5). The hint is read
 from the bank's slice at T1 and carried to T5. At T5 it is replaced by the
 newest write to its table entry that the read could not see, taken from a
-six-entry history of the slice's writes and the displacement write still
-waiting, so a piece sees the hint written by the piece ahead of it. A miss
+six-entry history of the slice's writes and the displacements still
+held, so a piece sees the hint written by the piece ahead of it. A miss
 whose hint turns temporal at T5 has asked for no capacity approval and
 replays once.
 
@@ -329,9 +401,20 @@ was chosen over moving it into the new way: a move needs a copy from the
 NT store into near memory and a second subsector update in the
 installing row write, while the write-back reuses the maintenance path,
 and the refill's far read already waits for the record. Bank 0's
-maintenance visit wins over another bank's visit of the same entry.
+maintenance visit wins over another bank's visit of the same entry. Only
+bank 0 visits for maintenance, so the other banks visit only the entry
+that their T4 probe found by sector. Their view of the entry takes the
+sector from that probe and only the subsector and partition from the
+entry, which avoids three 64-way selectors of the sector address. An
+entry whose address changed since the probe is pinned, leaving or just
+changed, so the visit finds it busy, and a checker assertion fails any
+visit of another bank that takes an entry of a different sector.
 
-A true LRU order is kept in a 64 by 64 age matrix. Each cycle the next
+A true LRU order is kept as a 6-bit rank per entry, a permutation with 0
+for the least recently used entry. An entry used in a cycle takes the
+newest rank (uses in bank order, the last one newest), and every other
+entry moves down by the number of used entries that ranked below it. A
+tree of rank compares finds the oldest candidate. Each cycle the next
 replacement candidate is registered: the lowest invalid entry, otherwise
 the oldest entry that is neither pinned nor leaving, leaving out every
 entry hit, granted or matched by a T5 lookup in that cycle. One NT fill
@@ -341,9 +424,25 @@ cycle as the capacity approval does. A clean victim is replaced at once.
 A dirty or poisoned victim keeps its address with the leave bit set, so
 its own lookups replay, and the fill's dispatch carries a write-back
 record of one subsector that reads the slot out. When the read-out ends
-the entry takes the new address. The hint entry of the displaced sector is
-written temporal in the slice of its own bank, through a one-entry
-holding register that waits for a cycle with no eviction update.
+the entry takes the new address.
+
+The hint entry of a displaced sector is written temporal in the slice of
+its own bank. The slice holds up to four displacements until a cycle with
+no eviction update, and an eviction update of the same table entry
+replaces a held displacement because it is newer. A slice reports room
+while it holds at most two, since a displacement reaches it one cycle
+after its grant, and the NT buffer withholds a valid candidate from every
+fill while any slice lacks room. A displacement hint is therefore never
+dropped, and a fill that finds no room replays.
+
+Each slice is the 1,024 x 1-bit gk_ram_1r1w u_table of the bank's
+gk_tag_hint. In simulation, entry i of bank b is
+g_bank[b].u_bank.u_front.u_hint.u_table.g_flop.mem[i] below gk_slc, reached
+in the same way as the tag RAM. A sector with base address PA and
+partition P is held in bank PA[13:12] at entry PA[23:14] ^ PA[33:24] ^
+PA[43:34] ^ {PA[47:44], P, 2'b00}, and 1 means non-temporal. Held
+displacements are not yet in the table, so it is compared only once the
+block is idle.
 
 4.3 Data paths
 --------------
@@ -512,6 +611,18 @@ whose strobes are not all set, which only a write-around can have because
 write-back beats are stored with every strobe set. The write completes to
 the slave port with the far B, and waits at dispatch like a fill while a
 write-back record of the same subsector is live.
+
+The row decoder repairs an uncorrectable word as it reads the row, and
+the repaired row is written back by the lookup that found it. Each way
+carries its presence in the identity word and its partition in both
+words, both derived from the row by the encoder, so the decoder knows
+which partition a way was counted for whenever one word survives. A lost
+state word therefore changes no count: a way whose identity shows it
+present is poisoned whole and stays counted, and one that shows it empty
+stays empty. A lost identity word invalidates the way, and the error
+drain reports the drop to the partition named by the state word one event
+per cycle. The capacity unit adds and subtracts without saturation, and
+its checker fails any count that would go below zero.
 
 A poison clear reports completion to the register file when its lookup
 leaves T6, with its row update queued. The valid-subsector count is

@@ -124,13 +124,19 @@ Each test named below is in the suite; its result is the one measured by make te
      - Timing
      - Victim choice moves to T4 beside the tag compare. The approval
        request is registered at T4, and approval at T5 runs from registers
-       only, on margins clipped to four that count every charge before the
-       cycle. Grants are charged from the bank's T6 register one cycle
-       later, and a same-cycle grant counts against later banks only where
-       it narrows their margins (architecture 2.7).
-     - make synth: before the two-stage approval the worst tag bank path,
-       T6 through the capacity approval, had -987 ps slack at 3,000 ps.
-       The two-stage approval has not been synthesized yet.
+       only. The capacity unit registers each partition's room below its
+       maximum and above its minimum, counting every charge and drop
+       presented so far and its own grants of the cycle as if used, and a
+       request is granted when that room exceeds the number of requests
+       ahead of it in rotating order for the same partition. No charge or
+       drop reaches a grant in the cycle it is presented
+       (architecture 2.7).
+     - ``GK_TOP=gk_capacity bash syn/synth.sh`` (large build): worst slack
+       +445.9 ps (request input to grant output, with 900 ps port delays),
+       register to register +1,810.6 ps, 17,650 cells. With the serial
+       chain the same run gave -1,495 ps from a charge input to a grant
+       output. tb_gk_capacity checks every grant against a model of the
+       rule (passes).
    * - B2
      - Each read hit held the chain head until its near AR issued, so four
        ports reading one sector got 256 bytes per 7 cycles (36.6 bytes per
@@ -207,7 +213,7 @@ Each test named below is in the suite; its result is the one measured by make te
        it holds more read bursts than the upstream limit),
        dv/tests/gk_test_rc4_rob_limit.sv (passes),
        dv/tests/gk_test_perf_isolation.sv, make formal (bound
-       proved to 20 cycles at four entries)
+       proved by k-induction at four entries, with reserve changes)
    * - S5
      - A write held its sector until its near write was acknowledged, so a
        sequential write stream to one sector ran at one piece per near
@@ -282,8 +288,9 @@ directed test made from it.
 Faults found in simulation
 ==========================
 
-The faults below were found by top-level tests after the NT buffer was
-built. Each is listed with its fix and the tests that cover it.
+The faults below were found by top-level tests, or by reading the RTL,
+after the NT buffer was built. Each is listed with its fix and the tests
+that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -329,3 +336,186 @@ built. Each is listed with its fix and the tests that cover it.
        fill.
      - dv/tests/gk_test_exact_random.sv (small build, seed 77: the hang
        was traced to this case, the fix is not yet rerun)
+   * - T4
+     - A two-bit error in the state word of an empty way, found by any
+       lookup of the set. The way became valid with every subsector
+       poisoned and was charged to nobody, so a later invalidate or
+       eviction of it took its partition's occupancy below zero. The
+       capacity unit saturated the count at zero and hid the fault.
+     - Wrong count
+     - The identity word carries a present bit and the state word a copy
+       of the partition ID. A lost state word poisons a present way and
+       leaves an empty one empty, with no charge or drop, and a lost
+       identity word drops the partition named by the state word. The
+       count no longer saturates, and the capacity checker compares each
+       count with a shadow count and fails a count below zero.
+     - Tag bank unit test, case ecc_empty_way (fails on the earlier RTL,
+       passes), dv/tests/gk_test_tag_ue_clean.sv, _dirty and _both
+       (pass)
+   * - T5
+     - Two NT fills in consecutive cycles displace entries whose sectors
+       map to one hint slice while eviction updates of that bank hold the
+       slice's write port. The second displacement replaced the first in
+       the slice's one-entry holding register, so the first sector's hint
+       stayed non-temporal and its later misses kept going to the NT
+       buffer.
+     - Wrong placement
+     - The slice holds four displacements and reports room while it holds
+       at most two. The NT buffer withholds a valid candidate from every
+       fill while a slice lacks room. An eviction update of the same
+       table entry replaces a held displacement, because it is newer.
+     - NT buffer unit test case hint_burst (passes; with the one-entry
+       register it failed with 10 of 24 hints lost), checker assertions in
+       gk_tag_hint_chk and gk_nt_buffer_chk
+   * - T6
+     - With one request outstanding, the first piece of a burst to an
+       absent sector replays to remove a buffered subsector of the sector
+       from the NT buffer first, and the later pieces chain behind it. A chained piece
+       in T6 still claims the victim way, so the replay sees that way busy
+       and installs the sector in another way (large build, seed 77, set
+       200: way 13 instead of 10), or finds no candidate in a one-way
+       partition and fills the NT buffer (seed 79, set 203), where the
+       sequential model places it in the way.
+     - Wrong placement
+     - Busy ways stay candidates for victim choice. A miss whose chosen way
+       is busy replays and chooses again once the way is free, and never
+       goes to another way or the NT buffer because of it. A lookup that
+       chains or replays claims no way.
+     - dv/tests/gk_test_exact_random.sv (seeds 77 and 79 pass in both
+       builds), tag bank unit test (busy victim case, passes in both
+       builds), dv/tests/gk_test_nt_all_busy.sv and
+       dv/tests/gk_test_corner_evict_filling.sv (expectations changed to
+       the waiting rule)
+
+Faults found after the first top-level runs
+===========================================
+
+The faults below were found by reading the RTL and the specification
+against the requirements after every unit ran at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Partitions 1 to 15 hold every tracker entry as shared entries, and
+       a commit raises partition 0's reserve from 0 to 4. The pool gave
+       partition 0's port a reserve token at once, and the loaded piece
+       was presented with no free entry and held the port's request queue,
+       so pieces of other partitions behind it waited too. Shared tokens
+       still held at other ports loaded pieces that could take the
+       released entries first. The specification gave no bound until every
+       entry held above the new reserves had been released.
+     - Isolation
+     - No token is given beyond the unclaimed entries, so a loaded piece
+       always has an entry. While the unclaimed entries do not cover every
+       unmet reserve, the pool gives no shared token, withdraws those held
+       and gives one reserve token per cycle. The bound is counted from the
+       commit and waits for at most as many releases above reserve as the
+       raise.
+     - Tracker unit test (commit case), make formal (bound with reserve
+       changes), tracker checker assertions in every top-level test
+
+Review of the area and timing restructuring
+===========================================
+
+The restructured plan was reviewed before it was complete in the RTL, by a
+reviewer who had no part in it and read only the requirements and the
+changed plan: payload tables in two-port RAMs read a cycle ahead, per-ID
+order by a link to the previous burst of the ID, shared NT buffer
+comparators with a side table for leaving entries, capacity approval
+against registered rooms with a parallel rule over the banks, and the near
+routing table in a two-port RAM behind an R intake register. Each finding
+is listed with its state in this version.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Four bank arbiters allocate tracker entries in one cycle, and a
+       single two-port payload RAM takes one write per cycle, so three
+       payloads are lost, or allocation falls to one per cycle and the
+       64-byte all-hit target is missed.
+     - Data corruption or target miss
+     - One payload RAM per bank, since an entry's bank is fixed by its
+       set. The tracker payload is still held in flops in this version, so
+       the case does not arise yet.
+     - Not built. Kept for the tracker's area restructuring.
+   * - D2
+     - Two banks take near sequence numbers on one near port in one cycle.
+       A routing table written when the number is taken would need two
+       writes per cycle.
+     - Data corruption
+     - The routing entry is written when the read enters the near AR
+       register, one per port and cycle, and read when a beat is taken,
+       which AXI allows only after the AR handshake.
+     - perf_bandwidth, random_traffic, l2_fill_deadlock (pass)
+   * - D3
+     - Back-to-back beats of one read update a beat count held in the
+       routing RAM, and the second beat reads the count before the first
+       beat's update.
+     - Data corruption
+     - The two-bit beat count per sequence number stays in flops, read and
+       written through the R ID only.
+     - perf_bandwidth, critical_first, random_traffic (pass)
+   * - D4
+     - A burst waits on a link to the previous burst of its ID, and that
+       burst's entry is freed and reused by a younger burst before the
+       waiter sees it finish, so the ID never returns data again.
+     - Hang
+     - A finishing burst broadcasts its entry number, and every burst
+       linked to it clears its wait in that cycle. No burst polls its
+       link's entry.
+     - make formal (port send and return order), port unit test,
+       o2_same_id_partitions (pass)
+   * - D5
+     - Same-ID reads in two partition queues fill the reorder buffer with
+       pieces of the younger burst, and the older burst's next piece never
+       fits.
+     - Hang
+     - Already in the specification: same-ID reads leave the port in AR
+       order.
+     - o2_same_id_partitions, rc4_rob_limit (pass)
+   * - D6
+     - Partition 2 is one sector above its minimum. Two maintenance
+       invalidations of its sectors decided at T5 land at T6 in the cycle
+       in which another partition's fill is approved against the room
+       registered before them, so the fill takes a sector of a partition
+       that is then below its minimum.
+     - Capacity rule
+     - Banks announce every occupancy drop at T5 and the unit registers
+       it into the next cycle's rooms, so no input reaches a grant in its
+       own cycle. Not made in this version.
+     - Listed as a known issue
+   * - D7
+     - A probe hit on an NT buffer entry in T3 or T4 while another bank's
+       fill is given the same entry as its replacement, so the probe's
+       access and the fill meet on one slot.
+     - Data corruption
+     - Entries matched by a lookup at T5 and taken by maintenance are
+       excluded from the candidate, and a leaving entry keeps matching its
+       old subsector. The T3 and T4 window was not traced in the RTL for
+       this review.
+     - o4_nt_pin, nt_refill_displace, nt_traffic (pass), which make
+       hundreds of displacements under concurrency
+   * - D8
+     - The R intake and slave port output registers add two cycles to the
+       hit loop, and two near ports can offer one slave port two beats in
+       one cycle, which the reviewer's crossbar estimate puts at 87.5% of
+       upstream bandwidth for 64-byte reads.
+     - Target miss
+     - None needed at the measured figures. The loop is covered by the
+       reorder buffers, and the two near ports are steered to different
+       slave ports by the near scheduler's destination choice.
+     - perf_bandwidth (96.8% and 97.3% large, 99.9% and 99.8% small)

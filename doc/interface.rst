@@ -342,11 +342,11 @@ Poisoned-set miss Set poison flag set, and the piece is none of the hits above N
 
 A sector miss is placed in the NT buffer when the hint of the sector for
 the requesting partition is non-temporal, or when the victim order finds no
-candidate way. A miss whose candidate ways are all busy therefore goes to
-the NT buffer and does not wait for a way. Otherwise a victim way is chosen,
-its sector is evicted, and the new sector is installed in that way with
-every subsector absent except the one being filled. A subsector miss always
-fills the main array, whatever the hint.
+candidate way. Otherwise a victim way is chosen, its sector is evicted, and
+the new sector is installed in that way with every subsector absent except
+the one being filled. A miss whose chosen way is busy waits for that way
+(see the section on busy victim ways) and is never placed elsewhere because
+of it. A subsector miss always fills the main array, whatever the hint.
 
 A sector is installed in the main array only when none of its subsectors is
 held in the NT buffer. Before the installation, every buffered subsector of
@@ -557,10 +557,10 @@ Same-ID writes in different partition queues              Leave the port in AW o
 Same-ID reads in different partition queues               Leave the port in AR order and return data in that order
 Lookup refused for capacity, record, NT slot or credit    Replays and keeps its place at the head of its chain, so no younger piece to the sector passes it
 Piece whose subsector is still being moved                Replays until that fill, write or read-out has ended
-Victim choice against a sector in use                     A way owned by a chain head, chosen by an older lookup, or holding data in motion is never a victim
-Sector miss whose candidate ways are all busy             Filled into the NT buffer
+Victim choice against a sector in use                     A busy way is never evicted. The miss waits until the way is no longer busy, then chooses again.
+Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way.
 Sector installed while one of its subsectors is buffered  The buffered subsector is written back (dirty or poisoned) or dropped (clean) before the install
-Eviction while another subsector of the sector is filling The way is busy until the fill ends, so it is not chosen as a victim
+Eviction while another subsector of the sector is filling A miss that chooses the way waits until the fill has ended, and then evicts the sector with that subsector
 Read hit, then an eviction of the same way                The near write of the new sector waits until the read has returned its data
 Refill of a sector whose write-back is pending            The far read waits until the far write of that subsector is acknowledged
 Dirty NT entry displaced while its sector refills         The refill waits for the write-back, as above
@@ -582,16 +582,15 @@ tracker reserve, an ingress weight and a far-bandwidth share, programmed
 through the shadow registers and applied by a commit. The occupancy OCC_p
 is the number of valid main-array ways whose partition ID is p. It changes
 when a sector is installed or leaves the main array, and NT buffer entries
-are not counted.
+are not counted. It never saturates or wraps, and the repair of a tag ECC
+error keeps it equal to the tag rows as the section on errors states.
 
 Victim order
 ------------
 
 The candidates for a sector miss are the ways of the set that are in the
-requesting partition's way mask and are not busy. A way is busy while a
-chain head owns its sector, while an older lookup of the same set has
-chosen it and not yet been written, or while any fill, write or read-out
-record covers one of its subsectors. A busy way is never a victim.
+requesting partition's way mask. Whether a way is busy plays no part in
+the choice (see the section on busy victim ways).
 
 When the requester r is at or above its maximum (OCC_r >= MAX_r), the only
 candidates are its own valid ways, so a partition at its maximum replaces
@@ -615,23 +614,58 @@ the NT buffer. The way within the chosen class is picked by the tree
 pseudo-LRU below.
 
 Victim choices made by several banks in one cycle are approved together
-in rotating bank order. Each is checked against the occupancies left by
-every earlier approval that was used, and against the approvals given
-before it in the same cycle as if each of them will be used, counting them
-only where they narrow its margin (a gain of the requester against its
-maximum, a loss of the victim's partition against its minimum). A choice
-that is no longer allowed is refused, and its lookup replays with its
-chain place kept. Approvals in one cycle can therefore refuse a choice that
-a sequential order would allow, but never allow one that it would refuse.
+in rotating bank order, which starts at bank 0 in the first cycle after
+reset and advances by one bank every cycle. A choice whose victim belongs
+to the requester changes no occupancy and is always approved. Any other
+choice is approved when both of the following hold:
 
-Lookups of one set choose their victims in the order in which they reach
-the tag bank, and each choice sees the installations, pseudo-LRU accesses
-and occupancy changes of every older lookup of the set. A miss therefore
-takes the way that it would take if every older lookup had completed
-first, unless that way is busy. Whether it is still busy depends on when
-the older lookups' transfers complete. A miss that finds it busy is placed
-by the rules above among the candidates that remain, or in the NT buffer
-when none remains.
+* MAX_r - OCC_r - G_r is greater than the number of banks ahead of it in
+  this cycle's order whose choice would add a sector to r,
+* the victim is invalid, or OCC_q - MIN_q - L_q is greater than the number
+  of banks ahead of it whose choice would take a sector from the victim's
+  partition q.
+
+Here OCC is the occupancy after every installation, eviction and drop of
+earlier cycles, and G_r and L_q count the choices approved in the cycle
+before that add a sector to r or take one from q, as if each of them will
+be used. The quotas are those in force two cycles before. Choices ahead
+are counted whether or not they are approved, and a drop by maintenance
+or an error in the cycle of an approval is counted after it. A choice that
+is not approved is refused, and its lookup replays with its chain place
+kept. Approvals in one cycle can therefore refuse a choice that a
+sequential order would allow, but never allow one that it would refuse.
+
+Lookups of one set are decided in the order in which they reach the tag
+bank, and each victim choice sees the installations, removals, pseudo-LRU
+accesses and occupancy changes of every lookup of the set decided before
+it. A miss is therefore placed where it would be placed if every lookup
+decided before it had completed first, whatever the timing of their
+transfers. With one request outstanding at the block, every placement is
+the one that performing its pieces in order gives.
+
+Busy victim ways
+----------------
+
+A way is busy while any fill, write or read-out record covers one of its
+subsectors, and for a few cycles while an older lookup of the same set that
+hit the way or chose it as its victim is still in the tag pipeline. A busy
+way is never evicted.
+
+A sector miss whose chosen way is busy is not placed. It replays, keeping
+its place at the head of its sector's chain, in the same way as a piece
+whose subsector is still being moved, and it is looked up again once a
+record of its set has ended. A replay that found the way busy only because
+of an older lookup in the tag pipeline is looked up again without waiting
+for a record. The new lookup makes the whole decision again from the state
+of the set at that time, and it may choose another way, hit, or go to the
+NT buffer by the rules above. The piece is counted once, when it is
+placed. The wait always ends, because no record waits for a request's
+lookup to end, and a lookup leaves the tag pipeline within a few cycles.
+
+This applies to every sector miss, including a later piece of a burst
+whose chosen way is still busy with the fill of an earlier piece. A miss
+never moves to another way or to the NT buffer because its way is busy, so
+placement does not depend on when fills complete.
 
 Tree pseudo-LRU
 ---------------
@@ -707,12 +741,25 @@ Reserved-tracker bound
 ----------------------
 
 A port loads a piece for the tracker only while it holds a token of the
-piece's partition, and a loaded piece is never refused. The tracker gives
-a port a reserve token of p when the port has a piece of p waiting and p's
-entries, loaded pieces and reserve tokens are below PART_RESERVE_p, and it
-gives shared tokens, valid for any partition, while the shared part has
-room for them. Tokens are given from registered counts, so a token arrives
-at most two cycles after the piece of p reaches the head of its queue.
+piece's partition, and a loaded piece is never refused. The tracker keeps
+a claim C_q for every partition q, which is the number of entries of q,
+pieces of q loaded at the ports and not yet allocated, and reserve tokens
+of q held by the ports. The unmet reserve of q is PART_RESERVE_q - C_q when
+that is positive and 0 otherwise. The free part is TRACKERS.POOL less the
+sum of the claims and less the shared tokens held by the ports. The
+shortfall is the sum of the unmet reserves less the free part.
+
+Tokens are given from registered counts by the rules below.
+
+* A reserve token of q is given to a port that has a piece of q waiting
+  while C_q is below PART_RESERVE_q.
+* A shared token, valid for any partition, is given only while the
+  shortfall is below zero. Each port holds at most one.
+* No token is given beyond the free part, so every loaded piece has an
+  entry.
+
+While the shortfall is zero or less, a reserve token arrives at most two
+cycles after the piece of q reaches the head of its queue.
 
 A partition p with a piece at the head of one of its queues at a port gets
 a tracker entry within T_p cycles, where::
@@ -733,15 +780,15 @@ bound is counted from the cycle in which the piece reaches the head of its
 queue to the cycle in which its entry is allocated. It holds under these
 assumptions.
 
-* C_p + W_p <= PART_RESERVE_p while the piece waits, where C_p counts the
-  entries of p and the pieces of p loaded at the ports, and W_p is the
+* C_p + W_p <= PART_RESERVE_p while the piece waits, where W_p is the
   number of ports at which a piece of p is at the head of a queue.
 * The reserved reorder slots (or the reserved write data slot) of p at that
   port are free.
 * No older request of the same port, ID and direction waits in another
   partition queue.
 * Every bank accepts one lookup per cycle.
-* The weights and reserves do not change while the piece waits.
+* The weights do not change while the piece waits, and the shortfall is
+  zero or less. A commit that raises the reserves is covered below.
 
 The bound for the reset weights and for one weighted case is given below.
 
@@ -752,9 +799,43 @@ All 1 (reset)                         444 cycles   128 cycles
 All 15                                5,904 cycles 1,500 cycles
 ===================================== ============ ============
 
-A commit that raises the reserves above the entries that are free can make
-a loaded piece wait for an entry to be released. The bound does not hold
-until the entries held above the new reserves have been released.
+Reserve changes
+---------------
+
+A commit that raises reserves can make the shortfall positive, because the
+entries that partitions hold above their old reserves cannot be taken back.
+From the cycle in which the commit takes effect and while the shortfall is
+positive, the tracker gives no shared token, withdraws at the next edge
+every shared token that a port holds, and gives at most one reserve token
+per cycle, only while the free part is not empty. A piece that a port
+loads under a shared token in the cycle in which the commit takes effect
+is counted in its partition's claim and is allocated as usual.
+
+The shortfall then falls by one for every shared token withdrawn and for
+every entry released by a partition whose claim exceeds its reserve, and
+nothing else raises it before the next commit. Let S be the shortfall in
+the cycle after the commit takes effect. S is at most the shortfall just
+before the commit plus the sum over the partitions of the amount by which
+the commit raised PART_RESERVE. The shortfall just before a commit is zero
+or less unless an earlier commit left it positive.
+
+A piece of p that is at the head of one of its queues when the commit
+takes effect, or that reaches it later, gets a tracker entry within T_p
+cycles counted from the latest of these cycles, under the assumptions
+above other than the shortfall:
+
+* the cycle in which the commit takes effect,
+* the cycle in which the piece reaches the head of its queue,
+* when S is positive, the cycle of the S-th release after the commit of
+  an entry held by a partition whose claim exceeds its reserve.
+
+For example, in the large build with the reset weights and S at zero or
+less, a piece of p that waits at the commit is allocated at most 444 cycles
+after it. An entry is released when its piece is done (see the section on tracker
+reserves), so the time those releases take depends on far memory and on
+the regulation of the partitions that hold the entries, and it is not
+bounded by the tracker.
+
 
 Far-memory bandwidth shares
 ===========================
@@ -973,31 +1054,36 @@ data protection is not part of this design.
 Tag ECC
 -------
 
-Each way of a tag row holds two SECDED codewords, the identity word (tag
-and partition ID) and the state word (valid bits, dirty bits and reuse
-bit), and each row has a third codeword for its set poison flag. Every
+Each way of a tag row holds two SECDED codewords, the identity word (tag,
+partition ID and a present bit) and the state word (valid bits, dirty bits,
+reuse bit and a copy of the partition ID), and each row has a third
+codeword for its set poison flag. The present bit is 1 while the way is
+valid. Both copies of the partition ID and the present bit are written
+with every row, so either word alone tells whether the way is counted in
+the occupancy and to which partition. Every
 lookup decodes every codeword of the row it reads, so an error is found
 in any way of the set, whichever sector the lookup is for.
 
 The row of set s is held in tag bank s[1:0] at RAM address s >> 2. Way w
 occupies bits [w*C+C-1 : w*C] of the row, and the poison flag codeword
 follows the last way at bit WAYS*C. The fields of a way are placed as
-below, where I is the width of the identity data (the tag width plus the
-4-bit partition ID). The order of the bits inside a data field and the
+below, where I is the width of the identity data (the tag width, the
+4-bit partition ID and the present bit). The order of the bits inside a
+data field and the
 check matrix are left to the implementation, so a test that injects
 errors relies only on which bits belong to which codeword.
 
 ====================== =========== ======= ======= ==============
 Field                  Offset      Large   Small   Small, 256 sets
 ====================== =========== ======= ======= ==============
-Identity data          0           27      29      32
+Identity data          0           28      30      33
 Identity check bits    I           7       7       7
-State data             I + 7       33      33      33
-State check bits       I + 40      7       7       7
-Way field (C)                      74      76      79
+State data             I + 7       37      37      37
+State check bits       I + 44      7       7       7
+Way field (C)                      79      81      84
 Poison flag            WAYS*C      1       1       1
 Poison flag check bits WAYS*C + 1  3       3       3
-Row                                1188    612     636
+Row                                1268    652     676
 ====================== =========== ======= ======= ==============
 
 The pseudo-LRU bits of set s are held in a separate array of bank s[1:0]
@@ -1007,14 +1093,41 @@ A single-bit error in any codeword is corrected, the row is rewritten with
 the corrected word, ERR_CE_COUNT is increased by one and INT_STATUS.TAG_CE
 is set. Each error is counted once. A double-bit error is uncorrectable. It
 is logged in ERR_LOG with the type, set and way given in the register
-section, INT_STATUS.TAG_UE is set, and the entry is repaired as that table
-states. A way that is invalidated leaves the main array with no write-back.
+section, INT_STATUS.TAG_UE is set, and the way is repaired as the table
+below states. A way that is invalidated leaves the main array with no
+write-back. An empty way is repaired and logged like any other.
 
-The occupancy and valid-subsector counts are updated from the partition
-ID and valid bits as read from a damaged word, and no update is made when
-that partition ID is not a partition of the build. After an uncorrectable
-error these two counts may therefore be wrong for the partitions involved,
-and the error log records the event.
+The repair and its effect on the occupancy OCC_p are given below for each
+combination of the two words of a way. A good word is one that is correct
+or corrected. A dirty bit is the dirty bit of any subsector, so a poisoned
+subsector (valid 0, dirty 1) counts as dirty here, because its data is lost
+and the copy in far memory is stale.
+
+============== ============== ================ ======================================== ====================================== ====
+Identity word  State word     Way as written   Repair                                   OCC_p                                  TYPE
+============== ============== ================ ======================================== ====================================== ====
+Good           Uncorrectable  Present bit 1    Every subsector poisoned, reuse bit 0    Unchanged, the way stays counted       3
+Good           Uncorrectable  Present bit 0    The way stays empty                      Unchanged, the way stays uncounted     3
+Uncorrectable  Good           Empty            The way stays empty                      Unchanged                              1
+Uncorrectable  Good           No dirty bit     Invalidated                              Decreased by 1 for the state word's p  1
+Uncorrectable  Good           Some dirty bit   Invalidated, set poison flag set         Decreased by 1 for the state word's p  2
+Uncorrectable  Uncorrectable  Any              Invalidated, set poison flag set         See below                              4
+============== ============== ================ ======================================== ====================================== ====
+
+When both words of a way are uncorrectable, nothing that the row holds
+tells reliably whether the way was counted or for which partition. OCC_p
+is then decreased by 1 when the present bit and both partition IDs, as
+read from the damaged words, name a valid way of partition p, and is left
+unchanged otherwise. Both words fail only with at least two bit errors in
+each, so OCC_p is exact for every error of up to three bits in a way
+field, and a way whose two words both fail can leave it one off, as
+ERR_LOG type 4 reports.
+
+The valid-subsector count loses the valid subsectors of a way that is
+invalidated or poisoned whole. When the state word is uncorrectable its
+valid bits are unknown, and the count is decreased by the number of valid
+bits as read from the damaged word, so it may be wrong for that partition
+until the way is next invalidated.
 
 Poison
 ------
@@ -1055,10 +1168,14 @@ CNT_VALID_SUBSECTORS 1 for each subsector of p that becomes clean or dirty from 
 
 A way becomes invalid when it is evicted, invalidated by maintenance or by
 an uncorrectable identity word, or cleaned while every subsector is
-poisoned. The state counts change when the tag row update is decided, so
-a filled subsector is counted valid before its data has arrived. When no
-request is in flight, each count equals the value that these rules give
-from reset or from the last clear.
+poisoned. An uncorrectable state word with a good identity word never
+makes a way valid or invalid. The state counts change when the tag row
+update is decided, so a filled subsector is counted valid before its data
+has arrived. When no request is in flight, each count equals the value
+that these rules give from reset or from the last clear, and
+CNT_OCCUPANCY of p equals the number of valid ways of p in the tag rows
+(the exception for a way with both words uncorrectable is given in the
+section on errors).
 
 Reset and initialization
 ========================
@@ -1456,9 +1573,9 @@ section on errors.
 ==== ========= ========================================================================
 TYPE Name      Error and action
 ==== ========= ========================================================================
-1    ID_CLEAN  Identity word uncorrectable, no dirty subsector. The way is invalidated.
-2    ID_DIRTY  Identity word uncorrectable, some subsector dirty. The way is invalidated and the set poison flag is set.
-3    STATE     State word uncorrectable, identity word good. Every subsector of the way is poisoned.
+1    ID_CLEAN  Identity word uncorrectable, no dirty bit set. The way is invalidated.
+2    ID_DIRTY  Identity word uncorrectable, some dirty bit set (dirty or poisoned subsector). The way is invalidated and the set poison flag is set.
+3    STATE     State word uncorrectable, identity word good. A valid way has every subsector poisoned, an empty way stays empty.
 4    BOTH      Both words uncorrectable. The way is invalidated and the set poison flag is set.
 5    FLAG      The set poison flag codeword is uncorrectable. The flag is taken as set.
 ==== ========= ========================================================================

@@ -14,9 +14,9 @@ block through an APB4 master. Expected values come from the transaction-level
 reference model over DPI, which is written from the interface specification.
 In exact mode one request is outstanding and the model predicts every hit,
 miss, victim, write-back and counter. The next request is sent only after
-every near write of the last one has been acknowledged, because a way is
-busy until then and a miss whose candidate ways are all busy goes to the NT
-buffer, which the sequential model does not predict. In concurrent mode the model checks
+every near write of the last one has been acknowledged, so that the
+transfers seen belong to one request. A miss whose victim way is busy
+waits for it, so placement does not depend on when fills end. In concurrent mode the model checks
 every returned byte against the values that the ordering rules allow, and a
 whole-cache clean ends the test with a comparison of far memory against the
 model's image.
@@ -146,10 +146,10 @@ rule of the specification that it checks, and the builds it runs in.
      - corner_evict_filling
      - large, small
      - In a one-way partition, a sector miss arrives while a subsector of
-       the only resident sector is filling. The busy way is not chosen, so
-       the miss goes to the NT buffer and the resident sector's dirty
-       subsector is not written back. No clean subsector is written back,
-       and every subsector reads back correctly
+       the only resident sector is filling. The miss waits for the busy
+       way, then evicts the resident sector, whose dirty subsector is
+       written back after the fill has ended. No clean subsector is written
+       back, and every subsector reads back correctly
    * - Corner case: a partial write to an absent subsector racing a read
        of it
      - corner_partial_race
@@ -178,12 +178,15 @@ rule of the specification that it checks, and the builds it runs in.
        array, and a full write displaces a dirty entry. The installation
        writes back the buffered subsector first. Reads return the written
        data and the final image matches the model
-   * - Sector miss whose candidate ways are all busy
-     - nt_all_busy
+   * - Sector miss whose chosen way is busy
+     - nt_all_busy, tag bank unit test
      - large, small
      - A miss in a one-way partition while the fill of that way is in flight
-       is placed in the NT buffer, and the installed sector stays. Hit and
-       miss counts follow the placement rule and the final image matches
+       waits for the way and then evicts the filled sector, which returns
+       through the NT buffer. Hit and miss counts follow the placement rule
+       and the final image matches. The unit test issues the miss at every
+       distance from 1 to 12 cycles and checks that it never goes to the
+       NT buffer
    * - Memory errors, poison, partition ID out of range, interrupt
      - errors
      - large, small
@@ -297,3 +300,41 @@ rule of the specification that it checks, and the builds it runs in.
      - large
      - Reads and writes of a subsector whose partial write is still on its
        way to near memory
+
+Coverage
+========
+
+Every top-level run of make test is built with Verilator line and user
+coverage and writes its own coverage data file, so make coverage merges the
+runs of both builds without simulating again. The figures count the
+procedural lines and the decision arms (both arms of every if, every case
+item and both arms of every conditional operator) of the RTL, merged over
+instances and builds. The bound checkers and the testbench are left out, and
+every other exclusion is listed with its reason in
+dv/coverage/exclusions.txt. The targets are 90% of lines and 90% of decision
+arms.
+
+The cover points below are covergroups in dv/tb/gk_coverage.sv, sampled
+inside the design. Every bin must be hit by at least one run.
+
+=================== =====================================================================
+Covergroup          Bins
+=================== =====================================================================
+cg_lookup           State that a slave lookup meets at T5 (sector miss, subsector absent,
+                    clean, dirty, poisoned or busy, NT buffer hit, chained behind an
+                    owner, poisoned set), crossed with read and write
+cg_decision         Every decision kind (stream, dispatch, chain, replay) in every bank
+cg_replay           Every replay reason (resource, in flight, capacity) in every bank
+cg_victim           Victim class of a sector miss (invalid way, partition above its
+                    maximum, own, other above its minimum, own at its maximum, none)
+cg_nt               NT fill, read hit, write hit, clean and dirty displacement, and a
+                    fill held off by a pinned candidate
+cg_maint            Every maintenance operation in every scope, and the commit walk,
+                    started within 256 cycles of a slave handshake
+cg_error            Every tag error kind of the error log, far read and write errors,
+                    and a partition ID out of range
+cg_reset            Reset asserted within 256 cycles of a slave handshake, and an AR or
+                    AW presented in the first cycle after reset
+cg_regulator        Far grants for reads and writes with and without tokens, and a
+                    forced write batch
+=================== =====================================================================
