@@ -416,6 +416,8 @@ module gk_nt_tags #(
   // so their view takes the sector from that probe and only the subsector
   // and partition from the entry. An entry whose address changed since the
   // probe is pinned, leaving or just changed, and the visit sees it busy.
+  // An entry matched by another bank's lookup in T5 is busy as well, because
+  // that lookup may pin and write it in this cycle while the visit cleans it.
   reg     [        SLOT_W-1:0] view_slot;
   reg     [BANKS*SSADDR_W-1:0] probed_reg;
   integer                      other;
@@ -439,8 +441,12 @@ module gk_nt_tags #(
       maint_dirty[bank] = dirty_reg[view_slot];
       maint_poison[bank] = poison_reg[view_slot];
       maint_busy[bank] = pin_reg[view_slot] || leave_reg[view_slot] || changed_reg[view_slot];
-      for (other = 0; other < bank; other = other + 1) begin
-        if (maint_visit[other] && (maint_slot[other*SLOT_W+:SLOT_W] == view_slot)) begin
+      for (other = 0; other < BANKS; other = other + 1) begin
+        if ((other < bank) && maint_visit[other] &&
+            (maint_slot[other*SLOT_W+:SLOT_W] == view_slot)) begin
+          maint_busy[bank] = 1'b1;
+        end
+        if ((other != bank) && t5_match[other] && (t5_slot[other*SLOT_W+:SLOT_W] == view_slot)) begin
           maint_busy[bank] = 1'b1;
         end
       end
