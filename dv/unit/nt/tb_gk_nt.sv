@@ -565,6 +565,22 @@ module tb_gk_nt;
     cleans++;
   endtask
 
+  // The walk visits an entry in the cycle that another bank's lookup in T5
+  // matches it. The visit must wait, and a later clean writes back the
+  // lookup's write.
+  task automatic visit_race(int slot, int bank, int entry);
+    maint_slot = SLOT_W'(slot);
+    t5_match[bank] = 1'b1;
+    t5_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+    #0.1;
+    check(maint_busy, $sformatf("visit of slot %0d while bank %0d matches it", slot, bank));
+    t5_match = '0;
+    t5_slot = '0;
+    maint_slot = '0;
+    hit(bank, slot, 1'b1, 1'b0, entry);
+    clean(slot, 1'b0);
+  endtask
+
   // Two banks ask in one cycle: one grant, and the next cycle another slot
   task automatic fill_pair(bit [SSADDR_W-1:0] first_addr, bit [SSADDR_W-1:0] second_addr);
     int taken;
@@ -832,6 +848,12 @@ module tb_gk_nt;
         end
       end
       check(state_busy == '0, "pins released");
+    end else if (test == "visit_race") begin
+      for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
+      cycles(4);
+      for (int round = 0; round < 8; round++) begin
+        visit_race((round * 7) % ENTRIES, 1 + round % (BANKS - 1), 60 + round);
+      end
     end else if (test == "move_burst") begin
       move_burst();
     end else if (test == "hint_burst") begin
