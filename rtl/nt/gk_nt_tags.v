@@ -116,12 +116,14 @@ module gk_nt_tags #(
   reg [SSADDR_W-1:0] addr_reg[0:ENTRIES-1];
   reg [PART_W-1:0] part_reg[0:ENTRIES-1];
   reg [ENTRY_W-1:0] owner_reg[0:ENTRIES-1];
+  wire [ENTRIES-1:0] use_pending;
+  wire use_full;
 
   assign state_valid   = valid_reg;
-  assign state_busy    = pin_reg | leave_reg;
+  assign state_busy    = pin_reg | leave_reg | use_pending | {ENTRIES{use_full}};
   assign state_changed = changed_reg;
   assign state_poison  = poison_reg;
-  assign idle          = ~|(pin_reg | leave_reg);
+  assign idle          = ~|(pin_reg | leave_reg | use_pending);
 
   // ==========================================================================
   // Moves
@@ -202,24 +204,14 @@ module gk_nt_tags #(
     end
   end
 
-  // The lowest matching entry, whether it matched by its own address or by
-  // the subsector moving into it
+  // A subsector is held by at most one entry or move entry, so its slot is
+  // the OR of the matching slot numbers. The sector match takes the lowest
+  // matching entry, and a move entry only when no entry matches.
   genvar gbank;
   generate
     for (gbank = 0; gbank < BANKS; gbank = gbank + 1) begin : g_probe
-      wire              entry_match;
-      wire [SLOT_W-1:0] entry_slot;
       wire              entry_sector_match;
       wire [SLOT_W-1:0] entry_sector_slot;
-
-      gk_prio_enc #(
-          .N    (ENTRIES),
-          .IDX_W(SLOT_W)
-      ) u_probe_enc (
-          .in   (probe_hits[gbank*ENTRIES+:ENTRIES]),
-          .valid(entry_match),
-          .idx  (entry_slot)
-      );
 
       gk_prio_enc #(
           .N    (ENTRIES),
@@ -230,76 +222,78 @@ module gk_nt_tags #(
           .idx  (entry_sector_slot)
       );
 
-      reg                  moved_match;
-      reg     [SLOT_W-1:0] moved_slot;
       reg                  moved_sector_match;
       reg     [SLOT_W-1:0] moved_sector_slot;
+      reg     [SLOT_W-1:0] hit_slot;
       integer              pick;
+      integer              index;
 
       always @(*) begin
-        moved_match        = 1'b0;
-        moved_slot         = SLOT_NONE;
+        hit_slot = SLOT_NONE;
+        for (index = 0; index < ENTRIES; index = index + 1) begin
+          if (probe_hits[gbank*ENTRIES+index]) begin
+            hit_slot = hit_slot | index[SLOT_W-1:0];
+          end
+        end
+        for (pick = 0; pick < MOVES; pick = pick + 1) begin
+          if (move_hits[gbank*MOVES+pick]) begin
+            hit_slot = hit_slot | move_slot_reg[pick];
+          end
+        end
+      end
+
+      always @(*) begin
         moved_sector_match = 1'b0;
         moved_sector_slot  = SLOT_NONE;
-        for (pick = 0; pick < MOVES; pick = pick + 1) begin
-          if (move_hits[gbank*MOVES+pick] && (!moved_match || (move_slot_reg[pick] < moved_slot)))
-          begin
-            moved_match = 1'b1;
-            moved_slot  = move_slot_reg[pick];
-          end
-          if (move_sector_hits[gbank*MOVES+pick] &&
-              (!moved_sector_match || (move_slot_reg[pick] < moved_sector_slot))) begin
+        for (pick = MOVES - 1; pick >= 0; pick = pick - 1) begin
+          if (move_sector_hits[gbank*MOVES+pick]) begin
             moved_sector_match = 1'b1;
             moved_sector_slot  = move_slot_reg[pick];
           end
         end
       end
 
-      wire use_entry = entry_match && (!moved_match || (entry_slot < moved_slot));
-      wire use_sector_entry = entry_sector_match &&
-          (!moved_sector_match || (entry_sector_slot < moved_sector_slot));
-
-      assign probe_slot[gbank*SLOT_W+:SLOT_W] = use_entry ? entry_slot : moved_slot;
-      assign probe_sector_slot[gbank*SLOT_W+:SLOT_W] = use_sector_entry ? entry_sector_slot :
+      assign probe_slot[gbank*SLOT_W+:SLOT_W] = hit_slot;
+      assign probe_sector_slot[gbank*SLOT_W+:SLOT_W] = entry_sector_match ? entry_sector_slot :
           moved_sector_slot;
 
-      assign probe_match[gbank] = entry_match || moved_match;
+      assign probe_match[gbank] = |{probe_hits[gbank*ENTRIES+:ENTRIES], move_hits[gbank*MOVES+:MOVES]};
       assign probe_sector_match[gbank] = entry_sector_match || moved_sector_match;
     end
   endgenerate
 
   // ==========================================================================
-  // Replacement candidate for the next cycle
+  // Replacement candidates for the next cycle
   // ==========================================================================
-  reg                cand_valid_reg;
-  reg  [ SLOT_W-1:0] cand_slot_reg;
-  reg  [ENTRIES-1:0] excluded;
+  // Both candidates are chosen from registered state only. The first is the
+  // best entry now, the second the best other than this cycle's candidate,
+  // which a grant takes. granted_reg selects between them in the next cycle,
+  // so neither a visit nor a grant reaches the choice in the same cycle. An
+  // entry taken, matched or visited this cycle is pinned, leaving or changed
+  // in the next, and the grant then waits a cycle for a fresh candidate.
+  reg                oldest_valid_reg;
+  reg  [ SLOT_W-1:0] oldest_slot_reg;
+  reg                other_valid_reg;
+  reg  [ SLOT_W-1:0] other_slot_reg;
+  reg                granted_reg;
+  reg                granted;
   wire [ENTRIES-1:0] one_hot = {{(ENTRIES - 1) {1'b0}}, 1'b1};
-  wire               grant_any = |fill_grant;
 
-  always @(*) begin
-    excluded = {ENTRIES{1'b0}};
-    if (grant_any) begin
-      excluded = excluded | (one_hot << cand_slot_reg);
-    end
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (take_valid[bank] || t5_match[bank]) begin
-        excluded = excluded | (one_hot << t5_slot[bank*SLOT_W+:SLOT_W]);
-      end
-    end
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (maint_take[bank]) begin
-        excluded = excluded | (one_hot << maint_slot[bank*SLOT_W+:SLOT_W]);
-      end
-    end
-  end
+  wire               cand_valid = granted_reg ? other_valid_reg : oldest_valid_reg;
+  wire [ SLOT_W-1:0] cand_slot = granted_reg ? other_slot_reg : oldest_slot_reg;
+  wire [ENTRIES-1:0] cand_onehot = one_hot << cand_slot;
 
-  wire [ENTRIES-1:0] free_vec = ~valid_reg & ~pin_reg & ~leave_reg & ~excluded;
-  wire [ENTRIES-1:0] lru_vec = valid_reg & ~pin_reg & ~leave_reg & ~excluded;
+  wire [ENTRIES-1:0] open_vec = ~pin_reg & ~leave_reg & ~use_pending;
+  wire [ENTRIES-1:0] free_vec = ~valid_reg & open_vec;
+  wire [ENTRIES-1:0] lru_vec = valid_reg & open_vec;
   wire               free_found;
   wire [ SLOT_W-1:0] free_slot;
+  wire               free_other_found;
+  wire [ SLOT_W-1:0] free_other_slot;
   wire               lru_found;
   wire [ SLOT_W-1:0] lru_slot;
+  wire               lru_other_found;
+  wire [ SLOT_W-1:0] lru_other_slot;
 
   gk_prio_enc #(
       .N    (ENTRIES),
@@ -310,30 +304,50 @@ module gk_nt_tags #(
       .idx  (free_slot)
   );
 
-  reg [       BANKS-1:0] touch_valid;
-  reg [BANKS*SLOT_W-1:0] touch_slot;
+  gk_prio_enc #(
+      .N    (ENTRIES),
+      .IDX_W(SLOT_W)
+  ) u_free_other (
+      .in   (free_vec & ~cand_onehot),
+      .valid(free_other_found),
+      .idx  (free_other_slot)
+  );
+
+  reg [       BANKS-1:0] use_valid;
+  reg [BANKS*SLOT_W-1:0] use_slot;
 
   gk_nt_lru #(
       .ENTRIES(ENTRIES),
       .SLOT_W (SLOT_W),
-      .TOUCHES(BANKS)
+      .USES   (BANKS)
   ) u_lru (
       .clk         (clk),
       .rst_n       (rst_n),
-      .touch_valid (touch_valid),
-      .touch_slot  (touch_slot),
+      .use_valid   (use_valid),
+      .use_slot    (use_slot),
+      .use_pending (use_pending),
+      .use_full    (use_full),
       .candidates  (lru_vec),
+      .exclude_slot(cand_slot),
       .oldest_valid(lru_found),
-      .oldest_slot (lru_slot)
+      .oldest_slot (lru_slot),
+      .other_valid (lru_other_found),
+      .other_slot  (lru_other_slot)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid_reg <= 1'b0;
-      cand_slot_reg  <= SLOT_NONE;
+      oldest_valid_reg <= 1'b0;
+      oldest_slot_reg  <= SLOT_NONE;
+      other_valid_reg  <= 1'b0;
+      other_slot_reg   <= SLOT_NONE;
+      granted_reg      <= 1'b0;
     end else begin
-      cand_valid_reg <= free_found || lru_found;
-      cand_slot_reg  <= free_found ? free_slot : lru_slot;
+      oldest_valid_reg <= free_found || lru_found;
+      oldest_slot_reg  <= free_found ? free_slot : lru_slot;
+      other_valid_reg  <= free_other_found || lru_other_found;
+      other_slot_reg   <= free_other_found ? free_other_slot : lru_other_slot;
+      granted_reg      <= granted;
     end
   end
 
@@ -346,24 +360,24 @@ module gk_nt_tags #(
   // block, or a lookup that wants an NT fill and finds its own sector in
   // the LRU entry would replay forever. A valid candidate is withheld while
   // any bank's hint queue lacks room, so its displacement hint is never
-  // dropped, and a dirty one while no move entry is free.
-  wire victim_dirty = valid_reg[cand_slot_reg] &&
-      (dirty_reg[cand_slot_reg] || poison_reg[cand_slot_reg]);
+  // dropped, and a dirty one while no move entry is free. Nothing is granted
+  // while the LRU use queue is full.
+  wire victim_dirty = valid_reg[cand_slot] && (dirty_reg[cand_slot] || poison_reg[cand_slot]);
 
   reg [`GK_BANK_W-1:0] rotate_reg;
   reg cand_blocked;
-  reg granted;
   reg [`GK_BANK_W-1:0] grant_bank;
   reg [`GK_BANK_W-1:0] scan;
 
   always @(*) begin
-    cand_blocked = pin_reg[cand_slot_reg] || leave_reg[cand_slot_reg] ||
-        (valid_reg[cand_slot_reg] && !(&hint_ready)) || (victim_dirty && move_full);
+    cand_blocked = !cand_valid || pin_reg[cand_slot] || leave_reg[cand_slot] ||
+        use_pending[cand_slot] || use_full || (valid_reg[cand_slot] && !(&hint_ready)) ||
+        (victim_dirty && move_full);
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (t5_match[bank] && (t5_slot[bank*SLOT_W+:SLOT_W] == cand_slot_reg)) begin
+      if (t5_match[bank] && (t5_slot[bank*SLOT_W+:SLOT_W] == cand_slot)) begin
         cand_blocked = 1'b1;
       end
-      if (maint_take[bank] && (maint_slot[bank*SLOT_W+:SLOT_W] == cand_slot_reg)) begin
+      if (maint_take[bank] && (maint_slot[bank*SLOT_W+:SLOT_W] == cand_slot)) begin
         cand_blocked = 1'b1;
       end
     end
@@ -372,7 +386,7 @@ module gk_nt_tags #(
     fill_grant = {BANKS{1'b0}};
     for (bank = BANKS - 1; bank >= 0; bank = bank - 1) begin
       scan = rotate_reg + bank[`GK_BANK_W-1:0];
-      if (fill_req[scan] && cand_valid_reg && !cand_blocked) begin
+      if (fill_req[scan] && !cand_blocked) begin
         granted    = 1'b1;
         grant_bank = scan;
       end
@@ -382,10 +396,10 @@ module gk_nt_tags #(
     end
   end
 
-  assign grant_slot      = cand_slot_reg;
+  assign grant_slot      = cand_slot;
   assign grant_wb        = victim_dirty;
-  assign grant_wb_ssaddr = addr_reg[cand_slot_reg];
-  assign grant_wb_poison = poison_reg[cand_slot_reg];
+  assign grant_wb_ssaddr = addr_reg[cand_slot];
+  assign grant_wb_poison = poison_reg[cand_slot];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -401,9 +415,8 @@ module gk_nt_tags #(
   // A bank either takes a hit or is granted a fill in one cycle, never both.
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      touch_valid[bank] = take_valid[bank] || fill_grant[bank];
-      touch_slot[bank*SLOT_W+:SLOT_W] = fill_grant[bank] ? cand_slot_reg :
-          t5_slot[bank*SLOT_W+:SLOT_W];
+      use_valid[bank] = take_valid[bank] || fill_grant[bank];
+      use_slot[bank*SLOT_W+:SLOT_W] = fill_grant[bank] ? cand_slot : t5_slot[bank*SLOT_W+:SLOT_W];
     end
   end
 
@@ -498,17 +511,17 @@ module gk_nt_tags #(
 
       // Fill
       if (granted) begin
-        pin_reg[cand_slot_reg] <= 1'b1;
+        pin_reg[cand_slot] <= 1'b1;
         if (victim_dirty) begin
-          leave_reg[cand_slot_reg]      <= 1'b1;
-          new_valid_reg[cand_slot_reg]  <= 1'b1;
-          new_dirty_reg[cand_slot_reg]  <= fill_write[grant_bank];
-          new_poison_reg[cand_slot_reg] <= 1'b0;
+          leave_reg[cand_slot]      <= 1'b1;
+          new_valid_reg[cand_slot]  <= 1'b1;
+          new_dirty_reg[cand_slot]  <= fill_write[grant_bank];
+          new_poison_reg[cand_slot] <= 1'b0;
         end else begin
-          valid_reg[cand_slot_reg]   <= 1'b1;
-          dirty_reg[cand_slot_reg]   <= fill_write[grant_bank];
-          poison_reg[cand_slot_reg]  <= 1'b0;
-          changed_reg[cand_slot_reg] <= 1'b1;
+          valid_reg[cand_slot]   <= 1'b1;
+          dirty_reg[cand_slot]   <= fill_write[grant_bank];
+          poison_reg[cand_slot]  <= 1'b0;
+          changed_reg[cand_slot] <= 1'b1;
         end
       end
 
@@ -552,10 +565,10 @@ module gk_nt_tags #(
       end
     end
     if (granted) begin
-      owner_reg[cand_slot_reg] <= take_entry[grant_bank*ENTRY_W+:ENTRY_W];
+      owner_reg[cand_slot] <= take_entry[grant_bank*ENTRY_W+:ENTRY_W];
       if (!victim_dirty) begin
-        addr_reg[cand_slot_reg] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
-        part_reg[cand_slot_reg] <= fill_part[grant_bank*PART_W+:PART_W];
+        addr_reg[cand_slot] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
+        part_reg[cand_slot] <= fill_part[grant_bank*PART_W+:PART_W];
       end
     end
   end
@@ -580,7 +593,7 @@ module gk_nt_tags #(
   always @(posedge clk) begin
     for (move = 0; move < MOVES; move = move + 1) begin
       if (granted && victim_dirty && move_free_pick[move]) begin
-        move_slot_reg[move] <= cand_slot_reg;
+        move_slot_reg[move] <= cand_slot;
         move_addr_reg[move] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
         move_part_reg[move] <= fill_part[grant_bank*PART_W+:PART_W];
       end
@@ -594,13 +607,13 @@ module gk_nt_tags #(
     if (!rst_n) begin
       hint_valid <= 1'b0;
     end else begin
-      hint_valid <= granted && valid_reg[cand_slot_reg];
+      hint_valid <= granted && valid_reg[cand_slot];
     end
   end
 
   always @(posedge clk) begin
-    hint_sector <= addr_reg[cand_slot_reg][`GK_SUB_W+:`GK_SECTOR_W];
-    hint_part   <= part_reg[cand_slot_reg];
+    hint_sector <= addr_reg[cand_slot][`GK_SUB_W+:`GK_SECTOR_W];
+    hint_part   <= part_reg[cand_slot];
   end
 
 endmodule
