@@ -351,26 +351,49 @@ deasserted only while the return buffer is full.
 4.1 Entries and probes
 ----------------------
 
-gk_nt_tags holds the 64 entries in flops: the subsector address, the
-partition, valid, dirty, poison and pin bits, the tracker entry that holds
-the pin, and a leave bit with the state the entry takes after its
-read-out. Every bank compares the address of its T4 lookup with all 64
-entries through one sector comparator per entry, whose result also gates
-the subsector compare, and the match and entry number are registered into
-T5 beside the tag compare, so the read-hit path gains no stage. A fill
-that displaces a dirty or poisoned entry parks its subsector and
-partition in one of four move entries until the read-out ends, and the
-probes compare the move entries as well. A leaving entry therefore
-matches both its old subsector and the one that will take it, so a
-lookup of the incoming subsector finds the entry busy and cannot place a
-second copy while the old data is read out. The grant of a dirty victim
-waits while every move entry is in use. A clean operation keeps the
-entry's address and takes no move entry. At T5 the bank drops a match on an entry
-that a clean replacement gave a new address at the last edge, and treats a
-pinned or leaving entry as busy. The end of a read-out changes no match,
-because the fill that takes the entry still pins it. An NT fill of the same subsector decided
-by an older lookup of the bank in T6 or the two shadow stages also counts
-as busy, because the tracker's chain does not show it yet.
+gk_nt_tags holds the 64 entries in flops. The fields of an entry are
+listed below.
+
+=====================  ====  ==================================================
+Field                  Bits  Meaning
+=====================  ====  ==================================================
+Address                40    Subsector address, compared by the probes
+Partition              4     Partition of the fill that placed the subsector
+Valid, dirty, poison   3     State of the held subsector
+Pin                    1     Held by a hit or fill until its access is done
+Owner                  7     Tracker entry that holds the pin
+Leave                  1     Read-out of the old data pending
+New state              3     Valid, dirty and poison taken when the read-out ends
+Changed                1     Address or validity changed at the last edge
+Rank                   6     LRU rank, 0 for the least recently used entry
+=====================  ====  ==================================================
+
+Every bank compares the address of its T4 lookup with all 64 entries
+through one sector comparator per entry, whose result also gates the
+subsector compare, and the match and entry number are registered into T5
+beside the tag compare, so the read-hit path gains no stage. The probe
+address is taken straight from the bank's T4 register and the results
+enter its T5 registers, so the probe has the whole cycle at the top level.
+A subsector is held by at most one entry, so the probe returns the OR of
+the numbers of the matching entries instead of a priority choice, and a
+checker assertion fails any probe that matches twice. The sector match
+takes the lowest matching entry.
+
+A fill that displaces a dirty or poisoned entry writes its own address and
+partition into the entry at the grant and moves the old address into one
+of four leaving table entries until the read-out ends. The probes compare
+the leaving table as well, so a leaving entry matches both its old
+subsector and the one that will take it. A lookup of either finds the
+entry busy and cannot place a second copy while the old data is read out.
+The grant of a dirty victim waits while every leaving table entry is in
+use. Address and partition are written only at a grant, and a clean
+operation keeps the entry's address and takes no leaving table entry. At
+T5 the bank drops a match on an entry that a clean replacement gave a new
+address at the last edge, and treats a pinned or leaving entry as busy.
+The end of a read-out changes no match, because the fill that takes the
+entry still pins it. An NT fill of the same subsector decided by an older
+lookup of the bank in T6 or the two shadow stages also counts as busy,
+because the tracker's chain does not show it yet.
 
 4.2 Decisions and replacement
 -----------------------------
@@ -398,33 +421,51 @@ charged to the requester, and a clean one is invalidated. Each pass
 removes one entry, and no new entry of the sector can appear meanwhile,
 because the lookup holds the sector's chain. Writing the subsector back
 was chosen over moving it into the new way: a move needs a copy from the
-NT store into near memory and a second subsector update in the
-installing row write, while the write-back reuses the maintenance path,
-and the refill's far read already waits for the record. Bank 0's
-maintenance visit wins over another bank's visit of the same entry. Only
-bank 0 visits for maintenance, so the other banks visit only the entry
-that their T4 probe found by sector. Their view of the entry takes the
-sector from that probe and only the subsector and partition from the
-entry, which avoids three 64-way selectors of the sector address. An
-entry whose address changed since the probe is pinned, leaving or just
-changed, so the visit finds it busy, and a checker assertion fails any
-visit of another bank that takes an entry of a different sector.
+NT store into near memory and a second subsector update in the installing
+row write, while the write-back reuses the maintenance path, and the
+refill's far read already waits for the record. Bank 0's maintenance visit
+wins over another bank's visit of the same entry. Only bank 0 visits for
+maintenance, so the other banks visit only the entry that their T4 probe
+found by sector. Their view of the entry takes the sector from that probe,
+which avoids three 64-way selectors of the sector address, and the
+subsector and partition from a copy of those fields per bank (a 64 x 8-bit
+gk_ram_1r1w written at every grant), read at T4 at the entry that the
+sector match names. A visit of another entry than the one read finds it
+busy. An entry whose address changed since the probe is pinned, leaving or
+just changed, so the visit finds it busy, and a checker assertion fails
+any visit of another bank that takes an entry of a different sector.
 
 A true LRU order is kept as a 6-bit rank per entry, a permutation with 0
-for the least recently used entry. An entry used in a cycle takes the
-newest rank (uses in bank order, the last one newest), and every other
-entry moves down by the number of used entries that ranked below it. A
-tree of rank compares finds the oldest candidate. Each cycle the next
-replacement candidate is registered: the lowest invalid entry, otherwise
-the oldest entry that is neither pinned nor leaving, leaving out every
-entry hit, granted or matched by a T5 lookup in that cycle. One NT fill
+for the least recently used entry. A hit or a grant is a use of its entry,
+at most one per bank and cycle. Uses enter an eight-entry queue in bank
+order and one leaves it per cycle, so the ranks are read through one
+index. The NT store serves one access at a time, so uses arrive far more
+slowly than that on average. The used entry takes the newest rank, and
+every entry that ranked above it moves down by one. A queued entry is
+pinned and also reported busy, so applying its use a few cycles late never
+changes which candidate is the oldest. While the queue could not take a
+use from every bank in the next cycle, every entry is reported busy and
+nothing is granted, so the lookups replay.
+
+Two replacement candidates are registered each cycle from registered state
+only. The first is the lowest invalid entry, otherwise the oldest entry
+that is neither pinned, leaving nor queued. The second is chosen in the
+same way with the current candidate left out. A grant selects the second
+candidate for the next cycle, so fills in consecutive cycles get different
+entries, and neither a visit nor a grant reaches the rank tree in the
+cycle in which it happens. One tree of rank compares serves both
+candidates. It leaves the current candidate out, and the first candidate
+is the better of its result and the current candidate, whose rank is
+registered with it and aged by the use applied in the cycle. An entry hit,
+granted or visited in a cycle is pinned, leaving or changed in the next
+one, and the grant then waits a cycle for a fresh candidate. One NT fill
 per cycle, chosen in rotating bank order, is granted the candidate unless
-a T5 lookup has matched it. The grant returns to the bank in the same
-cycle as the capacity approval does. A clean victim is replaced at once.
-A dirty or poisoned victim keeps its address with the leave bit set, so
-its own lookups replay, and the fill's dispatch carries a write-back
-record of one subsector that reads the slot out. When the read-out ends
-the entry takes the new address.
+a T5 lookup has matched it or a visit takes it in that cycle. The grant
+returns to the bank in the same cycle as the capacity approval does. A
+clean victim is replaced at once. A dirty or poisoned victim sets its
+leave bit, so lookups of both subsectors replay, and the fill's dispatch
+carries a write-back record of one subsector that reads the slot out. When
+the read-out ends the entry takes the state of the new subsector.
 
 The hint entry of a displaced sector is written temporal in the slice of
 its own bank. The slice holds up to four displacements until a cycle with

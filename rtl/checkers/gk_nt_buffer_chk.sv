@@ -6,35 +6,38 @@ module gk_nt_buffer_chk #(
     parameter int ENTRIES = 64,
     parameter int SLOT_W  = 6,
     parameter int ADDR_W  = 40,
-    parameter int MOVES   = 4,
+    parameter int LEAVING = 4,
     parameter int SUB_W   = 4
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [       BANKS-1:0] fill_grant,
-    input logic [      SLOT_W-1:0] grant_slot,
-    input logic [       BANKS-1:0] hint_ready,
-    input logic [       BANKS-1:0] take_valid,
-    input logic [BANKS*SLOT_W-1:0] t5_slot,
-    input logic [BANKS*ADDR_W-1:0] fill_ssaddr,
-    input logic [      ADDR_W-1:0] addr_reg      [ENTRIES],
-    input logic [       MOVES-1:0] move_valid_reg,
-    input logic [      SLOT_W-1:0] move_slot_reg [  MOVES],
-    input logic [      ADDR_W-1:0] move_addr_reg [  MOVES],
-    input logic [BANKS*SLOT_W-1:0] maint_slot,
-    input logic [       BANKS-1:0] maint_take,
-    input logic [BANKS*ADDR_W-1:0] probed_reg,
-    input logic [     ENTRIES-1:0] valid_reg,
-    input logic [     ENTRIES-1:0] dirty_reg,
-    input logic [     ENTRIES-1:0] poison_reg,
-    input logic [     ENTRIES-1:0] pin_reg,
-    input logic [     ENTRIES-1:0] leave_reg,
-    input logic                    merge_valid,
-    input logic [      SLOT_W+1:0] merge_row,
-    input logic                    read_out_start,
-    input logic [      SLOT_W-1:0] read_out_slot,
-    input logic                    read_hit_start,
-    input logic [      SLOT_W-1:0] read_hit_slot
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [        BANKS-1:0] fill_grant,
+    input logic [       SLOT_W-1:0] grant_slot,
+    input logic [        BANKS-1:0] hint_ready,
+    input logic [        BANKS-1:0] take_valid,
+    input logic [ BANKS*SLOT_W-1:0] t5_slot,
+    input logic [ BANKS*ADDR_W-1:0] fill_ssaddr,
+    input logic [       ADDR_W-1:0] addr_reg         [ENTRIES],
+    input logic [      LEAVING-1:0] leaving_valid_reg,
+    input logic [       SLOT_W-1:0] leaving_slot_reg [LEAVING],
+    input logic [       ADDR_W-1:0] leaving_addr_reg [LEAVING],
+    input logic [BANKS*ENTRIES-1:0] probe_hits,
+    input logic [BANKS*LEAVING-1:0] leaving_hits,
+    input logic                     use_full,
+    input logic [ BANKS*SLOT_W-1:0] maint_slot,
+    input logic [        BANKS-1:0] maint_take,
+    input logic [ BANKS*ADDR_W-1:0] probed_reg,
+    input logic [      ENTRIES-1:0] valid_reg,
+    input logic [      ENTRIES-1:0] dirty_reg,
+    input logic [      ENTRIES-1:0] poison_reg,
+    input logic [      ENTRIES-1:0] pin_reg,
+    input logic [      ENTRIES-1:0] leave_reg,
+    input logic                     merge_valid,
+    input logic [       SLOT_W+1:0] merge_row,
+    input logic                     read_out_start,
+    input logic [       SLOT_W-1:0] read_out_slot,
+    input logic                     read_hit_start,
+    input logic [       SLOT_W-1:0] read_hit_slot
 );
 
   default clocking @(posedge clk);
@@ -50,15 +53,19 @@ module gk_nt_buffer_chk #(
   assert property ((|fill_grant) |-> !pin_reg[grant_slot] && !leave_reg[grant_slot])
   else $error("NT buffer: fill granted a pinned or leaving entry %0d", grant_slot);
 
+  // The LRU use queue is never offered a use while it reports full
+  assert property (use_full |-> !(|take_valid) && !(|fill_grant))
+  else $error("NT buffer: hit or grant while the LRU use queue was full");
+
   // A displacement is granted only while every hint queue has room, so its
   // hint is never overwritten or dropped
   assert property ((|fill_grant) && valid_reg[grant_slot] |-> &hint_ready)
   else $error("NT buffer: entry %0d displaced while a hint queue was full", grant_slot);
 
-  // A subsector is never placed in a second entry, counting the subsector
-  // that a leaving entry will take
+  // A subsector is never placed in a second entry, counting the old
+  // subsector of a leaving entry
   logic [ENTRIES-1:0] fill_present;
-  logic [  MOVES-1:0] fill_moving;
+  logic [LEAVING-1:0] fill_moving;
 
   always_comb begin
     fill_present = '0;
@@ -69,9 +76,9 @@ module gk_nt_buffer_chk #(
           fill_present[slot] = valid_reg[slot] &&
               (addr_reg[slot] == fill_ssaddr[bank*ADDR_W+:ADDR_W]);
         end
-        for (int move = 0; move < MOVES; move++) begin
-          fill_moving[move] = move_valid_reg[move] &&
-              (move_addr_reg[move] == fill_ssaddr[bank*ADDR_W+:ADDR_W]);
+        for (int leaving = 0; leaving < LEAVING; leaving++) begin
+          fill_moving[leaving] = leaving_valid_reg[leaving] &&
+              (leaving_addr_reg[leaving] == fill_ssaddr[bank*ADDR_W+:ADDR_W]);
         end
       end
     end
@@ -80,30 +87,39 @@ module gk_nt_buffer_chk #(
   assert property (fill_present == '0 && fill_moving == '0)
   else
     $error(
-        "NT buffer: fill of a subsector already held, entries %h, moves %h",
+        "NT buffer: fill of a subsector already held, entries %h, leaving %h",
         fill_present,
         fill_moving
     );
 
-  // A move entry belongs to one leaving entry
+  // A leaving table entry belongs to one leaving entry
   generate
-    for (genvar move = 0; move < MOVES; move++) begin : g_move
-      assert property (move_valid_reg[move] |-> leave_reg[move_slot_reg[move]])
+    for (genvar leaving = 0; leaving < LEAVING; leaving++) begin : g_leaving
+      assert property (leaving_valid_reg[leaving] |-> leave_reg[leaving_slot_reg[leaving]])
       else
         $error(
-            "NT buffer: move %0d names slot %0d, which is not leaving", move, move_slot_reg[move]
+            "NT buffer: leaving table entry %0d names slot %0d, which is not leaving",
+            leaving,
+            leaving_slot_reg[leaving]
         );
 
-      for (genvar other = move + 1; other < MOVES; other++) begin : g_other
-        assert property (move_valid_reg[move] && move_valid_reg[other] |->
-                         (move_slot_reg[move] != move_slot_reg[other]))
-        else $error("NT buffer: moves %0d and %0d name one slot", move, other);
+      for (genvar other = leaving + 1; other < LEAVING; other++) begin : g_other
+        assert property (leaving_valid_reg[leaving] && leaving_valid_reg[other] |->
+                         (leaving_slot_reg[leaving] != leaving_slot_reg[other]))
+        else $error("NT buffer: leaving table entries %0d and %0d name one slot", leaving, other);
       end
     end
   endgenerate
 
   generate
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      // The probe slot is the OR of the matching slot numbers, so at most
+      // one entry or leaving table entry may match a subsector
+      assert property ($onehot0(
+          {probe_hits[bank*ENTRIES+:ENTRIES], leaving_hits[bank*LEAVING+:LEAVING]}
+      ))
+      else $error("NT buffer: bank %0d probe matched more than one holder", bank);
+
       assert property (take_valid[bank] |->
                        valid_reg[t5_slot[bank*SLOT_W+:SLOT_W]] &&
                        !pin_reg[t5_slot[bank*SLOT_W+:SLOT_W]] &&
@@ -194,30 +210,33 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .SLOT_W (`GK_NT_W),
     .ADDR_W (`GK_SSADDR_W)
 ) u_nt_buffer_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .fill_grant    (fill_grant),
-    .grant_slot    (grant_slot),
-    .hint_ready    (hint_ready),
-    .take_valid    (take_valid),
-    .t5_slot       (t5_slot),
-    .fill_ssaddr   (fill_ssaddr),
-    .addr_reg      (u_tags.addr_reg),
-    .move_valid_reg(u_tags.move_valid_reg),
-    .move_slot_reg (u_tags.move_slot_reg),
-    .move_addr_reg (u_tags.move_addr_reg),
-    .maint_slot    (maint_slot),
-    .maint_take    (maint_take),
-    .probed_reg    (u_tags.probed_reg),
-    .valid_reg     (u_tags.valid_reg),
-    .dirty_reg     (u_tags.dirty_reg),
-    .poison_reg    (u_tags.poison_reg),
-    .pin_reg       (u_tags.pin_reg),
-    .leave_reg     (u_tags.leave_reg),
-    .merge_valid   (u_store.merge_valid_reg),
-    .merge_row     (u_store.merge_row_reg),
-    .read_out_start(u_store.rq_pop),
-    .read_out_slot (u_store.rq_slot),
-    .read_hit_start(u_store.hq_pop),
-    .read_hit_slot (u_store.hq_slot)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fill_grant       (fill_grant),
+    .grant_slot       (grant_slot),
+    .hint_ready       (hint_ready),
+    .take_valid       (take_valid),
+    .t5_slot          (t5_slot),
+    .fill_ssaddr      (fill_ssaddr),
+    .addr_reg         (u_tags.addr_reg),
+    .leaving_valid_reg(u_tags.leaving_valid_reg),
+    .leaving_slot_reg (u_tags.leaving_slot_reg),
+    .leaving_addr_reg (u_tags.leaving_addr_reg),
+    .probe_hits       (u_tags.probe_hits),
+    .leaving_hits     (u_tags.leaving_hits),
+    .use_full         (u_tags.use_full),
+    .maint_slot       (maint_slot),
+    .maint_take       (maint_take),
+    .probed_reg       (u_tags.probed_reg),
+    .valid_reg        (u_tags.valid_reg),
+    .dirty_reg        (u_tags.dirty_reg),
+    .poison_reg       (u_tags.poison_reg),
+    .pin_reg          (u_tags.pin_reg),
+    .leave_reg        (u_tags.leave_reg),
+    .merge_valid      (u_store.merge_valid_reg),
+    .merge_row        (u_store.merge_row_reg),
+    .read_out_start   (u_store.rq_pop),
+    .read_out_slot    (u_store.rq_slot),
+    .read_hit_start   (u_store.hq_pop),
+    .read_hit_slot    (u_store.hq_slot)
 );

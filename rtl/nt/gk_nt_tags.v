@@ -93,31 +93,32 @@ module gk_nt_tags #(
   localparam PART_W = `GK_PART_W;
   localparam [SLOT_W-1:0] SLOT_NONE = {SLOT_W{1'b0}};
 
-  integer slot;
-  integer bank;
+  integer                slot;
+  integer                bank;
 
   // ==========================================================================
   // Entries
   // ==========================================================================
-  // An entry displaced or cleaned with dirty or poisoned data keeps its old
-  // address while leave_reg is set, so lookups of that subsector see it busy
-  // until the read-out has taken the data and its write-back record guards
-  // far memory. The state it takes afterwards waits in the new_* fields, and
-  // the address of a displacing fill waits in a move entry.
-  reg [ENTRIES-1:0] valid_reg;
-  reg [ENTRIES-1:0] dirty_reg;
-  reg [ENTRIES-1:0] poison_reg;
-  reg [ENTRIES-1:0] pin_reg;
-  reg [ENTRIES-1:0] leave_reg;
-  reg [ENTRIES-1:0] changed_reg;
-  reg [ENTRIES-1:0] new_valid_reg;
-  reg [ENTRIES-1:0] new_dirty_reg;
-  reg [ENTRIES-1:0] new_poison_reg;
-  reg [SSADDR_W-1:0] addr_reg[0:ENTRIES-1];
-  reg [PART_W-1:0] part_reg[0:ENTRIES-1];
-  reg [ENTRY_W-1:0] owner_reg[0:ENTRIES-1];
-  wire [ENTRIES-1:0] use_pending;
-  wire use_full;
+  // An entry displaced or cleaned with dirty or poisoned data sets leave_reg
+  // until its read-out ends, and the state it takes afterwards waits in the
+  // new_* fields. A displaced entry takes the address of the incoming
+  // subsector at once and its old address moves to the leaving table, so
+  // lookups of either subsector see the entry busy until the read-out has
+  // taken the data and its write-back record guards far memory.
+  reg     [ ENTRIES-1:0] valid_reg;
+  reg     [ ENTRIES-1:0] dirty_reg;
+  reg     [ ENTRIES-1:0] poison_reg;
+  reg     [ ENTRIES-1:0] pin_reg;
+  reg     [ ENTRIES-1:0] leave_reg;
+  reg     [ ENTRIES-1:0] changed_reg;
+  reg     [ ENTRIES-1:0] new_valid_reg;
+  reg     [ ENTRIES-1:0] new_dirty_reg;
+  reg     [ ENTRIES-1:0] new_poison_reg;
+  reg     [SSADDR_W-1:0] addr_reg       [0:ENTRIES-1];
+  reg     [  PART_W-1:0] part_reg       [0:ENTRIES-1];
+  reg     [ ENTRY_W-1:0] owner_reg      [0:ENTRIES-1];
+  wire    [ ENTRIES-1:0] use_pending;
+  wire                   use_full;
 
   assign state_valid   = valid_reg;
   assign state_busy    = pin_reg | leave_reg | use_pending | {ENTRIES{use_full}};
@@ -126,61 +127,48 @@ module gk_nt_tags #(
   assign idle          = ~|(pin_reg | leave_reg | use_pending);
 
   // ==========================================================================
-  // Moves
+  // Leaving table
   // ==========================================================================
-  // A fill that displaces a dirty or poisoned entry parks its subsector
-  // here until the read-out ends. The grant of such a victim waits while
-  // every move entry is in use.
-  localparam MOVES = 4;
+  // The old subsector of a displaced dirty or poisoned entry, held until the
+  // read-out of its slot ends. The grant of such a victim waits while every
+  // table entry is in use.
+  localparam LEAVING = 4;
 
-  reg     [   MOVES-1:0] move_valid_reg;
-  reg     [  SLOT_W-1:0] move_slot_reg               [0:MOVES-1];
-  reg     [SSADDR_W-1:0] move_addr_reg               [0:MOVES-1];
-  reg     [  PART_W-1:0] move_part_reg               [0:MOVES-1];
-  reg     [   MOVES-1:0] move_free_pick;
-  reg     [   MOVES-1:0] move_done;
-  reg     [SSADDR_W-1:0] move_done_addr;
-  reg     [  PART_W-1:0] move_done_part;
-  integer                move;
+  reg     [ LEAVING-1:0] leaving_valid_reg;
+  reg     [  SLOT_W-1:0] leaving_slot_reg                  [0:LEAVING-1];
+  reg     [SSADDR_W-1:0] leaving_addr_reg                  [0:LEAVING-1];
+  reg     [ LEAVING-1:0] leaving_free_pick;
+  reg     [ LEAVING-1:0] leaving_done;
+  integer                leaving;
 
-  wire                   move_full = &move_valid_reg;
+  wire                   leaving_full = &leaving_valid_reg;
 
   always @(*) begin
-    move_free_pick = {MOVES{1'b0}};
-    for (move = MOVES - 1; move >= 0; move = move - 1) begin
-      if (!move_valid_reg[move]) begin
-        move_free_pick = {MOVES{1'b0}};
-        move_free_pick[move] = 1'b1;
+    leaving_free_pick = {LEAVING{1'b0}};
+    for (leaving = LEAVING - 1; leaving >= 0; leaving = leaving - 1) begin
+      if (!leaving_valid_reg[leaving]) begin
+        leaving_free_pick = {LEAVING{1'b0}};
+        leaving_free_pick[leaving] = 1'b1;
       end
     end
-  end
-
-  always @(*) begin
-    move_done_addr = {SSADDR_W{1'b0}};
-    move_done_part = {PART_W{1'b0}};
-    for (move = 0; move < MOVES; move = move + 1) begin
-      move_done[move] = rdo_done_valid && move_valid_reg[move] &&
-          (move_slot_reg[move] == rdo_done_slot);
-      if (move_done[move]) begin
-        move_done_addr = move_done_addr | move_addr_reg[move];
-        move_done_part = move_done_part | move_part_reg[move];
-      end
+    for (leaving = 0; leaving < LEAVING; leaving = leaving + 1) begin
+      leaving_done[leaving] = rdo_done_valid && leaving_valid_reg[leaving] &&
+          (leaving_slot_reg[leaving] == rdo_done_slot);
     end
   end
 
   // ==========================================================================
   // Probes
   // ==========================================================================
-  // A leaving entry also answers for the subsector that will take it, so a
-  // lookup of that subsector sees it busy instead of placing a second copy
-  // while the old data is read out. The sector match finds the buffered
-  // subsectors of a sector about to be installed in the main array.
+  // One sector comparator per entry and bank also gates the subsector
+  // compare. The sector match finds the buffered subsectors of a sector
+  // about to be installed in the main array.
   localparam SUB_W = `GK_SUB_W;
 
   reg [BANKS*ENTRIES-1:0] probe_hits;
   reg [BANKS*ENTRIES-1:0] sector_hits;
-  reg [  BANKS*MOVES-1:0] move_hits;
-  reg [  BANKS*MOVES-1:0] move_sector_hits;
+  reg [BANKS*LEAVING-1:0] leaving_hits;
+  reg [BANKS*LEAVING-1:0] leaving_sector_hits;
   reg [     SSADDR_W-1:0] probe_addr;
   reg                     same_sector;
 
@@ -194,19 +182,20 @@ module gk_nt_tags #(
         probe_hits[bank*ENTRIES+slot] = same_sector &&
             (addr_reg[slot][SUB_W-1:0] == probe_addr[SUB_W-1:0]);
       end
-      for (move = 0; move < MOVES; move = move + 1) begin
-        same_sector = move_valid_reg[move] &&
-            (move_addr_reg[move][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
-        move_sector_hits[bank*MOVES+move] = same_sector;
-        move_hits[bank*MOVES+move] = same_sector &&
-            (move_addr_reg[move][SUB_W-1:0] == probe_addr[SUB_W-1:0]);
+      for (leaving = 0; leaving < LEAVING; leaving = leaving + 1) begin
+        same_sector = leaving_valid_reg[leaving] &&
+            (leaving_addr_reg[leaving][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
+        leaving_sector_hits[bank*LEAVING+leaving] = same_sector;
+        leaving_hits[bank*LEAVING+leaving] = same_sector &&
+            (leaving_addr_reg[leaving][SUB_W-1:0] == probe_addr[SUB_W-1:0]);
       end
     end
   end
 
-  // A subsector is held by at most one entry or move entry, so its slot is
-  // the OR of the matching slot numbers. The sector match takes the lowest
-  // matching entry, and a move entry only when no entry matches.
+  // A subsector is held by at most one entry or leaving table entry, so its
+  // slot is the OR of the matching slot numbers. The sector match takes the
+  // lowest matching entry, and a leaving table entry only when no entry
+  // matches.
   genvar gbank;
   generate
     for (gbank = 0; gbank < BANKS; gbank = gbank + 1) begin : g_probe
@@ -222,8 +211,8 @@ module gk_nt_tags #(
           .idx  (entry_sector_slot)
       );
 
-      reg                  moved_sector_match;
-      reg     [SLOT_W-1:0] moved_sector_slot;
+      reg                  left_sector_match;
+      reg     [SLOT_W-1:0] left_sector_slot;
       reg     [SLOT_W-1:0] hit_slot;
       integer              pick;
       integer              index;
@@ -235,30 +224,31 @@ module gk_nt_tags #(
             hit_slot = hit_slot | index[SLOT_W-1:0];
           end
         end
-        for (pick = 0; pick < MOVES; pick = pick + 1) begin
-          if (move_hits[gbank*MOVES+pick]) begin
-            hit_slot = hit_slot | move_slot_reg[pick];
+        for (pick = 0; pick < LEAVING; pick = pick + 1) begin
+          if (leaving_hits[gbank*LEAVING+pick]) begin
+            hit_slot = hit_slot | leaving_slot_reg[pick];
           end
         end
       end
 
       always @(*) begin
-        moved_sector_match = 1'b0;
-        moved_sector_slot  = SLOT_NONE;
-        for (pick = MOVES - 1; pick >= 0; pick = pick - 1) begin
-          if (move_sector_hits[gbank*MOVES+pick]) begin
-            moved_sector_match = 1'b1;
-            moved_sector_slot  = move_slot_reg[pick];
+        left_sector_match = 1'b0;
+        left_sector_slot  = SLOT_NONE;
+        for (pick = LEAVING - 1; pick >= 0; pick = pick - 1) begin
+          if (leaving_sector_hits[gbank*LEAVING+pick]) begin
+            left_sector_match = 1'b1;
+            left_sector_slot  = leaving_slot_reg[pick];
           end
         end
       end
 
       assign probe_slot[gbank*SLOT_W+:SLOT_W] = hit_slot;
       assign probe_sector_slot[gbank*SLOT_W+:SLOT_W] = entry_sector_match ? entry_sector_slot :
-          moved_sector_slot;
+          left_sector_slot;
 
-      assign probe_match[gbank] = |{probe_hits[gbank*ENTRIES+:ENTRIES], move_hits[gbank*MOVES+:MOVES]};
-      assign probe_sector_match[gbank] = entry_sector_match || moved_sector_match;
+      assign probe_match[gbank] = |{probe_hits[gbank*ENTRIES+:ENTRIES],
+                                    leaving_hits[gbank*LEAVING+:LEAVING]};
+      assign probe_sector_match[gbank] = entry_sector_match || left_sector_match;
     end
   endgenerate
 
@@ -271,50 +261,53 @@ module gk_nt_tags #(
   // so neither a visit nor a grant reaches the choice in the same cycle. An
   // entry taken, matched or visited this cycle is pinned, leaving or changed
   // in the next, and the grant then waits a cycle for a fresh candidate.
+  //
+  // One rank tree serves both: it leaves the current candidate out, and the
+  // first candidate is the better of its result and the current candidate,
+  // whose rank is carried along in cand_rank. A candidate chosen as a free
+  // entry carries no rank, because an invalid entry becomes valid only
+  // through a grant, which pins it.
   reg                oldest_valid_reg;
   reg  [ SLOT_W-1:0] oldest_slot_reg;
+  reg  [ SLOT_W-1:0] oldest_rank_reg;
   reg                other_valid_reg;
   reg  [ SLOT_W-1:0] other_slot_reg;
+  reg  [ SLOT_W-1:0] other_rank_reg;
   reg                granted_reg;
   reg                granted;
   wire [ENTRIES-1:0] one_hot = {{(ENTRIES - 1) {1'b0}}, 1'b1};
 
   wire               cand_valid = granted_reg ? other_valid_reg : oldest_valid_reg;
   wire [ SLOT_W-1:0] cand_slot = granted_reg ? other_slot_reg : oldest_slot_reg;
-  wire [ENTRIES-1:0] cand_onehot = one_hot << cand_slot;
+  wire [ SLOT_W-1:0] cand_rank = granted_reg ? other_rank_reg : oldest_rank_reg;
+  wire [ENTRIES-1:0] cand_onehot = cand_valid ? (one_hot << cand_slot) : {ENTRIES{1'b0}};
 
   wire [ENTRIES-1:0] open_vec = ~pin_reg & ~leave_reg & ~use_pending;
   wire [ENTRIES-1:0] free_vec = ~valid_reg & open_vec;
   wire [ENTRIES-1:0] lru_vec = valid_reg & open_vec;
+  wire               cand_free = cand_valid && free_vec[cand_slot];
+  wire               cand_lru = cand_valid && lru_vec[cand_slot];
   wire               free_found;
   wire [ SLOT_W-1:0] free_slot;
-  wire               free_other_found;
-  wire [ SLOT_W-1:0] free_other_slot;
   wire               lru_found;
   wire [ SLOT_W-1:0] lru_slot;
-  wire               lru_other_found;
-  wire [ SLOT_W-1:0] lru_other_slot;
+  wire [ SLOT_W-1:0] lru_rank;
 
   gk_prio_enc #(
       .N    (ENTRIES),
       .IDX_W(SLOT_W)
   ) u_free (
-      .in   (free_vec),
+      .in   (free_vec & ~cand_onehot),
       .valid(free_found),
       .idx  (free_slot)
   );
 
-  gk_prio_enc #(
-      .N    (ENTRIES),
-      .IDX_W(SLOT_W)
-  ) u_free_other (
-      .in   (free_vec & ~cand_onehot),
-      .valid(free_other_found),
-      .idx  (free_other_slot)
-  );
-
-  reg [       BANKS-1:0] use_valid;
-  reg [BANKS*SLOT_W-1:0] use_slot;
+  reg  [       BANKS-1:0] use_valid;
+  reg  [BANKS*SLOT_W-1:0] use_slot;
+  reg                     oldest_valid;
+  reg  [      SLOT_W-1:0] oldest_slot;
+  reg  [      SLOT_W-1:0] oldest_rank;
+  wire [    2*SLOT_W-1:0] aged_rank;
 
   gk_nt_lru #(
       .ENTRIES(ENTRIES),
@@ -328,25 +321,51 @@ module gk_nt_tags #(
       .use_pending (use_pending),
       .use_full    (use_full),
       .candidates  (lru_vec),
-      .exclude_slot(cand_slot),
+      .exclude     (cand_onehot),
       .oldest_valid(lru_found),
       .oldest_slot (lru_slot),
-      .other_valid (lru_other_found),
-      .other_slot  (lru_other_slot)
+      .oldest_rank (lru_rank),
+      .follow_rank ({lru_rank, oldest_rank}),
+      .follow_next (aged_rank)
   );
+
+  // A free entry wins by the lowest number, then the oldest valid one
+  always @(*) begin
+    if (cand_free && (!free_found || (cand_slot < free_slot))) begin
+      oldest_valid = 1'b1;
+      oldest_slot  = cand_slot;
+      oldest_rank  = cand_rank;
+    end else if (free_found) begin
+      oldest_valid = 1'b1;
+      oldest_slot  = free_slot;
+      oldest_rank  = lru_rank;
+    end else if (cand_lru && (!lru_found || (cand_rank < lru_rank))) begin
+      oldest_valid = 1'b1;
+      oldest_slot  = cand_slot;
+      oldest_rank  = cand_rank;
+    end else begin
+      oldest_valid = lru_found;
+      oldest_slot  = lru_slot;
+      oldest_rank  = lru_rank;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       oldest_valid_reg <= 1'b0;
       oldest_slot_reg  <= SLOT_NONE;
+      oldest_rank_reg  <= SLOT_NONE;
       other_valid_reg  <= 1'b0;
       other_slot_reg   <= SLOT_NONE;
+      other_rank_reg   <= SLOT_NONE;
       granted_reg      <= 1'b0;
     end else begin
-      oldest_valid_reg <= free_found || lru_found;
-      oldest_slot_reg  <= free_found ? free_slot : lru_slot;
-      other_valid_reg  <= free_other_found || lru_other_found;
-      other_slot_reg   <= free_other_found ? free_other_slot : lru_other_slot;
+      oldest_valid_reg <= oldest_valid;
+      oldest_slot_reg  <= oldest_slot;
+      oldest_rank_reg  <= aged_rank[0+:SLOT_W];
+      other_valid_reg  <= free_found || lru_found;
+      other_slot_reg   <= free_found ? free_slot : lru_slot;
+      other_rank_reg   <= aged_rank[SLOT_W+:SLOT_W];
       granted_reg      <= granted;
     end
   end
@@ -360,7 +379,7 @@ module gk_nt_tags #(
   // block, or a lookup that wants an NT fill and finds its own sector in
   // the LRU entry would replay forever. A valid candidate is withheld while
   // any bank's hint queue lacks room, so its displacement hint is never
-  // dropped, and a dirty one while no move entry is free. Nothing is granted
+  // dropped, and a dirty one while the leaving table is full. Nothing is granted
   // while the LRU use queue is full.
   wire victim_dirty = valid_reg[cand_slot] && (dirty_reg[cand_slot] || poison_reg[cand_slot]);
 
@@ -372,7 +391,7 @@ module gk_nt_tags #(
   always @(*) begin
     cand_blocked = !cand_valid || pin_reg[cand_slot] || leave_reg[cand_slot] ||
         use_pending[cand_slot] || use_full || (valid_reg[cand_slot] && !(&hint_ready)) ||
-        (victim_dirty && move_full);
+        (victim_dirty && leaving_full);
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (t5_match[bank] && (t5_slot[bank*SLOT_W+:SLOT_W] == cand_slot)) begin
         cand_blocked = 1'b1;
@@ -424,34 +443,65 @@ module gk_nt_tags #(
   // Visit view
   // ==========================================================================
   // Only bank 0 visits for maintenance and a bank writes back only entries of
-  // its own sets, so a lower bank wins when two visits name one entry. The
-  // other banks visit only the entry that their last probe found by sector,
-  // so their view takes the sector from that probe and only the subsector
-  // and partition from the entry. An entry whose address changed since the
-  // probe is pinned, leaving or just changed, and the visit sees it busy.
+  // its own sets, so a lower bank wins when two visits name one entry. Bank
+  // 0 reads its view from the entries. The other banks visit only the entry
+  // that their last probe found by sector, so their view takes the sector
+  // from that probe, and the subsector and partition come from a copy read
+  // at the probe. An entry whose address changed since the probe is pinned,
+  // leaving or just changed, and the visit sees it busy. A visit of any
+  // other entry also sees it busy.
+  localparam VIEW_W = SUB_W + PART_W;
+
   reg     [        SLOT_W-1:0] view_slot;
   reg     [BANKS*SSADDR_W-1:0] probed_reg;
+  reg     [  BANKS*SLOT_W-1:0] view_read_reg;
+  wire    [  BANKS*VIEW_W-1:0] view_copy;
   integer                      other;
 
   always @(posedge clk) begin
-    probed_reg <= probe_ssaddr;
+    probed_reg    <= probe_ssaddr;
+    view_read_reg <= probe_sector_slot;
   end
+
+  assign view_copy[0+:VIEW_W] = {VIEW_W{1'b0}};
+
+  generate
+    for (gbank = 1; gbank < BANKS; gbank = gbank + 1) begin : g_view
+      gk_ram_1r1w #(
+          .WIDTH (VIEW_W),
+          .DEPTH (ENTRIES),
+          .ADDR_W(SLOT_W)
+      ) u_copy (
+          .clk  (clk),
+          .re   (1'b1),
+          .raddr(probe_sector_slot[gbank*SLOT_W+:SLOT_W]),
+          .rdata(view_copy[gbank*VIEW_W+:VIEW_W]),
+          .we   (granted),
+          .waddr(cand_slot),
+          .wdata({fill_ssaddr[grant_bank*SSADDR_W+:SUB_W], fill_part[grant_bank*PART_W+:PART_W]})
+      );
+    end
+  endgenerate
 
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       view_slot = maint_slot[bank*SLOT_W+:SLOT_W];
       maint_valid[bank] = valid_reg[view_slot];
-      if (bank == 0) begin
-        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr_reg[view_slot];
-      end else begin
-        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = {
-          probed_reg[bank*SSADDR_W+SUB_W+:SSADDR_W-SUB_W], addr_reg[view_slot][SUB_W-1:0]
-        };
-      end
-      maint_part[bank*PART_W+:PART_W] = part_reg[view_slot];
       maint_dirty[bank] = dirty_reg[view_slot];
       maint_poison[bank] = poison_reg[view_slot];
       maint_busy[bank] = pin_reg[view_slot] || leave_reg[view_slot] || changed_reg[view_slot];
+      if (bank == 0) begin
+        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr_reg[view_slot];
+        maint_part[bank*PART_W+:PART_W] = part_reg[view_slot];
+      end else begin
+        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = {
+          probed_reg[bank*SSADDR_W+SUB_W+:SSADDR_W-SUB_W], view_copy[bank*VIEW_W+PART_W+:SUB_W]
+        };
+        maint_part[bank*PART_W+:PART_W] = view_copy[bank*VIEW_W+:PART_W];
+        if (view_read_reg[bank*SLOT_W+:SLOT_W] != view_slot) begin
+          maint_busy[bank] = 1'b1;
+        end
+      end
       for (other = 0; other < bank; other = other + 1) begin
         if (maint_visit[other] && (maint_slot[other*SLOT_W+:SLOT_W] == view_slot)) begin
           maint_busy[bank] = 1'b1;
@@ -463,7 +513,79 @@ module gk_nt_tags #(
   // ==========================================================================
   // State update
   // ==========================================================================
-  wire [BANKS-1:0] maint_wb = maint_dirty | maint_poison;
+  // Every event names its entry by a one-hot vector, and each state bit
+  // takes the last event that writes it in the order below: read-out end,
+  // hits, grant, visits and poison.
+  wire [ENTRIES-1:0] grant_hot = granted ? cand_onehot : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] rdo_hot = rdo_done_valid ? (one_hot << rdo_done_slot) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] poison_hot = poison_valid ? (one_hot << poison_slot) : {ENTRIES{1'b0}};
+  wire [  BANKS-1:0] maint_wb = maint_dirty | maint_poison;
+  wire               grant_write = fill_write[grant_bank];
+  reg  [ENTRIES-1:0] done_hot;
+  reg  [ENTRIES-1:0] take_hot;
+  reg  [ENTRIES-1:0] take_write_hot;
+  reg  [ENTRIES-1:0] take_full_hot;
+  reg  [ENTRIES-1:0] clean_hot;
+  reg  [ENTRIES-1:0] clean_keep_hot;
+  reg  [ENTRIES-1:0] inval_hot;
+  reg  [ENTRIES-1:0] bank_hot;
+
+  always @(*) begin
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+      done_hot[slot] = done_valid && pin_reg[slot] && (owner_reg[slot] == done_entry);
+    end
+    take_hot       = {ENTRIES{1'b0}};
+    take_write_hot = {ENTRIES{1'b0}};
+    take_full_hot  = {ENTRIES{1'b0}};
+    clean_hot      = {ENTRIES{1'b0}};
+    clean_keep_hot = {ENTRIES{1'b0}};
+    inval_hot      = {ENTRIES{1'b0}};
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      bank_hot = take_valid[bank] ? (one_hot << t5_slot[bank*SLOT_W+:SLOT_W]) : {ENTRIES{1'b0}};
+      take_hot = take_hot | bank_hot;
+      if (take_write[bank]) begin
+        take_write_hot = take_write_hot | bank_hot;
+      end
+      if (take_write[bank] && take_full[bank]) begin
+        take_full_hot = take_full_hot | bank_hot;
+      end
+      bank_hot = maint_take[bank] ? (one_hot << maint_slot[bank*SLOT_W+:SLOT_W]) : {ENTRIES{1'b0}};
+      if (maint_clean[bank] && maint_wb[bank]) begin
+        clean_hot = clean_hot | bank_hot;
+        if (!maint_inval[bank] && !maint_poison[bank]) begin
+          clean_keep_hot = clean_keep_hot | bank_hot;
+        end
+      end else if (maint_inval[bank]) begin
+        inval_hot = inval_hot | bank_hot;
+      end
+    end
+  end
+
+  // A read-out end applies the state waiting for a leaving entry, and a
+  // displacing grant or a clean with data to write back starts one
+  wire [ENTRIES-1:0] rdo_apply = rdo_hot & leave_reg;
+  wire [ENTRIES-1:0] grant_leave = victim_dirty ? grant_hot : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] grant_place = victim_dirty ? {ENTRIES{1'b0}} : grant_hot;
+  wire [ENTRIES-1:0] grant_dirty = grant_write ? grant_place : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] grant_new_dirty = grant_write ? grant_leave : {ENTRIES{1'b0}};
+
+  // A fill that lost its far data leaves its entry poisoned, as the tag
+  // fix-up does for a way. The fill pins the entry until it is done, so the
+  // slot cannot have been granted again.
+  wire [ENTRIES-1:0] poison_later = poison_hot & leave_reg & ~rdo_hot;
+  wire [ENTRIES-1:0] poison_now = poison_hot & ~poison_later;
+
+  wire [ENTRIES-1:0] valid_next = ((valid_reg & ~rdo_apply) | (new_valid_reg & rdo_apply) |
+      grant_place) & ~inval_hot;
+  wire [ENTRIES-1:0] dirty_next = (((dirty_reg & ~rdo_apply) | (new_dirty_reg & rdo_apply) |
+      take_write_hot) & ~grant_place) | grant_dirty;
+  wire [ENTRIES-1:0] poison_next = (((poison_reg & ~rdo_apply) | (new_poison_reg & rdo_apply)) &
+      ~take_full_hot & ~grant_place) | poison_now;
+  wire [ENTRIES-1:0] pin_next = (pin_reg & ~done_hot) | take_hot | grant_hot;
+  wire [ENTRIES-1:0] leave_next = (leave_reg & ~rdo_hot) | grant_leave | clean_hot;
+  wire [ENTRIES-1:0] new_valid_next = (new_valid_reg & ~clean_hot) | grant_leave | clean_keep_hot;
+  wire [ENTRIES-1:0] new_dirty_next = (new_dirty_reg & ~grant_leave & ~clean_hot) | grant_new_dirty;
+  wire [ENTRIES-1:0] new_poison_next = (new_poison_reg & ~grant_leave & ~clean_hot) | poison_later;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -477,125 +599,53 @@ module gk_nt_tags #(
       new_dirty_reg  <= {ENTRIES{1'b0}};
       new_poison_reg <= {ENTRIES{1'b0}};
     end else begin
-      changed_reg <= {ENTRIES{1'b0}};
-
-      // Accesses done
-      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
-        if (done_valid && pin_reg[slot] && (owner_reg[slot] == done_entry)) begin
-          pin_reg[slot] <= 1'b0;
-        end
-      end
-
-      // Read-out of a leaving entry finished. A probe of either address stays
-      // good: the fill that takes the entry still pins it, and a cleaned
-      // entry keeps its address.
-      if (rdo_done_valid && leave_reg[rdo_done_slot]) begin
-        leave_reg[rdo_done_slot]  <= 1'b0;
-        valid_reg[rdo_done_slot]  <= new_valid_reg[rdo_done_slot];
-        dirty_reg[rdo_done_slot]  <= new_dirty_reg[rdo_done_slot];
-        poison_reg[rdo_done_slot] <= new_poison_reg[rdo_done_slot];
-      end
-
-      // Hits
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        if (take_valid[bank]) begin
-          pin_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
-          if (take_write[bank]) begin
-            dirty_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
-          end
-          if (take_write[bank] && take_full[bank]) begin
-            poison_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= 1'b0;
-          end
-        end
-      end
-
-      // Fill
-      if (granted) begin
-        pin_reg[cand_slot] <= 1'b1;
-        if (victim_dirty) begin
-          leave_reg[cand_slot]      <= 1'b1;
-          new_valid_reg[cand_slot]  <= 1'b1;
-          new_dirty_reg[cand_slot]  <= fill_write[grant_bank];
-          new_poison_reg[cand_slot] <= 1'b0;
-        end else begin
-          valid_reg[cand_slot]   <= 1'b1;
-          dirty_reg[cand_slot]   <= fill_write[grant_bank];
-          poison_reg[cand_slot]  <= 1'b0;
-          changed_reg[cand_slot] <= 1'b1;
-        end
-      end
-
-      // Visits
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        if (maint_take[bank]) begin
-          if (maint_clean[bank] && maint_wb[bank]) begin
-            leave_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
-            new_valid_reg[maint_slot[bank*SLOT_W+:SLOT_W]]  <= !maint_inval[bank] &&
-                !maint_poison[bank];
-            new_dirty_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b0;
-            new_poison_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b0;
-          end else if (maint_inval[bank]) begin
-            valid_reg[maint_slot[bank*SLOT_W+:SLOT_W]]   <= 1'b0;
-            changed_reg[maint_slot[bank*SLOT_W+:SLOT_W]] <= 1'b1;
-          end
-        end
-      end
-
-      // A fill that lost its far data leaves its entry poisoned, as the tag
-      // fix-up does for a way. The fill pins the entry until it is done, so
-      // the slot cannot have been granted again.
-      if (poison_valid) begin
-        if (leave_reg[poison_slot] && !(rdo_done_valid && (rdo_done_slot == poison_slot))) begin
-          new_poison_reg[poison_slot] <= 1'b1;
-        end else begin
-          poison_reg[poison_slot] <= 1'b1;
-        end
-      end
+      valid_reg      <= valid_next;
+      dirty_reg      <= dirty_next;
+      poison_reg     <= poison_next;
+      pin_reg        <= pin_next;
+      leave_reg      <= leave_next;
+      changed_reg    <= grant_place | inval_hot;
+      new_valid_reg  <= new_valid_next;
+      new_dirty_reg  <= new_dirty_next;
+      new_poison_reg <= new_poison_next;
     end
   end
 
+  // Address and partition change only at a grant
   always @(posedge clk) begin
-    if (|move_done) begin
-      addr_reg[rdo_done_slot] <= move_done_addr;
-      part_reg[rdo_done_slot] <= move_done_part;
-    end
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (take_valid[bank]) begin
-        owner_reg[t5_slot[bank*SLOT_W+:SLOT_W]] <= take_entry[bank*ENTRY_W+:ENTRY_W];
+      if (use_valid[bank]) begin
+        owner_reg[use_slot[bank*SLOT_W+:SLOT_W]] <= take_entry[bank*ENTRY_W+:ENTRY_W];
       end
     end
     if (granted) begin
-      owner_reg[cand_slot] <= take_entry[grant_bank*ENTRY_W+:ENTRY_W];
-      if (!victim_dirty) begin
-        addr_reg[cand_slot] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
-        part_reg[cand_slot] <= fill_part[grant_bank*PART_W+:PART_W];
-      end
+      addr_reg[cand_slot] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
+      part_reg[cand_slot] <= fill_part[grant_bank*PART_W+:PART_W];
     end
   end
 
-  // A move entry is taken by a displacing grant and freed when the read-out
-  // of its slot ends
+  // A leaving table entry is taken by a displacing grant and freed when the
+  // read-out of its slot ends
   always @(posedge clk) begin
     if (!rst_n) begin
-      move_valid_reg <= {MOVES{1'b0}};
+      leaving_valid_reg <= {LEAVING{1'b0}};
     end else begin
-      for (move = 0; move < MOVES; move = move + 1) begin
-        if (move_done[move]) begin
-          move_valid_reg[move] <= 1'b0;
+      for (leaving = 0; leaving < LEAVING; leaving = leaving + 1) begin
+        if (leaving_done[leaving]) begin
+          leaving_valid_reg[leaving] <= 1'b0;
         end
-        if (granted && victim_dirty && move_free_pick[move]) begin
-          move_valid_reg[move] <= 1'b1;
+        if (granted && victim_dirty && leaving_free_pick[leaving]) begin
+          leaving_valid_reg[leaving] <= 1'b1;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    for (move = 0; move < MOVES; move = move + 1) begin
-      if (granted && victim_dirty && move_free_pick[move]) begin
-        move_slot_reg[move] <= cand_slot;
-        move_addr_reg[move] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
-        move_part_reg[move] <= fill_part[grant_bank*PART_W+:PART_W];
+    for (leaving = 0; leaving < LEAVING; leaving = leaving + 1) begin
+      if (granted && victim_dirty && leaving_free_pick[leaving]) begin
+        leaving_slot_reg[leaving] <= cand_slot;
+        leaving_addr_reg[leaving] <= grant_wb_ssaddr;
       end
     end
   end
@@ -612,7 +662,7 @@ module gk_nt_tags #(
   end
 
   always @(posedge clk) begin
-    hint_sector <= addr_reg[cand_slot][`GK_SUB_W+:`GK_SECTOR_W];
+    hint_sector <= grant_wb_ssaddr[`GK_SUB_W+:`GK_SECTOR_W];
     hint_part   <= part_reg[cand_slot];
   end
 
