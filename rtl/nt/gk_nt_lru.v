@@ -6,85 +6,122 @@
 module gk_nt_lru #(
     parameter ENTRIES = `GK_NT_ENTRIES,
     parameter SLOT_W  = `GK_NT_W,
-    parameter TOUCHES = `GK_BANKS
+    parameter USES    = `GK_BANKS,
+    parameter QUEUE   = 8,
+    parameter QUEUE_W = 3
 ) (
     input wire clk,
     input wire rst_n,
 
     // ------------------------------------------------------------------------
-    // Uses, applied in port order
+    // Uses, queued in port order
     // ------------------------------------------------------------------------
-    input wire [       TOUCHES-1:0] touch_valid,
-    input wire [TOUCHES*SLOT_W-1:0] touch_slot,
+    input  wire [       USES-1:0] use_valid,
+    input  wire [USES*SLOT_W-1:0] use_slot,
+    output wire [    ENTRIES-1:0] use_pending,
+    output reg                    use_full,
 
     // ------------------------------------------------------------------------
-    // Oldest entry among the candidates
+    // Oldest candidate other than the excluded entry, and the ranks that two
+    // followed entries take at the next edge
     // ------------------------------------------------------------------------
-    input  wire [ENTRIES-1:0] candidates,
-    output wire               oldest_valid,
-    output wire [ SLOT_W-1:0] oldest_slot
+    input  wire [ ENTRIES-1:0] candidates,
+    input  wire [ ENTRIES-1:0] exclude,
+    output wire                oldest_valid,
+    output wire [  SLOT_W-1:0] oldest_slot,
+    output wire [  SLOT_W-1:0] oldest_rank,
+    input  wire [2*SLOT_W-1:0] follow_rank,
+    output wire [2*SLOT_W-1:0] follow_next
 );
 
-  localparam COUNT_W = 3;
+  localparam COUNT_W = QUEUE_W + 1;
   localparam [SLOT_W-1:0] NEWEST = {SLOT_W{1'b1}};
+  localparam [COUNT_W-1:0] ROOM = QUEUE - USES;
 
   integer               entry;
-  integer               touch;
-  integer               later;
+  integer               use_index;
+
+  // ==========================================================================
+  // Use queue
+  // ==========================================================================
+  // Up to one use per port arrives in a cycle and one leaves it, so the
+  // ranks are read through one index. The NT store serves one access at a
+  // time, so uses arrive far slower than that on average. use_full is raised
+  // while the queue could not take a use from every port in the next cycle,
+  // and the tags then report every entry busy. A queued entry is pinned and
+  // reported busy until its use is applied, so the late update never changes
+  // which candidate is oldest.
+  reg     [ SLOT_W-1:0] queue_reg   [0:QUEUE-1];
+  reg     [QUEUE_W-1:0] head_reg;
+  reg     [COUNT_W-1:0] count_reg;
+  reg     [ENTRIES-1:0] pending_reg;
+  reg     [COUNT_W-1:0] push_count;
+  reg     [QUEUE_W-1:0] push_offset [ 0:USES-1];
+
+  always @(*) begin
+    push_count = {COUNT_W{1'b0}};
+    for (use_index = 0; use_index < USES; use_index = use_index + 1) begin
+      push_offset[use_index] = push_count[QUEUE_W-1:0];
+      push_count = push_count + {{(COUNT_W - 1) {1'b0}}, use_valid[use_index]};
+    end
+  end
+
+  wire               apply = (count_reg != {COUNT_W{1'b0}});
+  wire [ SLOT_W-1:0] apply_slot = queue_reg[head_reg];
+  wire [COUNT_W-1:0] count_next = count_reg + push_count - {{(COUNT_W - 1) {1'b0}}, apply};
+  wire [QUEUE_W-1:0] tail = head_reg + count_reg[QUEUE_W-1:0];
+
+  always @(posedge clk) begin
+    for (use_index = 0; use_index < USES; use_index = use_index + 1) begin
+      if (use_valid[use_index]) begin
+        queue_reg[tail+push_offset[use_index]] <= use_slot[use_index*SLOT_W+:SLOT_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg    <= {QUEUE_W{1'b0}};
+      count_reg   <= {COUNT_W{1'b0}};
+      use_full    <= 1'b0;
+      pending_reg <= {ENTRIES{1'b0}};
+    end else begin
+      head_reg  <= head_reg + {{(QUEUE_W - 1) {1'b0}}, apply};
+      count_reg <= count_next;
+      use_full  <= count_next > ROOM;
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (apply && (apply_slot == entry[SLOT_W-1:0])) begin
+          pending_reg[entry] <= 1'b0;
+        end
+        for (use_index = 0; use_index < USES; use_index = use_index + 1) begin
+          if (use_valid[use_index] &&
+              (use_slot[use_index*SLOT_W+:SLOT_W] == entry[SLOT_W-1:0])) begin
+            pending_reg[entry] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign use_pending = pending_reg;
 
   // ==========================================================================
   // Ranks
   // ==========================================================================
   // rank_reg holds a permutation of the entry numbers, 0 for the least
-  // recently used entry. Reset gives the order of the entry numbers.
-  reg     [ SLOT_W-1:0] rank_reg    [0:ENTRIES-1];
-  reg     [ SLOT_W-1:0] rank_next   [0:ENTRIES-1];
-  reg     [TOUCHES-1:0] touch_use;
-  reg     [ SLOT_W-1:0] touch_rank  [0:TOUCHES-1];
-  reg     [ SLOT_W-1:0] touch_final [0:TOUCHES-1];
-  reg     [COUNT_W-1:0] later_count;
-  reg     [COUNT_W-1:0] older_count;
+  // recently used entry. Reset gives the order of the entry numbers. The
+  // used entry takes the newest rank and every entry above it moves down.
+  reg [SLOT_W-1:0] rank_reg[0:ENTRIES-1];
+  reg [SLOT_W-1:0] rank_next[0:ENTRIES-1];
 
-  // A slot used twice in a cycle counts once, at its last use
-  always @(*) begin
-    for (touch = 0; touch < TOUCHES; touch = touch + 1) begin
-      touch_use[touch] = touch_valid[touch];
-      for (later = touch + 1; later < TOUCHES; later = later + 1) begin
-        if (touch_valid[later] &&
-            (touch_slot[later*SLOT_W+:SLOT_W] == touch_slot[touch*SLOT_W+:SLOT_W])) begin
-          touch_use[touch] = 1'b0;
-        end
-      end
-    end
-  end
+  wire [SLOT_W-1:0] apply_rank = rank_reg[apply_slot];
 
-  // Old rank of each used entry, and the rank it takes: the last use is the
-  // newest
-  always @(*) begin
-    for (touch = 0; touch < TOUCHES; touch = touch + 1) begin
-      touch_rank[touch] = rank_reg[touch_slot[touch*SLOT_W+:SLOT_W]];
-      later_count = {COUNT_W{1'b0}};
-      for (later = touch + 1; later < TOUCHES; later = later + 1) begin
-        later_count = later_count + {{(COUNT_W - 1) {1'b0}}, touch_use[later]};
-      end
-      touch_final[touch] = NEWEST - {{(SLOT_W - COUNT_W) {1'b0}}, later_count};
-    end
-  end
-
-  // Every other entry moves down past the used entries that were older
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      older_count = {COUNT_W{1'b0}};
-      for (touch = 0; touch < TOUCHES; touch = touch + 1) begin
-        if (touch_use[touch] && (touch_rank[touch] < rank_reg[entry])) begin
-          older_count = older_count + 1'b1;
-        end
-      end
-      rank_next[entry] = rank_reg[entry] - {{(SLOT_W - COUNT_W) {1'b0}}, older_count};
-      for (touch = 0; touch < TOUCHES; touch = touch + 1) begin
-        if (touch_use[touch] && (touch_slot[touch*SLOT_W+:SLOT_W] == entry[SLOT_W-1:0])) begin
-          rank_next[entry] = touch_final[touch];
-        end
+      rank_next[entry] = rank_reg[entry] - {{(SLOT_W - 1) {1'b0}},
+                                            apply && (apply_rank < rank_reg[entry])};
+      if (apply && (apply_slot == entry[SLOT_W-1:0])) begin
+        rank_next[entry] = NEWEST;
       end
     end
   end
@@ -98,6 +135,16 @@ module gk_nt_lru #(
       end
     end
   end
+
+  // An entry that is not used keeps its order among the others
+  genvar follow;
+  generate
+    for (follow = 0; follow < 2; follow = follow + 1) begin : g_follow
+      wire [SLOT_W-1:0] rank = follow_rank[follow*SLOT_W+:SLOT_W];
+      assign follow_next[follow*SLOT_W+:SLOT_W] = rank - {{(SLOT_W - 1) {1'b0}},
+                                                          apply && (apply_rank < rank)};
+    end
+  endgenerate
 
   // ==========================================================================
   // Oldest candidate
@@ -120,7 +167,7 @@ module gk_nt_lru #(
       if (level == 0) begin : g_leaf
         for (node = 0; node < NODES; node = node + 1) begin : g_node
           localparam [SLOT_W-1:0] SLOT = node;
-          assign valid[node]               = candidates[node];
+          assign valid[node]               = candidates[node] && !exclude[node];
           assign rank[node*SLOT_W+:SLOT_W] = rank_reg[node];
           assign slot[node*SLOT_W+:SLOT_W] = SLOT;
         end
@@ -146,5 +193,6 @@ module gk_nt_lru #(
 
   assign oldest_valid = |g_level[TOP].valid;
   assign oldest_slot  = take_low ? g_level[TOP].slot[0+:SLOT_W] : g_level[TOP].slot[SLOT_W+:SLOT_W];
+  assign oldest_rank  = take_low ? g_level[TOP].rank[0+:SLOT_W] : g_level[TOP].rank[SLOT_W+:SLOT_W];
 
 endmodule
