@@ -48,18 +48,21 @@ Edge  Register                      Work in the cycle before it
 E0    AR intake FIFO                AR handshake (bypassed when the queue is empty)
 E1    Port request skid             Split into a piece, partition arbitration
 E2    Tracker lookup register (T1)  Bank arbitration, entry number
-E3    Tag RAM output (T2)           Tag RAM read, pseudo-LRU read
-E4    T3                            SECDED decode, tracker and record searches issued
-E5    T4                            Tag compare, victim choice, capacity request, forwarding
-E6    T5                            Capacity approval, decision, credit spend
-E7    T6                            Dispatch, decision to the tracker, row update queued
-E8    Near AR register              Near port arbitration (an empty queue is bypassed)
+E3    T2                            Hint table read
+E4    Tag RAM output (T3)           Tag RAM, pseudo-LRU and row queue reads
+E5    T4                            SECDED decode, row forwarding, tracker and record searches
+E6    T5                            Tag compare, victim choice, capacity request
+E7    T6                            Capacity approval, decision, credit spend
+E8    Near AR register              Dispatch, near port arbitration (an empty queue is bypassed)
 ===== ============================= ========================================================
 
 An AR that finds the intake queue empty is split in its handshake cycle,
 so the piece enters the port's request skid at the end of cycle 0. The
-tracker's lookup register is the T1 register of the bank, so the bank
-drives the tag RAM address straight from it.
+tracker's lookup register is the T1 register of the bank. The tag RAM and
+the pseudo-LRU array are addressed from the bank's own T2 register, so
+their outputs serve as the T3 row and no copy of the decoded row is held
+at T3. The decode and the forwarding of newer rows take the cycle from T3
+to T4.
 
 2.2 Slave port
 --------------
@@ -221,14 +224,15 @@ newest queued row of the set, and every row update of the set made after
 that read is forwarded, so a lookup never writes a row from an older copy.
 
 Row writes wait in an eight-entry queue that holds at most one entry per
-set and is written to the tag RAM in cycles with no lookup. The rows sit in
-a gk_ram_1r1w, and the set numbers and valid bits in flops. The queue is
-searched at T1 and its one read port reads the matching row for T2. In
-other cycles the read port stages any queued row in its output register,
-and a staged row is written to the tag RAM in the next free cycle unless a
-newer row of its set has been pushed since. A row pushed in the T1 cycle of
-a lookup of the same set is kept in a T2 register, because the RAM read
-returns the older word.
+set and is written to the tag RAM in cycles with no lookup at T2. The rows
+sit in a gk_ram_1r1w, and the set numbers and valid bits in flops. The
+queue is searched at T2 and its one read port reads the matching row
+beside the tag RAM read. In other cycles the read port stages any queued
+row in its output register, and a staged row is written to the tag RAM in
+the next free cycle unless a newer row of its set has been pushed since.
+A row or pseudo-LRU word pushed in the T2 cycle of a lookup of the same
+set is kept in a T3 forwarding register, because both RAM reads return the
+older word. One pushed in the T3 cycle is taken into the T4 register.
 
 Victim choice at T4 sees the pseudo-LRU bits and the capacity margins as a
 sequential order would leave them after the lookup in T5. The T5 lookup's

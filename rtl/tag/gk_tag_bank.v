@@ -231,9 +231,9 @@ module gk_tag_bank #(
   // ==========================================================================
   wire t3_valid_reg;
   wire [INFO_W-1:0] t3_info_reg;
-  wire [DROW_W-1:0] t3_row_reg;
-  wire [ERR_W-1:0] t3_err_reg;
-  wire [PLRU_W-1:0] t3_plru_reg;
+  wire [DROW_W-1:0] t3_row;
+  wire [ERR_W-1:0] t3_err;
+  wire [PLRU_W-1:0] t3_plru;
   wire t3_hint_reg;
 
   wire t4_valid_reg;
@@ -395,9 +395,9 @@ module gk_tag_bank #(
       .displace_ready(hint_displace_ready),
       .t3_valid_reg(t3_valid_reg),
       .t3_info_reg(t3_info_reg),
-      .t3_row_reg(t3_row_reg),
-      .t3_err_reg(t3_err_reg),
-      .t3_plru_reg(t3_plru_reg),
+      .t3_row(t3_row),
+      .t3_err(t3_err),
+      .t3_plru(t3_plru),
       .t3_hint_reg(t3_hint_reg),
       .hint_recheck_sector(t5_info_reg[I_SECTOR+2+:`GK_SECTOR_W-2]),
       .hint_recheck_part(t5_info_reg[I_PART+:`GK_PART_W]),
@@ -440,9 +440,9 @@ module gk_tag_bank #(
       .mreq_hi                (mreq_hi),
       .t3_valid               (t3_valid_reg),
       .t3_info                (t3_info_reg),
-      .t3_row_data            (t3_row_reg),
-      .t3_err                 (t3_err_reg),
-      .t3_plru                (t3_plru_reg),
+      .t3_row_data            (t3_row),
+      .t3_err                 (t3_err),
+      .t3_plru                (t3_plru),
       .t3_hint                (t3_hint_reg),
       .fsrch_busy_ways        (fsrch_busy_ways),
       .fsrch_busy_sub         (fsrch_busy_sub),

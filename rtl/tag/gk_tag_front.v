@@ -60,12 +60,12 @@ module gk_tag_front #(
     // ------------------------------------------------------------------------
     // T3 stage
     // ------------------------------------------------------------------------
-    output reg                                          t3_valid_reg,
-    output reg [                            INFO_W-1:0] t3_info_reg,
-    output reg [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] t3_row_reg,
-    output reg [                           15*WAYS+1:0] t3_err_reg,
-    output reg [                              WAYS-2:0] t3_plru_reg,
-    output reg                                          t3_hint_reg,
+    output reg                                           t3_valid_reg,
+    output reg  [                            INFO_W-1:0] t3_info_reg,
+    output wire [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] t3_row,
+    output wire [                           15*WAYS+1:0] t3_err,
+    output wire [                              WAYS-2:0] t3_plru,
+    output reg                                           t3_hint_reg,
 
     // ------------------------------------------------------------------------
     // Hint recheck at T5
@@ -97,18 +97,17 @@ module gk_tag_front #(
   localparam [`GK_BANK_W-1:0] BANK_ID = BANK;
 
   // ==========================================================================
-  // T1 and T2 registers
+  // T1 to T3 registers
   // ==========================================================================
   wire              t1_load;
   wire [INFO_W-1:0] t1_info;
   reg               t2_valid_reg;
   reg  [INFO_W-1:0] t2_info_reg;
-  reg               t2_plru_fwd_reg;
-  reg  [PLRU_W-1:0] t2_plru_reg;
-  reg               t2_row_fwd_reg;
-  reg  [DROW_W-1:0] t2_row_data_reg;
+  reg               t3_plru_fwd_reg;
+  reg  [PLRU_W-1:0] t3_plru_data_reg;
+  reg               t3_row_fwd_reg;
+  reg  [DROW_W-1:0] t3_row_data_reg;
 
-  wire [ ROW_W-1:0] t1_row = t1_info[I_ROW+:ROW_W];
   wire [ ROW_W-1:0] t2_row = t2_info_reg[I_ROW+:ROW_W];
 
   // ==========================================================================
@@ -141,7 +140,7 @@ module gk_tag_front #(
   wire                queue_push = update_valid && row_write;
 
   // Queued rows go to the RAM in cycles with no read and after the walk
-  wire                queue_slot = !t1_load && !init_busy_reg;
+  wire                queue_slot = !t2_valid_reg && !init_busy_reg;
 
   gk_tag_row_queue #(
       .DEPTH  (QUEUE),
@@ -155,8 +154,8 @@ module gk_tag_front #(
       .push_valid (queue_push),
       .push_row   (row_index),
       .push_data  (row_data),
-      .find_valid (t1_load),
-      .find_row   (t1_row),
+      .find_valid (t2_valid_reg),
+      .find_row   (t2_row),
       .find_hit   (queue_hit),
       .find_data  (queue_data),
       .write_slot (queue_slot),
@@ -178,9 +177,10 @@ module gk_tag_front #(
       .raw(write_raw)
   );
 
-  wire ram_enable = t1_load || init_busy_reg || queue_write_valid;
-  wire ram_write = !t1_load;
-  wire [ROW_W-1:0] ram_address = t1_load ? t1_row :
+  // The RAMs are read at T2 from registers, and their outputs are T3
+  wire ram_enable = t2_valid_reg || init_busy_reg || queue_write_valid;
+  wire ram_write = !t2_valid_reg;
+  wire [ROW_W-1:0] ram_address = t2_valid_reg ? t2_row :
                                  init_busy_reg ? walk_reg[ROW_W-1:0] : queue_write_row;
   wire [RAW_W-1:0] ram_wdata = init_busy_reg ? {RAW_W{1'b0}} : write_raw;
   wire [RAW_W-1:0] ram_rdata;
@@ -212,8 +212,8 @@ module gk_tag_front #(
       .ADDR_W(ROW_W)
   ) u_plru_ram (
       .clk  (clk),
-      .re   (t1_load),
-      .raddr(t1_row),
+      .re   (t2_valid_reg),
+      .raddr(t2_row),
       .rdata(plru_rdata),
       .we   (init_busy_reg || (update_valid && plru_write)),
       .waddr(init_busy_reg ? walk_reg[ROW_W-1:0] : row_index),
@@ -312,8 +312,11 @@ module gk_tag_front #(
   assign lk_ready = lk_ready_reg;
 
   // ==========================================================================
-  // T2: RAM output, forwarding from the queue and from T6
+  // T2: RAM read, forwarding of a row written in the same cycle
   // ==========================================================================
+  // A row or pseudo-LRU word written by T6 in the T2 cycle misses both the
+  // RAM read and the queue's, so it is kept for T3. One written at T3 is
+  // taken by the T4 register.
   wire plru_fwd = update_valid && plru_write;
   wire row_fwd = update_valid && row_write;
 
@@ -326,19 +329,21 @@ module gk_tag_front #(
   end
 
   always @(posedge clk) begin
-    t2_info_reg     <= t1_info;
-    t2_plru_fwd_reg <= plru_fwd && (row_index == t1_row);
-    t2_plru_reg     <= plru_data;
-    t2_row_fwd_reg  <= row_fwd && (row_index == t1_row);
+    t2_info_reg      <= t1_info;
+    t3_plru_fwd_reg  <= plru_fwd && (row_index == t2_row);
+    t3_plru_data_reg <= plru_data;
+    t3_row_fwd_reg   <= row_fwd && (row_index == t2_row);
   end
 
-  // A row written in the T1 cycle is too late for the queue's read
   always @(posedge clk) begin
-    if (row_fwd && (row_index == t1_row)) begin
-      t2_row_data_reg <= row_data;
+    if (row_fwd && (row_index == t2_row)) begin
+      t3_row_data_reg <= row_data;
     end
   end
 
+  // ==========================================================================
+  // T3: decode and searches issued
+  // ==========================================================================
   wire [DROW_W-1:0] ram_row;
   wire [ ERR_W-1:0] ram_errors;
 
@@ -353,12 +358,6 @@ module gk_tag_front #(
       .errors(ram_errors)
   );
 
-  wire t2_snoop = row_fwd && (row_index == t2_row);
-  wire t2_plru_snoop = plru_fwd && (row_index == t2_row);
-
-  // ==========================================================================
-  // T3: searches issued
-  // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
       t3_valid_reg <= 1'b0;
@@ -369,12 +368,11 @@ module gk_tag_front #(
 
   always @(posedge clk) begin
     t3_info_reg <= t2_info_reg;
-    t3_row_reg  <= t2_snoop ? row_data : t2_row_fwd_reg ? t2_row_data_reg :
-                   queue_hit ? queue_data : ram_row;
-    t3_err_reg <= (t2_snoop || t2_row_fwd_reg || queue_hit) ? {ERR_W{1'b0}} : ram_errors;
-    t3_plru_reg <= t2_plru_snoop ? plru_data : t2_plru_fwd_reg ? t2_plru_reg : plru_rdata;
     t3_hint_reg <= hint_nt;
   end
 
+  assign t3_row  = t3_row_fwd_reg ? t3_row_data_reg : queue_hit ? queue_data : ram_row;
+  assign t3_err  = (t3_row_fwd_reg || queue_hit) ? {ERR_W{1'b0}} : ram_errors;
+  assign t3_plru = t3_plru_fwd_reg ? t3_plru_data_reg : plru_rdata;
 
 endmodule

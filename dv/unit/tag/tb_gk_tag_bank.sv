@@ -970,7 +970,7 @@ module tb_gk_tag_bank;
         in_flight.push_back(l);
       end
       if (!lk_ready && !init_busy) lk_ready_low++;
-      if (u_bank.u_front.t2_valid_reg && u_bank.u_front.queue_hit) seen_queue_forward++;
+      if (u_bank.u_front.t3_valid_reg && u_bank.u_front.queue_hit) seen_queue_forward++;
       if (u_bank.t5_valid_reg && u_bank.u_resolve.t5_snoop) seen_t5_forward++;
       if (u_bank.u_compare.t4_valid_reg && u_bank.u_compare.t4_snoop) seen_t4_forward++;
       if (u_bank.t5_valid_reg && u_bank.u_resolve.t5_way_changed) seen_recheck++;
