@@ -336,18 +336,22 @@ are passed only after their AW has been issued. When one dispatch creates
 both a read-out and a near write of the same location, the fill and
 eviction engine presents the read-out first.
 
-Returned beats enter a return buffer of eight entries per near port in the
-large build and two in the small build. A beat is held there until its
-slave port's reorder buffer or the fill and eviction engine takes it. The
-buffer releases beats out of order across destinations and oldest first
-for each destination, so a beat whose slave port is busy does not hold up
-the beats behind it. Each cycle the scheduler names one destination per
+Returned beats enter a return buffer of four entries per near port. The
+data of a beat is written into a free entry in the cycle its R handshake
+takes place, and the entry becomes valid in the next cycle, when the
+routing table has been read. RREADY is therefore asserted only while one
+entry is free beside the one still waiting for its route. A beat is held
+until its slave port's reorder buffer or the fill and eviction engine
+takes it. The buffer releases beats out of order across destinations and
+oldest first for each destination, so a beat whose slave port is busy does
+not hold up the beats behind it. The pick is one-hot, so the data leaves
+through an AND-OR of the entries. Each cycle the scheduler names one destination per
 near port. The port named first alternates between cycles and takes the
 destination of its oldest beat, unless the other port holds beats for that
 slave port only. The second port avoids the first port's slave port
 whenever it holds a beat for another destination. A slave port that is
-still offered beats by both near ports takes them round robin. RREADY is
-deasserted only while the return buffer is full.
+still offered beats by both near ports takes them round robin into its
+output register.
 
 4. NT buffer
 ============
@@ -651,7 +655,7 @@ Tracker entries                   126, 30  Large and small build, two numbers ke
 Near hit queue per bank           8        Credits of the bank
 Fill engine queue per bank        4        Credits of the bank
 Near read numbers per port        256      At most 192 outstanding
-Near return buffer per port       8, 2     Large and small build
+Near return buffer per port       4        Both builds
 Far read and write queues         8 each
 NT buffer entries                 64       One subsector each, 16 KiB of data
 NT store command queues           4 each   Writes, read-outs and read hits

@@ -11,6 +11,7 @@ module gk_near_port_chk #(
     input logic               m_rvalid,
     input logic               m_rready,
     input logic               held,
+    input logic [R_PTR_W-1:0] held_idx,
     input logic               r_valid,
     input logic               r_readout,
     input logic [        1:0] r_port,
@@ -30,12 +31,15 @@ module gk_near_port_chk #(
   // Intake
   // ==========================================================================
   // A beat is taken only while the buffer has room for it and for the beat
-  // in the intake register
+  // still waiting for its route, and it lands in an entry that neither holds
   a_rready :
   assert property (m_rready == (active && ($countones(~valid) > int'(held))));
 
+  a_take_free :
+  assert property (m_rvalid && m_rready |-> !valid[free_idx] && !(held && (free_idx == held_idx)));
+
   a_push_free :
-  assert property (held |-> !valid[free_idx]);
+  assert property (held |-> !valid[held_idx]);
 
   a_held_lands :
   assert property (m_rvalid && m_rready |=> held);
@@ -78,6 +82,7 @@ bind gk_near_port gk_near_port_chk #(
     .m_rvalid (m_rvalid),
     .m_rready (m_rready),
     .held     (rs_valid_reg),
+    .held_idx (rs_index_reg),
     .r_valid  (r_valid),
     .r_readout(r_readout),
     .r_port   (r_port),

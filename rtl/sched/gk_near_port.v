@@ -380,15 +380,17 @@ module gk_near_port #(
   );
 
   // ========================================================================
-  // R intake register
+  // R intake
   // ========================================================================
-  // A taken beat waits here one cycle for its routing entry and then always
-  // moves into the return buffer, so a beat is taken only while the buffer
-  // has room for it and for the beat already held here.
-  reg                     rs_valid_reg;
-  reg [`GK_MP_DATA_W-1:0] rs_data_reg;
-  reg [              1:0] rs_resp_reg;
-  reg [   `GK_BEAT_W-1:0] rs_count_reg;
+  // A taken beat's data goes straight into a free return buffer entry. The
+  // entry becomes valid a cycle later with its routing entry, so a beat is
+  // taken only while the buffer has room for it and for the beat still
+  // waiting for its route.
+  wire [   R_PTR_W-1:0] rb_free_idx;
+  reg                   rs_valid_reg;
+  reg  [   R_PTR_W-1:0] rs_index_reg;
+  reg  [           1:0] rs_resp_reg;
+  reg  [`GK_BEAT_W-1:0] rs_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -400,7 +402,7 @@ module gk_near_port #(
 
   always @(posedge clk) begin
     if (r_take) begin
-      rs_data_reg  <= m_rdata;
+      rs_index_reg <= rb_free_idx;
       rs_resp_reg  <= m_rresp;
       rs_count_reg <= beat_mem[m_rid];
     end
@@ -423,7 +425,7 @@ module gk_near_port #(
   wire                     r_push;
   wire                     r_pop;
   wire [   `GK_BEAT_W-1:0] rbeat;
-  wire [      R_PTR_W-1:0] rb_free_idx;
+  wire [      R_DEPTH-1:0] rb_waiting;
   wire [      R_PTR_W-1:0] rb_pick_idx;
   reg  [        R_PTR_W:0] rb_free_count;
   reg  [      R_DEPTH-1:0] rb_match;
@@ -452,11 +454,13 @@ module gk_near_port #(
   assign r_push   = rs_valid_reg;
   assign rbeat    = rinfo[`GK_BEAT_W-1:0] + rs_count_reg;
 
+  assign rb_waiting = {{(R_DEPTH - 1) {1'b0}}, rs_valid_reg} << rs_index_reg;
+
   gk_prio_enc #(
       .N    (R_DEPTH),
       .IDX_W(R_PTR_W)
   ) u_rb_free (
-      .in   (~rb_valid_reg),
+      .in   (~rb_valid_reg & ~rb_waiting),
       .valid(),
       .idx  (rb_free_idx)
   );
@@ -502,11 +506,16 @@ module gk_near_port #(
   assign r_oldest = oldest_dest;
 
   always @(posedge clk) begin
+    if (r_take) begin
+      rb_data_mem[rb_free_idx] <= m_rdata;
+    end
+  end
+
+  always @(posedge clk) begin
     if (r_push) begin
-      rb_data_mem[rb_free_idx]    <= rs_data_reg;
-      rb_side_mem[rb_free_idx]    <= {rinfo[INFO_W-4:`GK_BEAT_W], rbeat, rs_resp_reg};
-      rb_port_reg[rb_free_idx]    <= rinfo[INFO_W-2:INFO_W-3];
-      rb_readout_reg[rb_free_idx] <= rinfo[INFO_W-1];
+      rb_side_mem[rs_index_reg]    <= {rinfo[INFO_W-4:`GK_BEAT_W], rbeat, rs_resp_reg};
+      rb_port_reg[rs_index_reg]    <= rinfo[INFO_W-2:INFO_W-3];
+      rb_readout_reg[rs_index_reg] <= rinfo[INFO_W-1];
     end
   end
 
@@ -522,20 +531,31 @@ module gk_near_port #(
         rb_valid_reg[rb_pick_idx] <= 1'b0;
       end
       if (r_push) begin
-        rb_valid_reg[rb_free_idx] <= 1'b1;
+        rb_valid_reg[rs_index_reg] <= 1'b1;
         for (index = 0; index < R_DEPTH; index = index + 1) begin
-          rb_older_reg[index][rb_free_idx] <= 1'b0;
+          rb_older_reg[index][rs_index_reg] <= 1'b0;
         end
-        rb_older_reg[rb_free_idx] <= rb_valid_reg;
+        rb_older_reg[rs_index_reg] <= rb_valid_reg;
       end
     end
   end
 
+  // The pick is one-hot, so the data leaves through an AND-OR of the
+  // entries rather than a mux tree on the encoded index
+  reg [`GK_MP_DATA_W-1:0] rb_data_pick;
+
+  always @(*) begin
+    rb_data_pick = {`GK_MP_DATA_W{1'b0}};
+    for (index = 0; index < R_DEPTH; index = index + 1) begin
+      rb_data_pick = rb_data_pick | ({`GK_MP_DATA_W{rb_pick[index]}} & rb_data_mem[index]);
+    end
+  end
+
+  assign r_data                         = rb_data_pick;
   assign r_valid                        = |rb_pick;
   assign r_pop                          = r_valid && r_ready;
   assign r_readout                      = rb_readout_reg[rb_pick_idx];
   assign r_port                         = rb_port_reg[rb_pick_idx];
-  assign r_data                         = rb_data_mem[rb_pick_idx];
   assign {r_tag, r_buf, r_beat, r_resp} = rb_side_mem[rb_pick_idx];
 
   // Beat counters per read, and the returned-read bitmap behind the head pointer

@@ -113,11 +113,10 @@ module gk_near_sched #(
   localparam IN_BANKS = BANKS / NUM_NP;
   localparam NP_BIT = 12 + WAY_W;
 
-  // Two near ports share the slave ports, so each gets a deeper return
-  // buffer. One port needs four entries to take a beat every cycle behind
-  // its intake register.
-  localparam R_DEPTH = (NUM_NP > 1) ? 8 : 4;
-  localparam R_PTR_W = (NUM_NP > 1) ? 3 : 2;
+  // A port needs four return buffer entries to take a beat every cycle
+  // while another waits for its route and a third for a busy slave port
+  localparam R_DEPTH = 4;
+  localparam R_PTR_W = 2;
 
   genvar np;
   genvar slot;
