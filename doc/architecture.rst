@@ -353,6 +353,13 @@ whenever it holds a beat for another destination. A slave port that is
 still offered beats by both near ports takes them round robin into its
 output register.
 
+Each slave port's response merge (gk_rsp_mux) takes the near scheduler's
+output register, the fill and eviction engine's forwarded beats and the NT
+store's beats round robin. Its grant is one-hot, so the payload is an
+AND-OR of the three sources. The merge holds no register, because every
+source presents its beat from a register and the reorder buffer write ends
+at one.
+
 4. NT buffer
 ============
 

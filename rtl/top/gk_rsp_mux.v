@@ -33,8 +33,9 @@ module gk_rsp_mux #(
     output wire [               1:0] out_resp
 );
 
+  localparam PAYLOAD_W = `GK_PORT_TAG_W + `GK_BEAT_W + `GK_MP_DATA_W + 1 + 2;
+
   wire [SOURCES-1:0] grant;
-  wire [  SRC_W-1:0] grant_idx;
 
   gk_rr_arb #(
       .N    (SOURCES),
@@ -45,15 +46,32 @@ module gk_rsp_mux #(
       .req      (in_valid),
       .advance  (out_valid & out_ready),
       .grant    (grant),
-      .grant_idx(grant_idx)
+      .grant_idx()
   );
 
-  assign in_ready   = grant & {SOURCES{out_ready}};
-  assign out_valid  = |in_valid;
-  assign out_tag    = in_tag[grant_idx*`GK_PORT_TAG_W +: `GK_PORT_TAG_W];
-  assign out_beat   = in_beat[grant_idx*`GK_BEAT_W +: `GK_BEAT_W];
-  assign out_data   = in_data[grant_idx*`GK_MP_DATA_W +: `GK_MP_DATA_W];
-  assign out_poison = in_poison[grant_idx];
-  assign out_resp   = in_resp[grant_idx*2 +: 2];
+  // ==========================================================================
+  // Payload select
+  // ==========================================================================
+  // The grant is one-hot, so the payload is an AND-OR of the sources, one
+  // gate level wide per bit.
+  reg [PAYLOAD_W-1:0] payload;
+
+  integer source;
+  always @(*) begin
+    payload = {PAYLOAD_W{1'b0}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      payload = payload | ({PAYLOAD_W{grant[source]}} & {
+        in_tag[source*`GK_PORT_TAG_W+:`GK_PORT_TAG_W],
+        in_beat[source*`GK_BEAT_W+:`GK_BEAT_W],
+        in_data[source*`GK_MP_DATA_W+:`GK_MP_DATA_W],
+        in_poison[source],
+        in_resp[source*2+:2]
+      });
+    end
+  end
+
+  assign in_ready = grant & {SOURCES{out_ready}};
+  assign out_valid = |in_valid;
+  assign {out_tag, out_beat, out_data, out_poison, out_resp} = payload;
 
 endmodule
