@@ -48,18 +48,21 @@ Edge  Register                      Work in the cycle before it
 E0    AR intake FIFO                AR handshake (bypassed when the queue is empty)
 E1    Port request skid             Split into a piece, partition arbitration
 E2    Tracker lookup register (T1)  Bank arbitration, entry number
-E3    Tag RAM output (T2)           Tag RAM read, pseudo-LRU read
-E4    T3                            SECDED decode, tracker and record searches issued
-E5    T4                            Tag compare, victim choice, capacity request, forwarding
-E6    T5                            Capacity approval, decision, credit spend
-E7    T6                            Dispatch, decision to the tracker, row update queued
-E8    Near AR register              Near port arbitration (an empty queue is bypassed)
+E3    T2                            Hint table read
+E4    Tag RAM output (T3)           Tag RAM, pseudo-LRU and row queue reads
+E5    T4                            SECDED decode, row forwarding, tracker and record searches
+E6    T5                            Tag compare, victim choice, capacity request
+E7    T6                            Capacity approval, decision, credit spend
+E8    Near AR register              Dispatch, near port arbitration (an empty queue is bypassed)
 ===== ============================= ========================================================
 
 An AR that finds the intake queue empty is split in its handshake cycle,
 so the piece enters the port's request skid at the end of cycle 0. The
-tracker's lookup register is the T1 register of the bank, so the bank
-drives the tag RAM address straight from it.
+tracker's lookup register is the T1 register of the bank. The tag RAM and
+the pseudo-LRU array are addressed from the bank's own T2 register, so
+their outputs serve as the T3 row and no copy of the decoded row is held
+at T3. The decode and the forwarding of newer rows take the cycle from T3
+to T4.
 
 2.2 Slave port
 --------------
@@ -221,14 +224,15 @@ newest queued row of the set, and every row update of the set made after
 that read is forwarded, so a lookup never writes a row from an older copy.
 
 Row writes wait in an eight-entry queue that holds at most one entry per
-set and is written to the tag RAM in cycles with no lookup. The rows sit in
-a gk_ram_1r1w, and the set numbers and valid bits in flops. The queue is
-searched at T1 and its one read port reads the matching row for T2. In
-other cycles the read port stages any queued row in its output register,
-and a staged row is written to the tag RAM in the next free cycle unless a
-newer row of its set has been pushed since. A row pushed in the T1 cycle of
-a lookup of the same set is kept in a T2 register, because the RAM read
-returns the older word.
+set and is written to the tag RAM in cycles with no lookup at T2. The rows
+sit in a gk_ram_1r1w, and the set numbers and valid bits in flops. The
+queue is searched at T2 and its one read port reads the matching row
+beside the tag RAM read. In other cycles the read port stages any queued
+row in its output register, and a staged row is written to the tag RAM in
+the next free cycle unless a newer row of its set has been pushed since.
+A row or pseudo-LRU word pushed in the T2 cycle of a lookup of the same
+set is kept in a T3 forwarding register, because both RAM reads return the
+older word. One pushed in the T3 cycle is taken into the T4 register.
 
 Victim choice at T4 sees the pseudo-LRU bits and the capacity margins as a
 sequential order would leave them after the lookup in T5. The T5 lookup's
@@ -332,18 +336,29 @@ are passed only after their AW has been issued. When one dispatch creates
 both a read-out and a near write of the same location, the fill and
 eviction engine presents the read-out first.
 
-Returned beats enter a return buffer of eight entries per near port in the
-large build and two in the small build. A beat is held there until its
-slave port's reorder buffer or the fill and eviction engine takes it. The
-buffer releases beats out of order across destinations and oldest first
-for each destination, so a beat whose slave port is busy does not hold up
-the beats behind it. Each cycle the scheduler names one destination per
+Returned beats enter a return buffer of four entries per near port. The
+data of a beat is written into a free entry in the cycle its R handshake
+takes place, and the entry becomes valid in the next cycle, when the
+routing table has been read. RREADY is therefore asserted only while one
+entry is free beside the one still waiting for its route. A beat is held
+until its slave port's reorder buffer or the fill and eviction engine
+takes it. The buffer releases beats out of order across destinations and
+oldest first for each destination, so a beat whose slave port is busy does
+not hold up the beats behind it. The pick is one-hot, so the data leaves
+through an AND-OR of the entries. Each cycle the scheduler names one destination per
 near port. The port named first alternates between cycles and takes the
 destination of its oldest beat, unless the other port holds beats for that
 slave port only. The second port avoids the first port's slave port
 whenever it holds a beat for another destination. A slave port that is
-still offered beats by both near ports takes them round robin. RREADY is
-deasserted only while the return buffer is full.
+still offered beats by both near ports takes them round robin into its
+output register.
+
+Each slave port's response merge (gk_rsp_mux) takes the near scheduler's
+output register, the fill and eviction engine's forwarded beats and the NT
+store's beats round robin. Its grant is one-hot, so the payload is an
+AND-OR of the three sources. The merge holds no register, because every
+source presents its beat from a register and the reorder buffer write ends
+at one.
 
 4. NT buffer
 ============
@@ -688,7 +703,7 @@ Tracker entries                   126, 30  Large and small build, two numbers ke
 Near hit queue per bank           8        Credits of the bank
 Fill engine queue per bank        4        Credits of the bank
 Near read numbers per port        256      At most 192 outstanding
-Near return buffer per port       8, 2     Large and small build
+Near return buffer per port       4        Both builds
 Far read and write queues         8 each
 NT buffer entries                 64       One subsector each, 16 KiB of data
 NT store command queues           4 each   Writes, read-outs and read hits
