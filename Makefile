@@ -138,8 +138,22 @@ synth:
 area:
 	bash syn/area.sh
 
+# Layout of the units in PNR_UNITS, one after another, then one summary
+# row per unit. A failed unit does not stop the next one, so the summary
+# shows every unit, and any failure fails the target.
+PNR_UNITS ?= syn/pnr_units.txt
+PNR_CORES ?= 4
+
 pnr:
-	bash syn/pnr.sh
+	@status=0; \
+	while read -r unit params reason; do \
+	    case "$$unit" in ""|\#*) continue ;; esac; \
+	    [ "$$params" = "-" ] && params=""; \
+	    GK_TOP="$$unit" GK_PARAMS="$$params" NUM_CORES=$(PNR_CORES) \
+	        bash syn/pnr.sh finish < /dev/null || status=1; \
+	done < $(PNR_UNITS); \
+	python3 syn/pnr_summary.py --units $(PNR_UNITS) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -8,6 +8,7 @@
 GK_BUILD     ?= large
 GK_PNR_SETS  ?= 0
 GK_TOP       ?= gk_slc
+GK_PARAMS    ?=
 GK_ROOT      := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 GK_FILELIST  ?= $(GK_ROOT)/rtl/gk_slc_$(GK_BUILD).f
 
@@ -38,6 +39,10 @@ export VERILOG_INCLUDE_DIRS = $(foreach dir,$(patsubst +incdir+%,%,$(filter +inc
 export VERILOG_DEFINES      = $(foreach name,$(patsubst +define+%,%,$(filter +define+%,$(GK_LIST_WORDS))),-D $(name)) \
                               $(if $(filter 1,$(GK_PNR_SETS)),-D GK_PNR_SETS)
 export SDC_FILE             = $(GK_ROOT)/syn/constraints.sdc
+
+# A unit laid out alone takes the parameters of its instance in gk_slc
+# where they differ from the module defaults (name value pairs).
+export VERILOG_TOP_PARAMS   = $(GK_PARAMS)
 
 # ----------------------------------------------------------------------------
 # Synthesis

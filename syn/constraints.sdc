@@ -21,6 +21,10 @@ set input_delay_min    40
 set output_delay_max  900
 set output_delay_min  -20
 
+# A unit laid out alone takes the same delays on its ports. Each path
+# between two units is then checked in two halves of 2100 ps, which holds
+# at the top only where one side of the boundary is a register.
+#
 # rst_n is synchronous, so it is timed as one more data input.
 set data_inputs [all_inputs -no_clocks]
 

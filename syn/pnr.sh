@@ -7,6 +7,7 @@ set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 stage="${1:-finish}"
 top="${GK_TOP:-gk_slc}"
+params="$(echo "${GK_PARAMS:-}" | tr '=,' '  ')"
 out="${root}/build/syn/small_pnr/${top}"
 report="${out}/pnr_report.txt"
 
@@ -16,12 +17,13 @@ fail() {
 }
 
 case "${stage}" in
+    synth)     stage_db="1_synth.odb";     stage_sdc="1_synth.sdc" ;;
     floorplan) stage_db="2_floorplan.odb"; stage_sdc="2_floorplan.sdc" ;;
     place)     stage_db="3_place.odb";     stage_sdc="3_place.sdc" ;;
     cts)       stage_db="4_cts.odb";       stage_sdc="4_cts.sdc" ;;
     route)     stage_db="5_route.odb";     stage_sdc="5_route.sdc" ;;
     finish)    stage_db="6_final.odb";     stage_sdc="6_final.sdc" ;;
-    *)         fail "unknown stage ${stage}, expected floorplan, place, cts, route or finish" ;;
+    *)         fail "unknown stage ${stage}, expected synth, floorplan, place, cts, route or finish" ;;
 esac
 
 # ----------------------------------------------------------------------------
@@ -38,52 +40,54 @@ done
 # ----------------------------------------------------------------------------
 # The work area is kept, so a run stopped at one stage resumes from there.
 # Remove the work area after a change to the configuration. GK_TOP names
-# one unit to lay out alone, with the small build parameters.
+# one unit to lay out alone, with the small build parameters, and
+# GK_PARAMS its parameter overrides (SOURCES=3,SRC_W=2).
 mkdir -p "${out}"
 flow=(make -f "${FLOW_HOME}/Makefile"
       DESIGN_CONFIG="${root}/syn/config.mk"
       GK_BUILD=small
       GK_PNR_SETS=1
       GK_TOP="${top}"
+      GK_PARAMS="${params}"
       WORK_HOME="${out}/work")
 
 echo "pnr: running the flow to ${stage}, log in ${out}/flow.log"
 "${flow[@]}" "${stage}" >> "${out}/flow.log" 2>&1 || fail "flow stopped before ${stage}, see ${out}/flow.log"
 
 results="$("${flow[@]}" --no-print-directory print-RESULTS_DIR | sed -n "s/^RESULTS_DIR: //p")"
-reports="$("${flow[@]}" --no-print-directory print-REPORTS_DIR | sed -n "s/^REPORTS_DIR: //p")"
 [ -s "${results}/${stage_db}" ] || fail "no database for ${stage}"
 
 # ----------------------------------------------------------------------------
-# Slack at both corners
+# Cells, slack and routing
 # ----------------------------------------------------------------------------
 "${flow[@]}" run RUN_SCRIPT="${root}/syn/report_pnr.tcl" GK_REPORT="${report}" \
     GK_STAGE="${stage}" GK_STAGE_DB="${stage_db}" GK_STAGE_SDC="${stage_sdc}" \
     > "${out}/report.log" 2>&1 || fail "timing report, see ${out}/report.log"
 
 [ -s "${report}" ] || fail "no report written"
-for title in "stage" "setup, WC corner" "hold, WC corner" "setup, BC corner" \
-             "hold, BC corner" "totals, all corners (ps)" "end"; do
+titles=("stage" "cells" "setup, WC corner" "hold, WC corner" "setup, BC corner"
+        "hold, BC corner" "slack (ps)" "end")
+if [ "${stage}" = "route" ] || [ "${stage}" = "finish" ]; then
+    titles+=("routing")
+fi
+for title in "${titles[@]}"; do
     grep -qxF "== ${title}" "${report}" || fail "report section missing: ${title}"
 done
 
-# ----------------------------------------------------------------------------
-# Routing result
-# ----------------------------------------------------------------------------
-if [ "${stage}" = "route" ] || [ "${stage}" = "finish" ]; then
-    drc="${reports}/5_route_drc.rpt"
-    [ -f "${drc}" ] || fail "no router DRC report"
-    violations="$(grep -c "violation type" "${drc}" || true)"
-    printf "\n== routing\n%-24s %s\n" "router DRC violations" "${violations}" >> "${report}"
-fi
-
 cat "${report}"
 
-# A layout passes with no router violation and no negative slack anywhere.
+# ----------------------------------------------------------------------------
+# Sign-off checks
+# ----------------------------------------------------------------------------
+# A finished layout passes with every net routed, no router violation and
+# no negative setup or hold slack at either corner.
 if [ "${stage}" = "finish" ]; then
-    [ "${violations}" = "0" ] || fail "${violations} router DRC violations"
-    if grep -Eq "^(wns|tns) (max|min) -([1-9]|0\.[0-9]*[1-9])" "${report}"; then
-        fail "negative slack"
-    fi
+    awk '/^== slack/ { table = 1; next } /^== / { table = 0 }
+         table && $1 != "corner" && ($3 < 0 || $4 < 0) { bad = 1 }
+         END { exit bad }' "${report}" || fail "negative slack"
+    unrouted="$(awk '/^unrouted nets/ { print $3 }' "${report}")"
+    violations="$(awk '/^router DRC violations/ { print $4 }' "${report}")"
+    [ "${unrouted}" = "0" ] || fail "${unrouted:-unknown} unrouted nets"
+    [ "${violations}" = "0" ] || fail "${violations:-unknown} router DRC violations"
 fi
 echo "pnr: ${stage} done, report in ${report}"
