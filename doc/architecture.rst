@@ -61,6 +61,15 @@ so the piece enters the port's request skid at the end of cycle 0. The
 tracker's lookup register is the T1 register of the bank, so the bank
 drives the tag RAM address straight from it.
 
+The first piece of a burst is offered to the partition arbiter in the
+split cycle only while no burst of the port has a piece left to send, a
+condition read from the order unit's registers. The same-ID compare of the
+AR against the burst table feeds only the order unit's link and wait
+registers, so no AR input reaches the arbiter through it. When another
+burst is still sending, the first piece is queued and leaves its queue
+once its registered wait allows, one cycle later at the earliest. An idle
+port therefore keeps the 8-cycle path above.
+
 2.2 Slave port
 --------------
 

@@ -279,6 +279,7 @@ module gk_port_order_formal (
 );
 
   wire       new_wait;
+  wire       tail_unsent;
   wire [3:0] send_clear;
   wire [3:0] out_clear;
 
@@ -302,6 +303,7 @@ module gk_port_order_formal (
       .burst_end    (burst_end),
       .burst_end_idx(burst_end_idx),
       .new_wait     (new_wait),
+      .tail_unsent  (tail_unsent),
       .send_clear   (send_clear),
       .out_clear    (out_clear)
   );

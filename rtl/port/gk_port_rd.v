@@ -148,7 +148,7 @@ module gk_port_rd #(
   wire [  `GK_BEAT_W-1:0] new_last;
   wire                    new_fixed;
   wire [      BURSTS-1:0] same_id;
-  wire                    new_wait;
+  wire                    tail_unsent;
 
   gk_port_rd_intake #(
       .NUM_PART(NUM_PART),
@@ -225,7 +225,11 @@ module gk_port_rd #(
   wire [NUM_PART*(SLOT_W+1)-1:0] room;
 
   assign new_part     = ar_part;
-  assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : !new_wait);
+  // The first piece of a burst is offered at its split only while no burst
+  // of the port has a piece left to send. Its own same-ID wait comes from a
+  // compare with the AR port, which goes only to registers, so the piece is
+  // otherwise queued and leaves once the registered wait allows.
+  assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : !tail_unsent);
   assign new_need     = {1'b0, new_last} - {1'b0, new_first} + 3'd1;
 
   gk_port_rd_queues #(
@@ -347,7 +351,8 @@ module gk_port_rd #(
       .dequeue_idx  (ord_dequeue_idx_reg),
       .burst_end    (o_burst_end),
       .burst_end_idx(o_burst_reg),
-      .new_wait     (new_wait),
+      .new_wait     (),
+      .tail_unsent  (tail_unsent),
       .send_clear   (b_send_clear),
       .out_clear    (b_out_clear)
   );

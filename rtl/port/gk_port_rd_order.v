@@ -31,6 +31,7 @@ module gk_port_rd_order #(
     // Order status per burst
     // ------------------------------------------------------------------------
     output wire              new_wait,
+    output wire              tail_unsent,
     output wire [BURSTS-1:0] send_clear,
     output wire [BURSTS-1:0] out_clear
 );
@@ -100,6 +101,7 @@ module gk_port_rd_order #(
   assign prev_hit      = start_same_id & tail_reg;
   assign send_prev_hit = start_same_id & send_tail_reg;
   assign new_wait      = |(send_prev_hit & ~sent_all);
+  assign tail_unsent   = |(send_tail_reg & ~sent_all);
   assign prev_ending   = burst_end && (burst_end_idx == prev_idx);
 
   gk_prio_enc #(
