@@ -132,6 +132,16 @@ A piece joins its partition's list once its last chunk is written, and
 each queue head keeps its piece's burst as on the read side. B is
 returned in AW order per ID once every piece of the burst has completed.
 
+Write bursts are ordered by one link per burst, as read bursts are. A
+tail bit marks the youngest write burst of each ID, and a new burst
+records that tail and holds two wait bits. The send wait clears once the
+previous burst has sent every piece and is no longer waiting itself, so
+an error burst, which has no pieces, passes the wait on to the burst
+behind it. The B wait clears when the previous burst's B is taken. Both
+waits are also cleared when the previous burst leaves, so a link never
+follows a reused entry. A bound checker (gk_port_wr_order_chk) asserts
+both orders in every simulation.
+
 2.3 Port to tracker interface
 -----------------------------
 

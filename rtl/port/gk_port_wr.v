@@ -128,8 +128,6 @@ module gk_port_wr #(
   reg  [       CNT_W-1:0] b_done_reg       [0:BURSTS-1];
   reg  [       CNT_W-1:0] b_unsent_reg     [0:BURSTS-1];
   reg  [             1:0] b_resp_reg       [0:BURSTS-1];
-  reg  [      BURSTS-1:0] b_dep_send_reg   [0:BURSTS-1];
-  reg  [      BURSTS-1:0] b_dep_b_reg      [0:BURSTS-1];
   wire [      BURSTS-1:0] b_sent_all;
   wire [      BURSTS-1:0] b_complete;
 
@@ -210,7 +208,6 @@ module gk_port_wr #(
   wire [    SLOT_W-1:0] beat_slot;
   wire [           2:0] beat_chunk;
   wire [    BURSTS-1:0] same_id;
-  wire [    BURSTS-1:0] new_dep_send;
   wire [PART_IDX_W-1:0] aw_pidx;
 
   assign aw_err = ({1'b0, aw_part} >= NUM_PART_V);
@@ -241,8 +238,7 @@ module gk_port_wr #(
 
   generate
     for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_same
-      assign same_id[burst]      = b_valid_reg[burst] && (b_id_reg[burst] == aw_id);
-      assign new_dep_send[burst] = same_id[burst] && !b_sent_all[burst];
+      assign same_id[burst] = b_valid_reg[burst] && (b_id_reg[burst] == aw_id);
     end
   endgenerate
 
@@ -302,6 +298,42 @@ module gk_port_wr #(
   );
 
   // ========================================================================
+  // Links to the previous burst of the same ID
+  // ========================================================================
+  // A tail bit marks the youngest burst of each ID. A new burst links to that
+  // tail and waits for it alone, because the tail waited in turn for the
+  // burst before it. A burst releases its successor's send once it has sent
+  // every piece and is no longer waiting itself, so an error burst, which
+  // has no pieces, passes the wait along. B waits for the previous burst's B.
+  reg  [ BURSTS-1:0] tail_reg;
+  reg  [BURST_W-1:0] prev_reg      [0:BURSTS-1];
+  reg  [ BURSTS-1:0] wait_send_reg;
+  reg  [ BURSTS-1:0] wait_b_reg;
+  wire [ BURSTS-1:0] prev_hit;
+  wire               prev_valid;
+  wire [BURST_W-1:0] prev_idx;
+  wire [ BURSTS-1:0] send_released;
+  wire [ BURSTS-1:0] prev_released;
+
+  assign prev_hit      = same_id & tail_reg;
+  assign send_released = b_sent_all & ~wait_send_reg;
+
+  gk_prio_enc #(
+      .N    (BURSTS),
+      .IDX_W(BURST_W)
+  ) u_prev (
+      .in   (prev_hit),
+      .valid(prev_valid),
+      .idx  (prev_idx)
+  );
+
+  generate
+    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_prev
+      assign prev_released[burst] = send_released[prev_reg[burst]];
+    end
+  endgenerate
+
+  // ========================================================================
   // Partition queues and arbitration
   // ========================================================================
   reg  [  NUM_PART-1:0] q_busy_reg;
@@ -324,11 +356,7 @@ module gk_port_wr #(
   assign done_burst    = p_burst_reg[done_slot];
   assign done_sendable = b_send_clear[done_burst];
 
-  generate
-    for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_send_clear
-      assign b_send_clear[burst] = (b_dep_send_reg[burst] == 0);
-    end
-  endgenerate
+  assign b_send_clear  = ~wait_send_reg;
 
   // Each queue head keeps its piece's burst, so the arbiter reads no table
   // entry. A piece linked behind the tail leaves its burst in the tail's
@@ -385,7 +413,7 @@ module gk_port_wr #(
 
   generate
     for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_belig
-      assign b_eligible[burst] = b_complete[burst] && (b_dep_b_reg[burst] == 0)
+      assign b_eligible[burst] = b_complete[burst] && !wait_b_reg[burst]
                                        && !(bout_valid_reg && bout_burst_reg == burst);
     end
   endgenerate
@@ -432,6 +460,9 @@ module gk_port_wr #(
       for (index = 0; index < NUM_PART; index = index + 1) begin
         used_reg[index] <= {(SLOT_W + 1) {1'b0}};
       end
+      tail_reg      <= {BURSTS{1'b0}};
+      wait_send_reg <= {BURSTS{1'b0}};
+      wait_b_reg    <= {BURSTS{1'b0}};
       for (index = 0; index < BURSTS; index = index + 1) begin
         b_pieces_reg[index] <= {CNT_W{1'b0}};
         b_done_reg[index]   <= {CNT_W{1'b0}};
@@ -462,18 +493,23 @@ module gk_port_wr #(
                                               && cur_burst == index[BURST_W-1:0]}
                         - {{(CNT_W-1){1'b0}}, send_fire && send_burst == index[BURST_W-1:0]};
         end
-        b_dep_send_reg[index] <= b_dep_send_reg[index] & ~b_sent_all & b_valid_reg;
-        b_dep_b_reg[index]    <= b_dep_b_reg[index] & b_valid_reg;
+
+        // Waits end when the previous burst releases or leaves
+        if (prev_released[index]) begin
+          wait_send_reg[index] <= 1'b0;
+        end
+        if (bout_fire && prev_reg[index] == bout_burst_reg) begin
+          wait_send_reg[index] <= 1'b0;
+          wait_b_reg[index]    <= 1'b0;
+        end
       end
       if (burst_start) begin
-        b_dep_send_reg[b_free_idx] <= new_dep_send;
-        b_dep_b_reg[b_free_idx]    <= same_id;
+        tail_reg <= (tail_reg & ~prev_hit) | ({{(BURSTS - 1) {1'b0}}, 1'b1} << b_free_idx);
+        wait_send_reg[b_free_idx] <= |(prev_hit & ~send_released);
+        wait_b_reg[b_free_idx] <= prev_valid && !(bout_fire && bout_burst_reg == prev_idx);
       end
       if (bout_fire) begin
         b_valid_reg[bout_burst_reg] <= 1'b0;
-        for (index = 0; index < BURSTS; index = index + 1) begin
-          b_dep_b_reg[index][bout_burst_reg] <= 1'b0;
-        end
       end
 
       // Pieces
@@ -519,6 +555,7 @@ module gk_port_wr #(
   // ========================================================================
   always @(posedge clk) begin
     if (burst_start) begin
+      prev_reg[b_free_idx]   <= prev_idx;
       b_id_reg[b_free_idx]   <= aw_id;
       b_err_reg[b_free_idx]  <= aw_err;
       b_resp_reg[b_free_idx] <= `GK_RESP_OKAY;
