@@ -64,6 +64,15 @@ their outputs serve as the T3 row and no copy of the decoded row is held
 at T3. The decode and the forwarding of newer rows take the cycle from T3
 to T4.
 
+The first piece of a burst is offered to the partition arbiter in the
+split cycle only while no burst of the port has a piece left to send, a
+condition read from the order unit's registers. The same-ID compare of the
+AR against the burst table feeds only the order unit's link and wait
+registers, so no AR input reaches the arbiter through it. When another
+burst is still sending, the first piece is queued and leaves its queue
+once its registered wait allows, one cycle later at the earliest. An idle
+port therefore keeps the 8-cycle path above.
+
 2.2 Slave port
 --------------
 
@@ -125,6 +134,16 @@ chunk is never revisited inside a piece because pieces end at wrap points.
 A piece joins its partition's list once its last chunk is written, and
 each queue head keeps its piece's burst as on the read side. B is
 returned in AW order per ID once every piece of the burst has completed.
+
+Write bursts are ordered by one link per burst, as read bursts are. A
+tail bit marks the youngest write burst of each ID, and a new burst
+records that tail and holds two wait bits. The send wait clears once the
+previous burst has sent every piece and is no longer waiting itself, so
+an error burst, which has no pieces, passes the wait on to the burst
+behind it. The B wait clears when the previous burst's B is taken. Both
+waits are also cleared when the previous burst leaves, so a link never
+follows a reused entry. A bound checker (gk_port_wr_order_chk) asserts
+both orders in every simulation.
 
 2.3 Port to tracker interface
 -----------------------------
