@@ -184,9 +184,22 @@ never waits for a search of the entries. Each cycle the picks that were
 not taken are kept and the rest are refilled with the lowest free entries
 outside them, counting the entries freed in that cycle. A port therefore
 finds a pick in exactly the cycles in which it would find a free entry
-among the entry states. The decision of a bank at T6 carries the sector
-of its lookup from the bank's T6 register, and the tracker compares it
-with every chained entry to link the lookup without reading an entry.
+among the entry states.
+
+The decision of a bank at T6 carries the sector of its lookup from the
+bank's T6 register. In the T6 cycle the tracker compares that sector with
+every chained entry of the bank that has no successor, and registers the
+result with the decision: whether a tail was found and its entry number.
+The entries apply the registered decision in the next cycle (the link, the
+new state and the wakeup of the next entry of a chain that loses its
+owner), so the compare and the OR over the entries end at a register and
+the wakeup starts at one. Because the entries are then one decision late,
+both the link search and the sector search of T3 take the registered
+decision of their bank into account: an entry that it takes out of its
+chain (a stream or a dispatch) is masked out, and an entry that it makes
+the sector's tail (a chain, or a replay without a successor) is matched
+from the register. The release history that wakes in-flight replays is
+one cycle longer for the same reason.
 
 2.4 Sector chains and ownership
 -------------------------------

@@ -47,7 +47,14 @@ module gk_tracker_props #(
     input logic [             ENTRIES*3-1:0] entry_state,
     input logic [  ENTRIES*`GK_SSADDR_W-1:0] entry_ssaddr,
     input logic [    ENTRIES*`GK_PART_W-1:0] entry_part,
-    input logic [  NUM_PART*(ENTRY_W+1)-1:0] held
+    input logic [  NUM_PART*(ENTRY_W+1)-1:0] held,
+    input logic [                 BANKS-1:0] apply_valid,
+    input logic [         BANKS*ENTRY_W-1:0] apply_entry,
+    input logic [       BANKS*`GK_DEC_W-1:0] apply_kind,
+    input logic [                 BANKS-1:0] apply_found,
+    input logic [         BANKS*ENTRY_W-1:0] apply_tail,
+    input logic [      BANKS*`GK_SECTOR_W-1:0] apply_sector,
+    input logic [        BANKS*`GK_PART_W-1:0] apply_part
 );
 
   localparam SSADDR_W = `GK_SSADDR_W;
@@ -125,11 +132,29 @@ module gk_tracker_props #(
     sector_of = entry_ssaddr[index*SSADDR_W+SUB_W+:SECTOR_W];
   endfunction
 
+  // An entry is in a chain once the registered decision of its bank is
+  // applied: a release takes it out and a chain or replay puts it in
+  function automatic logic applied_to(input integer index, input integer bank);
+    applied_to = apply_valid[bank] && apply_entry[bank*ENTRY_W+:ENTRY_W] == index;
+  endfunction
+
+  function automatic logic chained_after(input integer index);
+    integer bank;
+    logic [DEC_W-1:0] applied_kind;
+    chained_after = entry_chained[index];
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      applied_kind = apply_kind[bank*DEC_W+:DEC_W];
+      if (applied_to(index, bank)) begin
+        chained_after = (applied_kind == `GK_DEC_CHAIN) || (applied_kind == `GK_DEC_REPLAY);
+      end
+    end
+  endfunction
+
   function automatic logic chain_other(input integer index);
     integer other;
     chain_other = 1'b0;
     for (other = 0; other < ENTRIES; other = other + 1) begin
-      if (other != index && entry_chained[other] && sector_of(other) == sector_of(index)) begin
+      if (other != index && chained_after(other) && sector_of(other) == sector_of(index)) begin
         chain_other = 1'b1;
       end
     end
@@ -272,12 +297,58 @@ module gk_tracker_props #(
             assert (entry_ssaddr[member*SSADDR_W+SUB_W+:2] == slot[1:0]);
           end
         end
+        for (slot = 0; slot < BANKS; slot = slot + 1) begin
+          if (applied_to(member, slot)) slots = slots + 1'b1;
+        end
         assert (slots + in_lookup[member] == ((entry_valid[member] && state_of(
             member
         ) == ST_LOOKUP) ? 1 : 0));
         if (in_lookup[member]) begin
           assert (issued_head[member] == entry_head[member]);
           assert (lookup_bank[member*2+:2] == entry_ssaddr[member*SSADDR_W+SUB_W+:2]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registered decisions match their lookups
+  // ==========================================================================
+  // A registered decision belongs to a valid entry of its bank in lookup,
+  // carries its sector and partition, and a found tail is the one chained
+  // entry of the sector without a successor.
+  integer             stage;
+  integer             tail_other;
+  reg     [ENTRY_W-1:0] staged;
+  reg     [ENTRY_W-1:0] staged_tail;
+  reg     [  DEC_W-1:0] staged_kind;
+  always @(*) begin
+    if (!first) begin
+      for (stage = 0; stage < BANKS; stage = stage + 1) begin
+        staged      = apply_entry[stage*ENTRY_W+:ENTRY_W];
+        staged_tail = apply_tail[stage*ENTRY_W+:ENTRY_W];
+        staged_kind = apply_kind[stage*DEC_W+:DEC_W];
+        if (apply_valid[stage]) begin
+          assert (entry_valid[staged] && state_of(staged) == ST_LOOKUP);
+          assert (entry_ssaddr[staged*SSADDR_W+SUB_W+:2] == stage[1:0]);
+          assert (apply_sector[stage*SECTOR_W+:SECTOR_W] == sector_of(staged));
+          assert (apply_part[stage*PART_W+:PART_W] == entry_part[staged*PART_W+:PART_W]);
+`ifdef GK_PROVE_EXCLUSIVE
+          if (staged_kind == `GK_DEC_CHAIN) assert (!entry_head[staged]);
+          if (apply_found[stage]) begin
+            assert (staged_kind == `GK_DEC_CHAIN);
+            assert (staged_tail != staged);
+            assert (entry_valid[staged_tail] && entry_chained[staged_tail]);
+            assert (!entry_has_next[staged_tail]);
+            assert (sector_of(staged_tail) == sector_of(staged));
+          end else if (staged_kind == `GK_DEC_CHAIN || !entry_head[staged]) begin
+            for (tail_other = 0; tail_other < ENTRIES; tail_other = tail_other + 1) begin
+              if (tail_other != staged && sector_of(tail_other) == sector_of(staged)) begin
+                assert (!entry_chained[tail_other]);
+              end
+            end
+          end
+`endif
         end
       end
     end
@@ -363,7 +434,14 @@ bind gk_tracker gk_tracker_props #(
     .entry_state   (entry_state),
     .entry_ssaddr  (entry_ssaddr),
     .entry_part    (entry_part),
-    .held          (held)
+    .held          (held),
+    .apply_valid   (apply_valid_reg),
+    .apply_entry   (apply_entry_reg),
+    .apply_kind    (apply_kind_reg),
+    .apply_found   (apply_found_reg),
+    .apply_tail    (apply_tail_reg),
+    .apply_sector  (apply_sector_reg),
+    .apply_part    (apply_part_reg)
 );
 
 // ============================================================================

@@ -90,13 +90,23 @@ module gk_tracker_chk #(
   // ==========================================================================
   // Independent occupancy model
   // ==========================================================================
-  logic [ENTRIES-1:0] allocated;
-  logic [ENTRIES-1:0] in_lookup;
-  logic [ENTRIES-1:0] allocated_next;
-  logic [ENTRIES-1:0] in_lookup_next;
-  logic [  BANKS-1:0] lk_new;
-  logic               alloc_twice;
-  logic               free_twice;
+  logic [        ENTRIES-1:0] allocated;
+  logic [        ENTRIES-1:0] in_lookup;
+  logic [        ENTRIES-1:0] allocated_next;
+  logic [        ENTRIES-1:0] in_lookup_next;
+  logic [          BANKS-1:0] lk_new;
+  logic                       alloc_twice;
+  logic                       free_twice;
+  logic [          BANKS-1:0] dec_valid_prev;
+  logic [  BANKS*ENTRY_W-1:0] dec_entry_prev;
+  logic [BANKS*`GK_DEC_W-1:0] dec_kind_prev;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dec_valid_prev <= '0;
+    else dec_valid_prev <= dec_valid;
+    dec_entry_prev <= dec_entry;
+    dec_kind_prev  <= dec_kind;
+  end
 
   always_comb begin
     allocated_next = allocated;
@@ -118,11 +128,14 @@ module gk_tracker_chk #(
       end
     end
 
+    // A decision takes effect on the entries one cycle after it is presented
     for (int bank = 0; bank < BANKS; bank++) begin
       if (dec_valid[bank]) begin
-        automatic int entry = int'(dec_entry[bank*ENTRY_W+:ENTRY_W]);
-        in_lookup_next[entry] = 1'b0;
-        if (dec_kind[bank*`GK_DEC_W+:`GK_DEC_W] == `GK_DEC_STREAM) begin
+        in_lookup_next[dec_entry[bank*ENTRY_W+:ENTRY_W]] = 1'b0;
+      end
+      if (dec_valid_prev[bank]) begin
+        automatic int entry = int'(dec_entry_prev[bank*ENTRY_W+:ENTRY_W]);
+        if (dec_kind_prev[bank*`GK_DEC_W+:`GK_DEC_W] == `GK_DEC_STREAM) begin
           if (!allocated[entry]) free_twice = 1'b1;
           allocated_next[entry] = 1'b0;
         end

@@ -106,7 +106,7 @@ module gk_tracker #(
   localparam OP_W = `GK_OP_W;
   localparam SP_IDX_W = (NUM_SP > 1) ? $clog2(NUM_SP) : 1;
   localparam RELEASES = BANKS + 1;
-  localparam REL_HISTORY = 4;
+  localparam REL_HISTORY = 5;
 
   localparam CLASS_ISSUE = 0;
   localparam CLASS_REPLAY = 1;
@@ -151,8 +151,21 @@ module gk_tracker #(
   wire [               BANKS-1:0] issue_load;
   wire [       BANKS*ENTRY_W-1:0] issue_entry;
   wire [      BANKS*SECTOR_W-1:0] dec_sector;
-  wire [               BANKS-1:0] dec_found;
-  wire [               BANKS-1:0] dec_recent;
+  reg  [               BANKS-1:0] apply_valid_reg;
+  reg  [       BANKS*ENTRY_W-1:0] apply_entry_reg;
+  reg  [         BANKS*DEC_W-1:0] apply_kind_reg;
+  reg  [         BANKS*RPL_W-1:0] apply_reason_reg;
+  reg  [      BANKS*SECTOR_W-1:0] apply_sector_reg;
+  reg  [        BANKS*PART_W-1:0] apply_part_reg;
+  reg  [               BANKS-1:0] apply_found_reg;
+  reg  [       BANKS*ENTRY_W-1:0] apply_tail_reg;
+  wire [               BANKS-1:0] apply_recent;
+  wire [               BANKS-1:0] link_valid;
+  wire [               BANKS-1:0] dec_chain;
+  wire [               BANKS-1:0] found_next;
+  wire [       BANKS*ENTRY_W-1:0] tail_next;
+  wire [       BANKS*ENTRIES-1:0] leave_mask;
+  wire [               BANKS-1:0] apply_holds;
   wire [               BANKS-1:0] wake_valid;
   wire [       BANKS*ENTRY_W-1:0] wake_entry;
   wire [               BANKS-1:0] rlink_valid;
@@ -216,13 +229,16 @@ module gk_tracker #(
           .alloc_full      (sp_req_full),
           .issue_load      (issue_load),
           .issue_entry     (issue_entry),
-          .dec_valid       (dec_valid),
-          .dec_entry       (dec_entry),
-          .dec_kind        (dec_kind),
-          .dec_reason      (dec_reason),
+          .dec_chain       (dec_chain),
           .dec_sector      (dec_sector),
-          .dec_found       (dec_found),
-          .dec_recent      (dec_recent),
+          .apply_valid     (apply_valid_reg),
+          .apply_entry     (apply_entry_reg),
+          .apply_kind      (apply_kind_reg),
+          .apply_reason    (apply_reason_reg),
+          .apply_found     (apply_found_reg),
+          .apply_recent    (apply_recent),
+          .link_valid      (link_valid),
+          .link_tail       (apply_tail_reg),
           .wake_valid      (wake_valid),
           .wake_entry      (wake_entry),
           .rlink_valid     (rlink_valid),
@@ -281,18 +297,89 @@ module gk_tracker #(
   end
 
   // ==========================================================================
-  // Decisions
+  // Decisions: link search as presented, applied from registers
   // ==========================================================================
+  // A decision is applied one cycle after the bank presents it, so the link
+  // search and the sector search see the entries one decision late. Both
+  // take the registered decision of their bank into account: a decision
+  // that leaves the chain is masked out, and one that makes its entry the
+  // sector's tail is matched directly.
+
+  function automatic [ENTRY_W-1:0] encode;
+    input [ENTRIES-1:0] onehot;
+    integer index;
+    begin
+      encode = {ENTRY_W{1'b0}};
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        if (onehot[index]) begin
+          encode = encode | index[ENTRY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_dec
-      wire [ENTRY_W-1:0] entry_sel = dec_entry[bank*ENTRY_W+:ENTRY_W];
-      wire [DEC_W-1:0] kind = dec_kind[bank*DEC_W+:DEC_W];
-      wire [RPL_W-1:0] reason = dec_reason[bank*RPL_W+:RPL_W];
+      wire [ENTRIES-1:0] member = bank_member[bank*ENTRIES+:ENTRIES];
+      wire [ENTRY_W-1:0] dec_sel = dec_entry[bank*ENTRY_W+:ENTRY_W];
+      wire [DEC_W-1:0] dec_type = dec_kind[bank*DEC_W+:DEC_W];
       // The bank's T6 register carries the sector, so no entry is read here
       wire [SECTOR_W-1:0] sector = dec_ssaddr[bank*SSADDR_W+SUB_W+:SECTOR_W];
-      wire [SET_W-1:0] set = sector[SET_W-1:0];
+
+      wire applied = apply_valid_reg[bank];
+      wire [ENTRY_W-1:0] entry_sel = apply_entry_reg[bank*ENTRY_W+:ENTRY_W];
+      wire [DEC_W-1:0] kind = apply_kind_reg[bank*DEC_W+:DEC_W];
+      wire [RPL_W-1:0] reason = apply_reason_reg[bank*RPL_W+:RPL_W];
+      wire [SECTOR_W-1:0] applied_sector = apply_sector_reg[bank*SECTOR_W+:SECTOR_W];
+      wire [SET_W-1:0] set = applied_sector[SET_W-1:0];
       wire releases_owner = (kind == `GK_DEC_STREAM) || (kind == `GK_DEC_DISPATCH);
 
+      // ----------------------------------------------------------------------
+      // Effect of the registered decision on the chains
+      // ----------------------------------------------------------------------
+      wire [ENTRIES-1:0] applied_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << entry_sel;
+      wire leaves = applied && releases_owner;
+      wire new_tail = applied && ((kind == `GK_DEC_CHAIN) ||
+                                  ((kind == `GK_DEC_REPLAY) && !entry_has_next[entry_sel]));
+
+      assign leave_mask[bank*ENTRIES+:ENTRIES] = leaves ? applied_onehot : {ENTRIES{1'b0}};
+      assign apply_holds[bank] = applied && ((kind == `GK_DEC_CHAIN) || (kind == `GK_DEC_REPLAY));
+
+      // ----------------------------------------------------------------------
+      // Link search
+      // ----------------------------------------------------------------------
+      wire [ENTRIES-1:0] dec_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << dec_sel;
+      wire [ENTRIES-1:0] tail_hits = entry_link_hit & member & ~dec_onehot &
+                                     ~leave_mask[bank*ENTRIES+:ENTRIES];
+      wire tail_forward = new_tail && (applied_sector == sector);
+
+      assign dec_sector[bank*SECTOR_W+:SECTOR_W] = sector;
+      assign dec_chain[bank] = dec_valid[bank] && (dec_type == `GK_DEC_CHAIN);
+      assign found_next[bank] = dec_chain[bank] && (tail_forward || (|tail_hits));
+      assign tail_next[bank*ENTRY_W+:ENTRY_W] = tail_forward ? entry_sel : encode(tail_hits);
+
+      // ----------------------------------------------------------------------
+      // Decision register
+      // ----------------------------------------------------------------------
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          apply_valid_reg[bank] <= 1'b0;
+          apply_found_reg[bank] <= 1'b0;
+        end else begin
+          apply_valid_reg[bank] <= dec_valid[bank];
+          apply_found_reg[bank] <= found_next[bank];
+        end
+        apply_entry_reg[bank*ENTRY_W+:ENTRY_W]    <= dec_sel;
+        apply_kind_reg[bank*DEC_W+:DEC_W]         <= dec_type;
+        apply_reason_reg[bank*RPL_W+:RPL_W]       <= dec_reason[bank*RPL_W+:RPL_W];
+        apply_sector_reg[bank*SECTOR_W+:SECTOR_W] <= sector;
+        apply_part_reg[bank*PART_W+:PART_W]       <= entry_part[dec_sel*PART_W+:PART_W];
+        apply_tail_reg[bank*ENTRY_W+:ENTRY_W]     <= tail_next[bank*ENTRY_W+:ENTRY_W];
+      end
+
+      // ----------------------------------------------------------------------
+      // Application
+      // ----------------------------------------------------------------------
       reg recent;
       integer age;
       always @(*) begin
@@ -304,18 +391,17 @@ module gk_tracker #(
         end
       end
 
-      assign dec_sector[bank*SECTOR_W+:SECTOR_W] = sector;
-      assign dec_found[bank] = |(entry_link_hit & bank_member[bank*ENTRIES+:ENTRIES]);
-      assign dec_recent[bank] = recent;
+      assign apply_recent[bank] = recent;
+      assign link_valid[bank] = applied && apply_found_reg[bank];
 
       // the head's successor becomes head when ownership ends
-      assign wake_valid[bank] = dec_valid[bank] && releases_owner && entry_head[entry_sel] &&
+      assign wake_valid[bank] = applied && releases_owner && entry_head[entry_sel] &&
                                 entry_has_next[entry_sel];
       assign wake_entry[bank*ENTRY_W+:ENTRY_W] = entry_next[entry_sel*ENTRY_W+:ENTRY_W];
 
-      assign stream_free[bank] = dec_valid[bank] && (kind == `GK_DEC_STREAM);
-      assign stream_part[bank*PART_W+:PART_W] = entry_part[entry_sel*PART_W+:PART_W];
-      assign replay_push[bank] = dec_valid[bank] && (kind == `GK_DEC_REPLAY) &&
+      assign stream_free[bank] = applied && (kind == `GK_DEC_STREAM);
+      assign stream_part[bank*PART_W+:PART_W] = apply_part_reg[bank*PART_W+:PART_W];
+      assign replay_push[bank] = applied && (kind == `GK_DEC_REPLAY) &&
                                  (reason != `GK_RPL_INFLIGHT);
     end
   endgenerate
@@ -325,17 +411,25 @@ module gk_tracker #(
   // ==========================================================================
   reg [BANKS-1:0] srch_chain_reg;
 
-  integer srch_bank;
-  always @(posedge clk) begin
-    for (srch_bank = 0; srch_bank < BANKS; srch_bank = srch_bank + 1) begin
-      if (!rst_n) begin
-        srch_chain_reg[srch_bank] <= 1'b0;
-      end else begin
-        srch_chain_reg[srch_bank] <= srch_valid[srch_bank] &&
-            (|(entry_srch_hit & bank_member[srch_bank*ENTRIES+:ENTRIES]));
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_srch
+      wire [ENTRY_W-1:0] srch_sel = srch_entry[bank*ENTRY_W+:ENTRY_W];
+      wire [SECTOR_W-1:0] sector = srch_sector[bank*SECTOR_W+:SECTOR_W];
+      wire [ENTRIES-1:0] hits = entry_srch_hit & bank_member[bank*ENTRIES+:ENTRIES] &
+                                ~leave_mask[bank*ENTRIES+:ENTRIES];
+      wire forward = apply_holds[bank] &&
+                     (apply_sector_reg[bank*SECTOR_W+:SECTOR_W] == sector) &&
+                     (apply_entry_reg[bank*ENTRY_W+:ENTRY_W] != srch_sel);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          srch_chain_reg[bank] <= 1'b0;
+        end else begin
+          srch_chain_reg[bank] <= srch_valid[bank] && ((|hits) || forward);
+        end
       end
     end
-  end
+  endgenerate
 
   assign srch_chain = srch_chain_reg;
 
@@ -366,7 +460,7 @@ module gk_tracker #(
       reg [ENTRY_W-1:0] list_tail_reg;
 
       wire head_due = list_busy_reg && entry_due[list_head_reg] && member[list_head_reg];
-      wire [ENTRY_W-1:0] push_entry = dec_entry[bank*ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] push_entry = apply_entry_reg[bank*ENTRY_W+:ENTRY_W];
       wire push = replay_push[bank];
       wire pop;
       wire pop_last = pop && (list_head_reg == list_tail_reg);
@@ -553,7 +647,7 @@ module gk_tracker #(
       entry_freed[free_entry] = done_release && (done_entry == free_entry[ENTRY_W-1:0]);
       for (free_bank = 0; free_bank < BANKS; free_bank = free_bank + 1) begin
         if (stream_free[free_bank] &&
-            (dec_entry[free_bank*ENTRY_W+:ENTRY_W] == free_entry[ENTRY_W-1:0])) begin
+            (apply_entry_reg[free_bank*ENTRY_W+:ENTRY_W] == free_entry[ENTRY_W-1:0])) begin
           entry_freed[free_entry] = 1'b1;
         end
       end

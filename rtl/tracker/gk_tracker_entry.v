@@ -33,17 +33,24 @@ module gk_tracker_entry #(
     input wire [BANKS*ENTRY_W-1:0] issue_entry,
 
     // ------------------------------------------------------------------------
-    // Decisions and chain wakeups, per bank
+    // Decisions as presented, for the link search, per bank
     // ------------------------------------------------------------------------
-    input wire [             BANKS-1:0] dec_valid,
-    input wire [     BANKS*ENTRY_W-1:0] dec_entry,
-    input wire [   BANKS*`GK_DEC_W-1:0] dec_kind,
-    input wire [   BANKS*`GK_RPL_W-1:0] dec_reason,
+    input wire [             BANKS-1:0] dec_chain,
     input wire [BANKS*`GK_SECTOR_W-1:0] dec_sector,
-    input wire [             BANKS-1:0] dec_found,
-    input wire [             BANKS-1:0] dec_recent,
-    input wire [             BANKS-1:0] wake_valid,
-    input wire [     BANKS*ENTRY_W-1:0] wake_entry,
+
+    // ------------------------------------------------------------------------
+    // Registered decisions, links and chain wakeups, per bank
+    // ------------------------------------------------------------------------
+    input wire [          BANKS-1:0] apply_valid,
+    input wire [  BANKS*ENTRY_W-1:0] apply_entry,
+    input wire [BANKS*`GK_DEC_W-1:0] apply_kind,
+    input wire [BANKS*`GK_RPL_W-1:0] apply_reason,
+    input wire [          BANKS-1:0] apply_found,
+    input wire [          BANKS-1:0] apply_recent,
+    input wire [          BANKS-1:0] link_valid,
+    input wire [  BANKS*ENTRY_W-1:0] link_tail,
+    input wire [          BANKS-1:0] wake_valid,
+    input wire [  BANKS*ENTRY_W-1:0] wake_entry,
 
     // ------------------------------------------------------------------------
     // Replay list append, per bank
@@ -157,10 +164,11 @@ module gk_tracker_entry #(
   // ==========================================================================
   // Own bank's buses
   // ==========================================================================
-  wire [ENTRY_W-1:0] bank_dec_entry = dec_entry[bank_index*ENTRY_W+:ENTRY_W];
-  wire [DEC_W-1:0] bank_dec_kind = dec_kind[bank_index*DEC_W+:DEC_W];
-  wire [RPL_W-1:0] bank_dec_reason = dec_reason[bank_index*RPL_W+:RPL_W];
+  wire [ENTRY_W-1:0] bank_dec_entry = apply_entry[bank_index*ENTRY_W+:ENTRY_W];
+  wire [DEC_W-1:0] bank_dec_kind = apply_kind[bank_index*DEC_W+:DEC_W];
+  wire [RPL_W-1:0] bank_dec_reason = apply_reason[bank_index*RPL_W+:RPL_W];
   wire [SECTOR_W-1:0] bank_dec_sector = dec_sector[bank_index*SECTOR_W+:SECTOR_W];
+  wire [ENTRY_W-1:0] bank_link_tail = link_tail[bank_index*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] bank_wake_entry = wake_entry[bank_index*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] bank_issue_entry = issue_entry[bank_index*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] bank_rlink_tail = rlink_tail[bank_index*ENTRY_W+:ENTRY_W];
@@ -175,7 +183,8 @@ module gk_tracker_entry #(
   wire is_chained = is_valid && (head_reg || (state_reg == ST_CHAIN));
 
   wire my_issue = is_valid && issue_load[bank_index] && (bank_issue_entry == SELF);
-  wire my_dec = is_valid && dec_valid[bank_index] && (bank_dec_entry == SELF);
+  wire my_dec = is_valid && apply_valid[bank_index] && (bank_dec_entry == SELF);
+  wire my_link = is_valid && link_valid[bank_index] && (bank_link_tail == SELF);
   wire my_done = is_valid && done_valid && (done_entry == SELF);
   wire my_wake = (state_reg == ST_CHAIN) && wake_valid[bank_index] && (bank_wake_entry == SELF);
   wire my_rlink = is_valid && rlink_valid[bank_index] && (bank_rlink_tail == SELF);
@@ -184,9 +193,9 @@ module gk_tracker_entry #(
                                       ((timer_reg == {TIMER_W{1'b0}}) ||
                                        (rel_valid && (rel_set == set)));
 
-  // A younger lookup of the sector links behind this entry when it is the tail
-  assign link_hit = is_chained && !has_next_reg && dec_valid[bank_index] &&
-                    (bank_dec_kind == `GK_DEC_CHAIN) && (bank_dec_entry != SELF) &&
+  // A younger lookup of the sector may link behind this entry when it is the
+  // tail. The tracker masks the decided entry itself and registers the match.
+  assign link_hit = is_chained && !has_next_reg && dec_chain[bank_index] &&
                     (bank_dec_sector == sector);
 
   assign srch_hit = is_chained && srch_valid[bank_index] && (bank_srch_entry != SELF) &&
@@ -281,7 +290,7 @@ module gk_tracker_entry #(
           has_next_next = 1'b0;
         end
         `GK_DEC_CHAIN: begin
-          if (dec_found[bank_index]) begin
+          if (apply_found[bank_index]) begin
             state_next = ST_CHAIN;
             head_next  = 1'b0;
           end else begin
@@ -295,7 +304,7 @@ module gk_tracker_entry #(
           inflight_next = (bank_dec_reason == `GK_RPL_INFLIGHT);
           if (bank_dec_reason != `GK_RPL_INFLIGHT) begin
             timer_next = RETRY_DELAY;
-          end else if (dec_recent[bank_index]) begin
+          end else if (apply_recent[bank_index]) begin
             // the record may have ended while the lookup was in flight
             timer_next = {TIMER_W{1'b0}};
           end else begin
@@ -305,7 +314,7 @@ module gk_tracker_entry #(
       endcase
     end
 
-    if (link_hit) begin
+    if (my_link) begin
       has_next_next = 1'b1;
       next_next     = bank_dec_entry;
     end
