@@ -173,11 +173,51 @@ req_ready              Tracker to port  Ends at the port's skid pointers
 
 A tracker entry is allocated when a bank arbiter takes a port piece and
 freed when the piece is done. The tracker holds the entries less the two
-entry numbers kept for maintenance. Each bank arbiter rotates over woken
-chain heads, due replays and port pieces, and takes port pieces round
-robin over the ports. A port piece that wins goes straight into the bank's
-lookup register, which is T1, with the entry number picked in port order
-from the free entries.
+entry numbers kept for maintenance. Each bank arbiter alternates between
+its picked entry (a woken chain head or a due replay) and port pieces, and
+takes port pieces round robin over the ports. A port piece that wins goes
+straight into the bank's lookup register, which is T1, with the entry
+number picked in port order from the free entries, so a piece on its first
+pass never waits for a RAM read.
+
+An entry keeps in flops only what the tracker searches or selects on. The
+rest of the piece is written into a payload RAM when the entry is
+allocated, and read back only when the entry looks up again. The storage
+is listed below.
+
+==================== ================ =========================================
+Field                Storage          Read by
+==================== ================ =========================================
+State and timers     Flops            Decoded entry selects
+Successor links      Flops            Bank's registered decision index
+Replay links         Flops            Bank's replay list head
+Sector               Flops            Link search and T3 sector search
+Partition            Flops            Completion release, through done_entry
+Allocating port      Flops            Internal pick
+Payload (57 bits)    RAM per port     Internal pick
+==================== ================ =========================================
+
+The payload is the subsector address, partition, AXI tag, first and last
+beat, the full flag and the write flag of the piece.
+
+Every slave port writes the payloads of the entries it allocates into its
+own gk_ram_1r1w, which is as deep as the tracker, so no RAM takes more
+than one write per cycle (design review D1). Each RAM is one 128 x 64
+register-file macro in the large build and flops in the small build.
+Every index bus (allocation, issue, decision, link, wakeup, replay link
+and completion) is decoded once into a one-hot vector, so an entry sees
+one select bit per event and compares no entry numbers itself.
+
+Woken heads and due replays are picked once per cycle for all banks, by a
+round robin over the waiting heads and the four replay lists, with a
+round robin over the entries for the heads. The pick reads every payload
+RAM at its entry number, and in the next cycle the entry's port selects
+the word. The bank takes it into its lookup register at once, or holds it
+in a stage register until its arbiter grants it. A bank holds at most one
+picked entry. The RAM read costs a woken head or a replay one cycle on its
+way to T1. A stream release takes its partition from
+the bank's T6 register (dec_part, the partition of the decided lookup), so
+the partition flops are read only by completions.
 
 The free entry numbers are held in one register per port, so allocation
 never waits for a search of the entries. Each cycle the picks that were
@@ -657,6 +697,7 @@ Reorder slots per port            128      64 bytes each, 4 reserved per partiti
 Write buffer slots per port       32       256 bytes each, 1 reserved per partition
 Write bursts per port             16
 Tracker entries                   126, 30  Large and small build, two numbers kept for maintenance
+Tracker payload RAMs              4, 2     One per slave port, 128 and 32 words of 57 bits
 Near hit queue per bank           8        Credits of the bank
 Fill engine queue per bank        4        Credits of the bank
 Near read numbers per port        256      At most 192 outstanding

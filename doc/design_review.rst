@@ -448,10 +448,15 @@ is listed with its state in this version.
        payloads are lost, or allocation falls to one per cycle and the
        64-byte all-hit target is missed.
      - Data corruption or target miss
-     - One payload RAM per bank, since an entry's bank is fixed by its
-       set. The tracker payload is still held in flops in this version, so
-       the case does not arise yet.
-     - Not built. Kept for the tracker's area restructuring.
+     - One payload RAM per slave port, each as deep as the tracker. An
+       entry is allocated by one port, so each RAM takes at most one
+       write per cycle, and the entry's port number chooses the RAM on a
+       read. Only woken heads and replays read the payload, one per cycle
+       for all banks, so a single read port per RAM is enough.
+     - Tracker unit test in three configurations (address, tag, beats and
+       partition of every reissued lookup), same_set_misses and
+       exact_random in the small build (pass). The large-build top-level
+       runs were not made on this version.
    * - D2
      - Two banks take near sequence numbers on one near port in one cycle.
        A routing table written when the number is taken would need two

@@ -37,6 +37,7 @@ module gk_tracker_props #(
     input logic [         BANKS*ENTRY_W-1:0] dec_entry,
     input logic [       BANKS*`GK_DEC_W-1:0] dec_kind,
     input logic [    BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
+    input logic [      BANKS*`GK_PART_W-1:0] dec_part,
     input logic                              done_valid,
     input logic [               ENTRY_W-1:0] done_entry,
     input logic [               ENTRIES-1:0] entry_valid,
@@ -45,7 +46,7 @@ module gk_tracker_props #(
     input logic [               ENTRIES-1:0] entry_has_next,
     input logic [       ENTRIES*ENTRY_W-1:0] entry_next,
     input logic [             ENTRIES*3-1:0] entry_state,
-    input logic [  ENTRIES*`GK_SSADDR_W-1:0] entry_ssaddr,
+    input logic [  ENTRIES*`GK_SECTOR_W-1:0] entry_sector,
     input logic [    ENTRIES*`GK_PART_W-1:0] entry_part,
     input logic [  NUM_PART*(ENTRY_W+1)-1:0] held,
     input logic [                 BANKS-1:0] apply_valid,
@@ -54,7 +55,10 @@ module gk_tracker_props #(
     input logic [                 BANKS-1:0] apply_found,
     input logic [         BANKS*ENTRY_W-1:0] apply_tail,
     input logic [      BANKS*`GK_SECTOR_W-1:0] apply_sector,
-    input logic [        BANKS*`GK_PART_W-1:0] apply_part
+    input logic [        BANKS*`GK_PART_W-1:0] apply_part,
+    input logic [                 BANKS-1:0] cand_valid,
+    input logic [         BANKS*ENTRY_W-1:0] cand_entry,
+    input logic [               ENTRIES-1:0] entry_due
 );
 
   localparam SSADDR_W = `GK_SSADDR_W;
@@ -129,7 +133,7 @@ module gk_tracker_props #(
   end
 
   function automatic logic [SECTOR_W-1:0] sector_of(input integer index);
-    sector_of = entry_ssaddr[index*SSADDR_W+SUB_W+:SECTOR_W];
+    sector_of = entry_sector[index*SECTOR_W+:SECTOR_W];
   endfunction
 
   // An entry is in a chain once the registered decision of its bank is
@@ -170,6 +174,7 @@ module gk_tracker_props #(
       if (dec_valid[dec_bank]) begin
         assume (in_lookup[decided] && lookup_bank[decided*2+:2] == dec_bank[1:0]);
         assume (dec_ssaddr[dec_bank*SSADDR_W+SUB_W+:SECTOR_W] == sector_of(decided));
+        assume (dec_part[dec_bank*PART_W+:PART_W] == entry_part[decided*PART_W+:PART_W]);
         if (kind == `GK_DEC_CHAIN)
           assume (!issued_head[decided]);
           else if (!issued_head[decided]) assume (!chain_other(decided));
@@ -294,7 +299,7 @@ module gk_tracker_props #(
           if (lk_valid[slot] && lk_entry[slot*ENTRY_W+:ENTRY_W] == member) begin
             slots = slots + 1'b1;
             assert (lk_head[slot] == entry_head[member]);
-            assert (entry_ssaddr[member*SSADDR_W+SUB_W+:2] == slot[1:0]);
+            assert (entry_sector[member*SECTOR_W+:2] == slot[1:0]);
           end
         end
         for (slot = 0; slot < BANKS; slot = slot + 1) begin
@@ -305,7 +310,7 @@ module gk_tracker_props #(
         ) == ST_LOOKUP) ? 1 : 0));
         if (in_lookup[member]) begin
           assert (issued_head[member] == entry_head[member]);
-          assert (lookup_bank[member*2+:2] == entry_ssaddr[member*SSADDR_W+SUB_W+:2]);
+          assert (lookup_bank[member*2+:2] == entry_sector[member*SECTOR_W+:2]);
         end
       end
     end
@@ -330,7 +335,7 @@ module gk_tracker_props #(
         staged_kind = apply_kind[stage*DEC_W+:DEC_W];
         if (apply_valid[stage]) begin
           assert (entry_valid[staged] && state_of(staged) == ST_LOOKUP);
-          assert (entry_ssaddr[staged*SSADDR_W+SUB_W+:2] == stage[1:0]);
+          assert (entry_sector[staged*SECTOR_W+:2] == stage[1:0]);
           assert (apply_sector[stage*SECTOR_W+:SECTOR_W] == sector_of(staged));
           assert (apply_part[stage*PART_W+:PART_W] == entry_part[staged*PART_W+:PART_W]);
 `ifdef GK_PROVE_EXCLUSIVE
@@ -349,6 +354,24 @@ module gk_tracker_props #(
             end
           end
 `endif
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Picked entries wait to be issued
+  // ==========================================================================
+  integer             pick_bank;
+  reg     [ENTRY_W-1:0] picked;
+  always @(*) begin
+    if (!first) begin
+      for (pick_bank = 0; pick_bank < BANKS; pick_bank = pick_bank + 1) begin
+        picked = cand_entry[pick_bank*ENTRY_W+:ENTRY_W];
+        if (cand_valid[pick_bank]) begin
+          assert (entry_valid[picked] && entry_sector[picked*SECTOR_W+:2] == pick_bank[1:0]);
+          assert (state_of(picked) == ST_ISSUE ||
+                  (state_of(picked) == ST_REPLAY && entry_due[picked]));
         end
       end
     end
@@ -424,6 +447,7 @@ bind gk_tracker gk_tracker_props #(
     .dec_entry     (dec_entry),
     .dec_kind      (dec_kind),
     .dec_ssaddr    (dec_ssaddr),
+    .dec_part      (dec_part),
     .done_valid    (done_valid),
     .done_entry    (done_entry),
     .entry_valid   (entry_valid),
@@ -432,7 +456,7 @@ bind gk_tracker gk_tracker_props #(
     .entry_has_next(entry_has_next),
     .entry_next    (entry_next),
     .entry_state   (entry_state),
-    .entry_ssaddr  (entry_ssaddr),
+    .entry_sector  (entry_sector),
     .entry_part    (entry_part),
     .held          (held),
     .apply_valid   (apply_valid_reg),
@@ -441,7 +465,10 @@ bind gk_tracker gk_tracker_props #(
     .apply_found   (apply_found_reg),
     .apply_tail    (apply_tail_reg),
     .apply_sector  (apply_sector_reg),
-    .apply_part    (apply_part_reg)
+    .apply_part    (apply_part_reg),
+    .cand_valid    (cand_valid),
+    .cand_entry    (cand_entry),
+    .entry_due     (entry_due)
 );
 
 // ============================================================================
@@ -650,6 +677,7 @@ module gk_tracker_formal (
     input logic [ 7:0] dec_kind,
     input logic [ 7:0] dec_reason,
     input logic [4*`GK_SSADDR_W-1:0] dec_ssaddr,
+    input logic [4*`GK_PART_W-1:0] dec_part,
     input logic        done_valid,
     input logic [ 1:0] done_entry,
     input logic        rel_valid,
@@ -764,6 +792,7 @@ module gk_tracker_formal (
       .dec_kind         (dec_kind),
       .dec_reason       (dec_reason),
       .dec_ssaddr       (dec_ssaddr),
+      .dec_part         (dec_part),
       .done_valid       (done_valid),
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),

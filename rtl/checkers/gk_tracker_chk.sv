@@ -41,6 +41,7 @@ module gk_tracker_chk #(
     input logic [     BANKS*ENTRY_W-1:0] dec_entry,
     input logic [   BANKS*`GK_DEC_W-1:0] dec_kind,
     input logic [BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
+    input logic [  BANKS*`GK_PART_W-1:0] dec_part,
     input logic                          done_valid,
     input logic [           ENTRY_W-1:0] done_entry,
 
@@ -50,7 +51,7 @@ module gk_tracker_chk #(
     input logic [             ENTRIES-1:0] entry_has_next,
     input logic [     ENTRIES*ENTRY_W-1:0] entry_next,
     input logic [           ENTRIES*3-1:0] entry_state,
-    input logic [ENTRIES*`GK_SSADDR_W-1:0] entry_ssaddr,
+    input logic [ENTRIES*`GK_SECTOR_W-1:0] entry_sector,
     input logic [  ENTRIES*`GK_PART_W-1:0] entry_part,
     input logic [NUM_PART*(ENTRY_W+1)-1:0] held,
     input logic                            idle,
@@ -76,7 +77,7 @@ module gk_tracker_chk #(
   localparam logic [2:0] ST_BUSY = 3'd5;
 
   function automatic logic [SSADDR_W-SUB_W-1:0] sector_of(input int entry);
-    return entry_ssaddr[entry*SSADDR_W+SUB_W+:SSADDR_W-SUB_W];
+    return entry_sector[entry*(SSADDR_W-SUB_W)+:SSADDR_W-SUB_W];
   endfunction
 
   function automatic logic [2:0] state_of(input int entry);
@@ -248,6 +249,10 @@ module gk_tracker_chk #(
         dec_valid[bank] |-> dec_ssaddr[bank*SSADDR_W+SUB_W+:SSADDR_W-SUB_W] == sector_of(
         int'(dec)
     ));
+
+    a_dec_part :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[bank] |-> dec_part[bank*PART_W+:PART_W] == entry_part[int'(dec)*PART_W+:PART_W]);
   end
 
   // ==========================================================================
@@ -546,6 +551,7 @@ bind gk_tracker gk_tracker_chk #(
     .dec_entry     (dec_entry),
     .dec_kind      (dec_kind),
     .dec_ssaddr    (dec_ssaddr),
+    .dec_part      (dec_part),
     .done_valid    (done_valid),
     .done_entry    (done_entry),
     .entry_valid   (entry_valid),
@@ -554,7 +560,7 @@ bind gk_tracker gk_tracker_chk #(
     .entry_has_next(entry_has_next),
     .entry_next    (entry_next),
     .entry_state   (entry_state),
-    .entry_ssaddr  (entry_ssaddr),
+    .entry_sector  (entry_sector),
     .entry_part    (entry_part),
     .held          (held),
     .idle          (idle),

@@ -756,6 +756,7 @@ module gk_slc (
       .dec_entry        (dec_entry),
       .dec_kind         (dec_kind),
       .dec_reason       (dec_reason),
+      .dec_part         (fe_part),
       .dec_ssaddr       (fe_ssaddr),
       .done_valid       (done_valid),
       .done_entry       (done_entry),

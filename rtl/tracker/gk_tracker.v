@@ -72,6 +72,7 @@ module gk_tracker #(
     input wire [     BANKS*ENTRY_W-1:0] dec_entry,
     input wire [   BANKS*`GK_DEC_W-1:0] dec_kind,
     input wire [   BANKS*`GK_RPL_W-1:0] dec_reason,
+    input wire [  BANKS*`GK_PART_W-1:0] dec_part,
     // The subsector bits of the decided lookup are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
@@ -108,13 +109,28 @@ module gk_tracker #(
   localparam RELEASES = BANKS + 1;
   localparam REL_HISTORY = 5;
 
-  localparam CLASS_ISSUE = 0;
-  localparam CLASS_REPLAY = 1;
-  localparam CLASS_PORT = 2;
-  localparam CLASSES = 3;
+  localparam CLASS_INTERNAL = 0;
+  localparam CLASS_PORT = 1;
+  localparam CLASSES = 2;
+
+  localparam KIND_ISSUE = 0;
+  localparam KINDS = BANKS + 1;
+  localparam KIND_IDX_W = $clog2(KINDS);
+
+  // Payload word, low bits first
+  localparam P_SSADDR = 0;
+  localparam P_PART = P_SSADDR + SSADDR_W;
+  localparam P_TAG = P_PART + PART_W;
+  localparam P_FIRST = P_TAG + TAG_W;
+  localparam P_LAST = P_FIRST + BEAT_W;
+  localparam P_FULL = P_LAST + BEAT_W;
+  localparam P_WRITE = P_FULL + 1;
+  localparam PAYLOAD_W = P_WRITE + 1;
+
+  localparam [ENTRIES-1:0] ONE = {{(ENTRIES - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
-  // Entry status and payload, flattened
+  // Entry status, flattened
   // ==========================================================================
   wire [             ENTRIES-1:0] entry_valid;
   wire [             ENTRIES-1:0] entry_issue;
@@ -123,20 +139,16 @@ module gk_tracker #(
   wire [             ENTRIES-1:0] entry_has_next;
   wire [             ENTRIES-1:0] entry_srch_hit;
   wire [             ENTRIES-1:0] entry_link_hit;
-  wire [             ENTRIES-1:0] entry_write;
-  wire [             ENTRIES-1:0] entry_full;
   wire [     ENTRIES*ENTRY_W-1:0] entry_next;
   wire [     ENTRIES*ENTRY_W-1:0] entry_rnext;
   wire [      ENTRIES*BANK_W-1:0] entry_bank;
-  wire [    ENTRIES*SSADDR_W-1:0] entry_ssaddr;
   wire [      ENTRIES*PART_W-1:0] entry_part;
   wire [           ENTRIES*2-1:0] entry_port;
-  wire [       ENTRIES*TAG_W-1:0] entry_tag;
-  wire [      ENTRIES*BEAT_W-1:0] entry_first;
-  wire [      ENTRIES*BEAT_W-1:0] entry_last;
 
-  // Chain membership, states and held counts are read only by the bound checker
+  // Chain membership, states, sectors and held counts are read only by the
+  // bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [    ENTRIES*SECTOR_W-1:0] entry_sector;
   wire [             ENTRIES-1:0] entry_chained;
   wire [           ENTRIES*3-1:0] entry_state;
   wire [NUM_PART*(ENTRY_W+1)-1:0] held;
@@ -151,6 +163,16 @@ module gk_tracker #(
   wire [               BANKS-1:0] issue_load;
   wire [       BANKS*ENTRY_W-1:0] issue_entry;
   wire [      BANKS*SECTOR_W-1:0] dec_sector;
+  wire [               BANKS-1:0] wake_valid;
+  wire [       BANKS*ENTRY_W-1:0] wake_entry;
+  wire [               BANKS-1:0] rlink_valid;
+  wire [       BANKS*ENTRY_W-1:0] rlink_tail;
+  wire [               BANKS-1:0] stream_free;
+  wire [        BANKS*PART_W-1:0] stream_part;
+  wire [               BANKS-1:0] replay_push;
+  wire [        BANKS*NUM_SP-1:0] port_take;
+  wire [               BANKS-1:0] replay_pop;
+
   reg  [               BANKS-1:0] apply_valid_reg;
   reg  [       BANKS*ENTRY_W-1:0] apply_entry_reg;
   reg  [         BANKS*DEC_W-1:0] apply_kind_reg;
@@ -166,15 +188,6 @@ module gk_tracker #(
   wire [       BANKS*ENTRY_W-1:0] tail_next;
   wire [       BANKS*ENTRIES-1:0] leave_mask;
   wire [               BANKS-1:0] apply_holds;
-  wire [               BANKS-1:0] wake_valid;
-  wire [       BANKS*ENTRY_W-1:0] wake_entry;
-  wire [               BANKS-1:0] rlink_valid;
-  wire [       BANKS*ENTRY_W-1:0] rlink_tail;
-  wire [       BANKS*ENTRY_W-1:0] rlink_entry;
-  wire [               BANKS-1:0] stream_free;
-  wire [        BANKS*PART_W-1:0] stream_part;
-  wire [               BANKS-1:0] replay_push;
-  wire [        BANKS*NUM_SP-1:0] port_take;
 
   // ==========================================================================
   // Port requests
@@ -184,11 +197,13 @@ module gk_tracker #(
   wire [      NUM_SP*ENTRY_W-1:0] pick_entry;
   reg  [              NUM_SP-1:0] accepted;
   wire [       NUM_SP*BANK_W-1:0] port_bank;
+  wire [     NUM_SP*SECTOR_W-1:0] port_sector;
 
   genvar sp;
   generate
     for (sp = 0; sp < NUM_SP; sp = sp + 1) begin : g_port_bank
       assign port_bank[sp*BANK_W+:BANK_W] = sp_req_ssaddr[sp*SSADDR_W+SUB_W+:BANK_W];
+      assign port_sector[sp*SECTOR_W+:SECTOR_W] = sp_req_ssaddr[sp*SSADDR_W+SUB_W+:SECTOR_W];
     end
   endgenerate
 
@@ -203,6 +218,62 @@ module gk_tracker #(
   assign sp_req_ready = accepted;
 
   // ==========================================================================
+  // Entry selects
+  // ==========================================================================
+  // Every index bus is decoded once here, so an entry sees one bit per event
+  reg [ENTRIES*NUM_SP-1:0] alloc_sel;
+  reg [       ENTRIES-1:0] issue_sel;
+  reg [       ENTRIES-1:0] apply_sel;
+  reg [       ENTRIES-1:0] link_sel;
+  reg [       ENTRIES-1:0] wake_sel;
+  reg [       ENTRIES-1:0] rlink_sel;
+  reg [       ENTRIES-1:0] done_sel;
+  reg [       ENTRIES-1:0] port_onehot;
+
+  // Entry numbers from ENTRIES up belong to the maintenance engine, and
+  // their completions are ignored
+  localparam integer ENTRY_LIMIT_I = ENTRIES;
+  localparam [ENTRY_W:0] ENTRY_LIMIT = ENTRY_LIMIT_I[ENTRY_W:0];
+  wire done_tracked = done_valid && ({1'b0, done_entry} < ENTRY_LIMIT);
+
+  integer sel_bank;
+  integer sel_port;
+  integer sel_entry;
+  always @(*) begin
+    issue_sel = {ENTRIES{1'b0}};
+    apply_sel = {ENTRIES{1'b0}};
+    link_sel  = {ENTRIES{1'b0}};
+    wake_sel  = {ENTRIES{1'b0}};
+    rlink_sel = {ENTRIES{1'b0}};
+    done_sel  = done_tracked ? (ONE << done_entry) : {ENTRIES{1'b0}};
+    for (sel_bank = 0; sel_bank < BANKS; sel_bank = sel_bank + 1) begin
+      if (issue_load[sel_bank]) begin
+        issue_sel = issue_sel | (ONE << issue_entry[sel_bank*ENTRY_W+:ENTRY_W]);
+      end
+      if (apply_valid_reg[sel_bank]) begin
+        apply_sel = apply_sel | (ONE << apply_entry_reg[sel_bank*ENTRY_W+:ENTRY_W]);
+      end
+      if (link_valid[sel_bank]) begin
+        link_sel = link_sel | (ONE << apply_tail_reg[sel_bank*ENTRY_W+:ENTRY_W]);
+      end
+      if (wake_valid[sel_bank]) begin
+        wake_sel = wake_sel | (ONE << wake_entry[sel_bank*ENTRY_W+:ENTRY_W]);
+      end
+      if (rlink_valid[sel_bank]) begin
+        rlink_sel = rlink_sel | (ONE << rlink_tail[sel_bank*ENTRY_W+:ENTRY_W]);
+      end
+    end
+    alloc_sel = {(ENTRIES * NUM_SP) {1'b0}};
+    for (sel_port = 0; sel_port < NUM_SP; sel_port = sel_port + 1) begin
+      port_onehot = accepted[sel_port] ? (ONE << pick_entry[sel_port*ENTRY_W+:ENTRY_W]) :
+          {ENTRIES{1'b0}};
+      for (sel_entry = 0; sel_entry < ENTRIES; sel_entry = sel_entry + 1) begin
+        alloc_sel[sel_entry*NUM_SP+sel_port] = port_onehot[sel_entry];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Entries
   // ==========================================================================
   genvar entry;
@@ -210,67 +281,48 @@ module gk_tracker #(
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       gk_tracker_entry #(
-          .INDEX  (entry),
           .NUM_SP (NUM_SP),
           .ENTRY_W(ENTRY_W),
           .SET_W  (SET_W),
           .BANKS  (BANKS)
       ) u_entry (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .alloc_accept    (accepted),
-          .alloc_entry     (pick_entry),
-          .alloc_write     (sp_req_write),
-          .alloc_ssaddr    (sp_req_ssaddr),
-          .alloc_part      (sp_req_part),
-          .alloc_tag       (sp_req_tag),
-          .alloc_beat_first(sp_req_beat_first),
-          .alloc_beat_last (sp_req_beat_last),
-          .alloc_full      (sp_req_full),
-          .issue_load      (issue_load),
-          .issue_entry     (issue_entry),
-          .dec_chain       (dec_chain),
-          .dec_sector      (dec_sector),
-          .apply_valid     (apply_valid_reg),
-          .apply_entry     (apply_entry_reg),
-          .apply_kind      (apply_kind_reg),
-          .apply_reason    (apply_reason_reg),
-          .apply_found     (apply_found_reg),
-          .apply_recent    (apply_recent),
-          .link_valid      (link_valid),
-          .link_tail       (apply_tail_reg),
-          .wake_valid      (wake_valid),
-          .wake_entry      (wake_entry),
-          .rlink_valid     (rlink_valid),
-          .rlink_tail      (rlink_tail),
-          .rlink_entry     (rlink_entry),
-          .srch_valid      (srch_valid),
-          .srch_entry      (srch_entry),
-          .srch_sector     (srch_sector),
-          .done_valid      (done_valid),
-          .done_entry      (done_entry),
-          .rel_valid       (rel_valid),
-          .rel_set         (rel_set),
-          .state           (entry_state[entry*3+:3]),
-          .valid           (entry_valid[entry]),
-          .issue_wait      (entry_issue[entry]),
-          .replay_due      (entry_due[entry]),
-          .in_chain        (entry_chained[entry]),
-          .head            (entry_head[entry]),
-          .has_next        (entry_has_next[entry]),
-          .next            (entry_next[entry*ENTRY_W+:ENTRY_W]),
-          .rnext           (entry_rnext[entry*ENTRY_W+:ENTRY_W]),
-          .bank            (entry_bank[entry*BANK_W+:BANK_W]),
-          .srch_hit        (entry_srch_hit[entry]),
-          .link_hit        (entry_link_hit[entry]),
-          .write           (entry_write[entry]),
-          .ssaddr          (entry_ssaddr[entry*SSADDR_W+:SSADDR_W]),
-          .part            (entry_part[entry*PART_W+:PART_W]),
-          .port            (entry_port[entry*2+:2]),
-          .tag             (entry_tag[entry*TAG_W+:TAG_W]),
-          .beat_first      (entry_first[entry*BEAT_W+:BEAT_W]),
-          .beat_last       (entry_last[entry*BEAT_W+:BEAT_W]),
-          .full            (entry_full[entry])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .alloc_sel   (alloc_sel[entry*NUM_SP+:NUM_SP]),
+          .alloc_sector(port_sector),
+          .alloc_part  (sp_req_part),
+          .issue_sel   (issue_sel[entry]),
+          .apply_sel   (apply_sel[entry]),
+          .link_sel    (link_sel[entry]),
+          .wake_sel    (wake_sel[entry]),
+          .rlink_sel   (rlink_sel[entry]),
+          .done_sel    (done_sel[entry]),
+          .dec_chain   (dec_chain),
+          .dec_sector  (dec_sector),
+          .apply_entry (apply_entry_reg),
+          .apply_kind  (apply_kind_reg),
+          .apply_reason(apply_reason_reg),
+          .apply_found (apply_found_reg),
+          .apply_recent(apply_recent),
+          .srch_valid  (srch_valid),
+          .srch_sector (srch_sector),
+          .rel_valid   (rel_valid),
+          .rel_set     (rel_set),
+          .state       (entry_state[entry*3+:3]),
+          .valid       (entry_valid[entry]),
+          .issue_wait  (entry_issue[entry]),
+          .replay_due  (entry_due[entry]),
+          .in_chain    (entry_chained[entry]),
+          .head        (entry_head[entry]),
+          .has_next    (entry_has_next[entry]),
+          .next        (entry_next[entry*ENTRY_W+:ENTRY_W]),
+          .rnext       (entry_rnext[entry*ENTRY_W+:ENTRY_W]),
+          .bank        (entry_bank[entry*BANK_W+:BANK_W]),
+          .srch_hit    (entry_srch_hit[entry]),
+          .link_hit    (entry_link_hit[entry]),
+          .sector      (entry_sector[entry*SECTOR_W+:SECTOR_W]),
+          .part        (entry_part[entry*PART_W+:PART_W]),
+          .port        (entry_port[entry*2+:2])
       );
 
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_member
@@ -304,7 +356,6 @@ module gk_tracker #(
   // take the registered decision of their bank into account: a decision
   // that leaves the chain is masked out, and one that makes its entry the
   // sector's tail is matched directly.
-
   function automatic [ENTRY_W-1:0] encode;
     input [ENTRIES-1:0] onehot;
     integer index;
@@ -337,19 +388,17 @@ module gk_tracker #(
       // ----------------------------------------------------------------------
       // Effect of the registered decision on the chains
       // ----------------------------------------------------------------------
-      wire [ENTRIES-1:0] applied_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << entry_sel;
       wire leaves = applied && releases_owner;
       wire new_tail = applied && ((kind == `GK_DEC_CHAIN) ||
                                   ((kind == `GK_DEC_REPLAY) && !entry_has_next[entry_sel]));
 
-      assign leave_mask[bank*ENTRIES+:ENTRIES] = leaves ? applied_onehot : {ENTRIES{1'b0}};
+      assign leave_mask[bank*ENTRIES+:ENTRIES] = leaves ? (ONE << entry_sel) : {ENTRIES{1'b0}};
       assign apply_holds[bank] = applied && ((kind == `GK_DEC_CHAIN) || (kind == `GK_DEC_REPLAY));
 
       // ----------------------------------------------------------------------
       // Link search
       // ----------------------------------------------------------------------
-      wire [ENTRIES-1:0] dec_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << dec_sel;
-      wire [ENTRIES-1:0] tail_hits = entry_link_hit & member & ~dec_onehot &
+      wire [ENTRIES-1:0] tail_hits = entry_link_hit & member & ~(ONE << dec_sel) &
                                      ~leave_mask[bank*ENTRIES+:ENTRIES];
       wire tail_forward = new_tail && (applied_sector == sector);
 
@@ -373,7 +422,7 @@ module gk_tracker #(
         apply_kind_reg[bank*DEC_W+:DEC_W]         <= dec_type;
         apply_reason_reg[bank*RPL_W+:RPL_W]       <= dec_reason[bank*RPL_W+:RPL_W];
         apply_sector_reg[bank*SECTOR_W+:SECTOR_W] <= sector;
-        apply_part_reg[bank*PART_W+:PART_W]       <= entry_part[dec_sel*PART_W+:PART_W];
+        apply_part_reg[bank*PART_W+:PART_W]       <= dec_part[bank*PART_W+:PART_W];
         apply_tail_reg[bank*ENTRY_W+:ENTRY_W]     <= tail_next[bank*ENTRY_W+:ENTRY_W];
       end
 
@@ -416,7 +465,7 @@ module gk_tracker #(
       wire [ENTRY_W-1:0] srch_sel = srch_entry[bank*ENTRY_W+:ENTRY_W];
       wire [SECTOR_W-1:0] sector = srch_sector[bank*SECTOR_W+:SECTOR_W];
       wire [ENTRIES-1:0] hits = entry_srch_hit & bank_member[bank*ENTRIES+:ENTRIES] &
-                                ~leave_mask[bank*ENTRIES+:ENTRIES];
+                                ~(ONE << srch_sel) & ~leave_mask[bank*ENTRIES+:ENTRIES];
       wire forward = apply_holds[bank] &&
                      (apply_sector_reg[bank*SECTOR_W+:SECTOR_W] == sector) &&
                      (apply_entry_reg[bank*ENTRY_W+:ENTRY_W] != srch_sel);
@@ -432,6 +481,143 @@ module gk_tracker #(
   endgenerate
 
   assign srch_chain = srch_chain_reg;
+
+  // ==========================================================================
+  // Payload RAMs, one per slave port
+  // ==========================================================================
+  // Each port writes the payload of the entries it allocates into its own
+  // RAM, so no RAM takes more than one write per cycle. An entry's port
+  // number chooses the RAM that holds it.
+  wire                        read_valid;
+  wire [         ENTRY_W-1:0] read_entry;
+  wire [NUM_SP*PAYLOAD_W-1:0] read_word;
+  reg                         read_valid_reg;
+  reg  [         ENTRY_W-1:0] read_entry_reg;
+  reg  [          BANK_W-1:0] read_bank_reg;
+  reg  [                 1:0] read_port_reg;
+
+  generate
+    for (sp = 0; sp < NUM_SP; sp = sp + 1) begin : g_payload
+      wire [PAYLOAD_W-1:0] word;
+
+      assign word[P_SSADDR+:SSADDR_W] = sp_req_ssaddr[sp*SSADDR_W+:SSADDR_W];
+      assign word[P_PART+:PART_W]     = sp_req_part[sp*PART_W+:PART_W];
+      assign word[P_TAG+:TAG_W]       = sp_req_tag[sp*TAG_W+:TAG_W];
+      assign word[P_FIRST+:BEAT_W]    = sp_req_beat_first[sp*BEAT_W+:BEAT_W];
+      assign word[P_LAST+:BEAT_W]     = sp_req_beat_last[sp*BEAT_W+:BEAT_W];
+      assign word[P_FULL]             = sp_req_full[sp];
+      assign word[P_WRITE]            = sp_req_write[sp];
+
+      gk_ram_1r1w #(
+          .WIDTH (PAYLOAD_W),
+          .DEPTH (ENTRIES),
+          .ADDR_W(ENTRY_W)
+      ) u_ram (
+          .clk  (clk),
+          .re   (read_valid),
+          .raddr(read_entry),
+          .rdata(read_word[sp*PAYLOAD_W+:PAYLOAD_W]),
+          .we   (accepted[sp]),
+          .waddr(pick_entry[sp*ENTRY_W+:ENTRY_W]),
+          .wdata(word)
+      );
+    end
+  endgenerate
+
+  wire [PAYLOAD_W-1:0] read_payload = read_word[read_port_reg[SP_IDX_W-1:0]*PAYLOAD_W+:PAYLOAD_W];
+
+  // ==========================================================================
+  // Internal issue: one payload read per cycle
+  // ==========================================================================
+  // Woken heads and due replays are picked here and their payload is read a
+  // cycle ahead of the lookup register. A bank holds at most one picked
+  // entry, in flight from the RAM or held in its stage register, and takes
+  // a new pick only while it holds none.
+  wire [BANKS-1:0] cand_valid;
+  wire [BANKS*ENTRY_W-1:0] cand_entry;
+  wire [BANKS*PAYLOAD_W-1:0] cand_payload;
+  wire [BANKS*2-1:0] cand_port;
+  wire [BANKS-1:0] cand_take;
+  wire [BANKS-1:0] head_due;
+  wire [BANKS*ENTRY_W-1:0] list_head;
+  reg [ENTRIES-1:0] cand_mask;
+  reg [ENTRIES-1:0] open_mask;
+
+  integer mask_bank;
+  always @(*) begin
+    cand_mask = {ENTRIES{1'b0}};
+    open_mask = {ENTRIES{1'b0}};
+    for (mask_bank = 0; mask_bank < BANKS; mask_bank = mask_bank + 1) begin
+      if (cand_valid[mask_bank]) begin
+        cand_mask = cand_mask | (ONE << cand_entry[mask_bank*ENTRY_W+:ENTRY_W]);
+      end else begin
+        open_mask = open_mask | bank_member[mask_bank*ENTRIES+:ENTRIES];
+      end
+    end
+  end
+
+  wire [   ENTRIES-1:0] issue_req = entry_issue & ~cand_mask & open_mask;
+  wire [     KINDS-1:0] kind_req = {head_due & ~cand_valid, |issue_req};
+  wire [     KINDS-1:0] kind_grant;
+  wire [   ENTRY_W-1:0] issue_idx;
+  // The kind grant is used one-hot and the entry grant by index
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KIND_IDX_W-1:0] kind_idx;
+  wire [   ENTRIES-1:0] issue_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gk_rr_arb #(
+      .N    (KINDS),
+      .IDX_W(KIND_IDX_W)
+  ) u_kind_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (kind_req),
+      .advance  (read_valid),
+      .grant    (kind_grant),
+      .grant_idx(kind_idx)
+  );
+
+  gk_rr_arb #(
+      .N    (ENTRIES),
+      .IDX_W(ENTRY_W)
+  ) u_issue_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (issue_req),
+      .advance  (kind_grant[KIND_ISSUE]),
+      .grant    (issue_grant),
+      .grant_idx(issue_idx)
+  );
+
+  reg     [ENTRY_W-1:0] pick_idx;
+  reg     [ BANK_W-1:0] pick_bank;
+  integer               pick_list;
+  always @(*) begin
+    pick_idx  = issue_idx;
+    pick_bank = entry_bank[issue_idx*BANK_W+:BANK_W];
+    for (pick_list = 0; pick_list < BANKS; pick_list = pick_list + 1) begin
+      if (kind_grant[pick_list+1]) begin
+        pick_idx  = list_head[pick_list*ENTRY_W+:ENTRY_W];
+        pick_bank = pick_list[BANK_W-1:0];
+      end
+    end
+  end
+
+  assign read_valid = |kind_req;
+  assign read_entry = pick_idx;
+  assign replay_pop = kind_grant[KINDS-1:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= read_valid;
+    end
+    read_entry_reg <= pick_idx;
+    read_bank_reg  <= pick_bank;
+    read_port_reg  <= entry_port[pick_idx*2+:2];
+  end
 
   // ==========================================================================
   // Bank arbitration, replay lists and lookup registers
@@ -459,16 +645,16 @@ module gk_tracker #(
       reg [ENTRY_W-1:0] list_head_reg;
       reg [ENTRY_W-1:0] list_tail_reg;
 
-      wire head_due = list_busy_reg && entry_due[list_head_reg] && member[list_head_reg];
       wire [ENTRY_W-1:0] push_entry = apply_entry_reg[bank*ENTRY_W+:ENTRY_W];
       wire push = replay_push[bank];
-      wire pop;
+      wire pop = replay_pop[bank];
       wire pop_last = pop && (list_head_reg == list_tail_reg);
       wire [ENTRY_W-1:0] head_after = entry_rnext[list_head_reg*ENTRY_W+:ENTRY_W];
 
-      assign rlink_valid[bank]                  = push && list_busy_reg && !pop_last;
-      assign rlink_tail[bank*ENTRY_W+:ENTRY_W]  = list_tail_reg;
-      assign rlink_entry[bank*ENTRY_W+:ENTRY_W] = push_entry;
+      assign head_due[bank] = list_busy_reg && entry_due[list_head_reg] && member[list_head_reg];
+      assign list_head[bank*ENTRY_W+:ENTRY_W] = list_head_reg;
+      assign rlink_valid[bank] = push && list_busy_reg && !pop_last;
+      assign rlink_tail[bank*ENTRY_W+:ENTRY_W] = list_tail_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -493,9 +679,39 @@ module gk_tracker #(
       end
 
       // ----------------------------------------------------------------------
+      // Picked entry, from the RAM or from the stage register
+      // ----------------------------------------------------------------------
+      reg                  stage_valid_reg;
+      reg  [  ENTRY_W-1:0] stage_entry_reg;
+      reg  [          1:0] stage_port_reg;
+      reg  [PAYLOAD_W-1:0] stage_payload_reg;
+
+      wire                 arrive = read_valid_reg && (read_bank_reg == bank);
+
+      assign cand_valid[bank] = stage_valid_reg || arrive;
+      assign cand_entry[bank*ENTRY_W+:ENTRY_W] = stage_valid_reg ? stage_entry_reg : read_entry_reg;
+      assign cand_port[bank*2+:2] = stage_valid_reg ? stage_port_reg : read_port_reg;
+      assign cand_payload[bank*PAYLOAD_W+:PAYLOAD_W] = stage_valid_reg ? stage_payload_reg :
+          read_payload;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stage_valid_reg <= 1'b0;
+        end else if (arrive && !cand_take[bank]) begin
+          stage_valid_reg <= 1'b1;
+        end else if (cand_take[bank]) begin
+          stage_valid_reg <= 1'b0;
+        end
+        if (arrive) begin
+          stage_entry_reg   <= read_entry_reg;
+          stage_port_reg    <= read_port_reg;
+          stage_payload_reg <= read_payload;
+        end
+      end
+
+      // ----------------------------------------------------------------------
       // Requesters
       // ----------------------------------------------------------------------
-      wire [ENTRIES-1:0] issue_req = entry_issue & member;
       reg [NUM_SP-1:0] port_req;
 
       integer req_port;
@@ -508,22 +724,19 @@ module gk_tracker #(
       wire                slot_free = !lk_valid_reg[bank] || lk_ready[bank];
       wire [ CLASSES-1:0] class_req;
       wire [ CLASSES-1:0] class_grant;
-      wire [ ENTRY_W-1:0] issue_idx;
-      // The class grant is used one-hot and the entry grant by index
+      // The class grant is used one-hot
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [         1:0] class_idx;
-      wire [ ENTRIES-1:0] issue_grant;
+      wire                class_idx;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [  NUM_SP-1:0] port_grant;
       wire [SP_IDX_W-1:0] port_idx;
 
-      assign class_req[CLASS_ISSUE]  = |issue_req;
-      assign class_req[CLASS_REPLAY] = head_due;
-      assign class_req[CLASS_PORT]   = |port_req;
+      assign class_req[CLASS_INTERNAL] = cand_valid[bank];
+      assign class_req[CLASS_PORT]     = |port_req;
 
       gk_rr_arb #(
           .N    (CLASSES),
-          .IDX_W(2)
+          .IDX_W(1)
       ) u_class_arb (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -531,18 +744,6 @@ module gk_tracker #(
           .advance  (slot_free),
           .grant    (class_grant),
           .grant_idx(class_idx)
-      );
-
-      gk_rr_arb #(
-          .N    (ENTRIES),
-          .IDX_W(ENTRY_W)
-      ) u_issue_arb (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .req      (issue_req),
-          .advance  (slot_free && class_grant[CLASS_ISSUE]),
-          .grant    (issue_grant),
-          .grant_idx(issue_idx)
       );
 
       gk_rr_arb #(
@@ -557,19 +758,19 @@ module gk_tracker #(
           .grant_idx(port_idx)
       );
 
-      wire               take_issue = slot_free && class_grant[CLASS_ISSUE];
-      wire               take_replay = slot_free && class_grant[CLASS_REPLAY];
-      wire               take_port = slot_free && class_grant[CLASS_PORT];
-      wire [ENTRY_W-1:0] internal_idx = take_issue ? issue_idx : list_head_reg;
+      wire take_internal = slot_free && class_grant[CLASS_INTERNAL];
+      wire take_port = slot_free && class_grant[CLASS_PORT];
+      wire [PAYLOAD_W-1:0] payload = cand_payload[bank*PAYLOAD_W+:PAYLOAD_W];
 
-      assign pop                                = take_replay;
-      assign issue_load[bank]                   = take_issue || take_replay;
-      assign issue_entry[bank*ENTRY_W+:ENTRY_W] = internal_idx;
+      assign cand_take[bank]                    = take_internal;
+      assign issue_load[bank]                   = take_internal;
+      assign issue_entry[bank*ENTRY_W+:ENTRY_W] = cand_entry[bank*ENTRY_W+:ENTRY_W];
       assign port_take[bank*NUM_SP+:NUM_SP]     = take_port ? port_grant : {NUM_SP{1'b0}};
 
       // ----------------------------------------------------------------------
       // Lookup register
       // ----------------------------------------------------------------------
+      wire [ENTRY_W-1:0] internal_idx = cand_entry[bank*ENTRY_W+:ENTRY_W];
       wire [1:0] port_number = {{(2 - SP_IDX_W) {1'b0}}, port_idx};
 
       always @(posedge clk) begin
@@ -597,18 +798,18 @@ module gk_tracker #(
           lk_first_reg[bank*BEAT_W+:BEAT_W] <= sp_req_beat_first[port_idx*BEAT_W+:BEAT_W];
           lk_last_reg[bank*BEAT_W+:BEAT_W] <= sp_req_beat_last[port_idx*BEAT_W+:BEAT_W];
           lk_full_reg[bank] <= sp_req_full[port_idx];
-        end else if (issue_load[bank]) begin
+        end else if (take_internal) begin
           lk_valid_reg[bank] <= 1'b1;
           lk_entry_reg[bank*ENTRY_W+:ENTRY_W] <= internal_idx;
-          lk_op_reg[bank*OP_W+:OP_W] <= entry_write[internal_idx] ? `GK_OP_WRITE : `GK_OP_READ;
+          lk_op_reg[bank*OP_W+:OP_W] <= payload[P_WRITE] ? `GK_OP_WRITE : `GK_OP_READ;
           lk_head_reg[bank] <= entry_head[internal_idx];
-          lk_ssaddr_reg[bank*SSADDR_W+:SSADDR_W] <= entry_ssaddr[internal_idx*SSADDR_W+:SSADDR_W];
-          lk_part_reg[bank*PART_W+:PART_W] <= entry_part[internal_idx*PART_W+:PART_W];
-          lk_port_reg[bank*2+:2] <= entry_port[internal_idx*2+:2];
-          lk_tag_reg[bank*TAG_W+:TAG_W] <= entry_tag[internal_idx*TAG_W+:TAG_W];
-          lk_first_reg[bank*BEAT_W+:BEAT_W] <= entry_first[internal_idx*BEAT_W+:BEAT_W];
-          lk_last_reg[bank*BEAT_W+:BEAT_W] <= entry_last[internal_idx*BEAT_W+:BEAT_W];
-          lk_full_reg[bank] <= entry_full[internal_idx];
+          lk_ssaddr_reg[bank*SSADDR_W+:SSADDR_W] <= payload[P_SSADDR+:SSADDR_W];
+          lk_part_reg[bank*PART_W+:PART_W] <= payload[P_PART+:PART_W];
+          lk_port_reg[bank*2+:2] <= cand_port[bank*2+:2];
+          lk_tag_reg[bank*TAG_W+:TAG_W] <= payload[P_TAG+:TAG_W];
+          lk_first_reg[bank*BEAT_W+:BEAT_W] <= payload[P_FIRST+:BEAT_W];
+          lk_last_reg[bank*BEAT_W+:BEAT_W] <= payload[P_LAST+:BEAT_W];
+          lk_full_reg[bank] <= payload[P_FULL];
         end else if (lk_ready[bank]) begin
           lk_valid_reg[bank] <= 1'b0;
         end
@@ -631,29 +832,22 @@ module gk_tracker #(
   // ==========================================================================
   // Reserve and shared pool
   // ==========================================================================
-  // Entry numbers from ENTRIES up belong to the maintenance engine, and
-  // their completions are ignored
-  localparam integer ENTRY_LIMIT_I = ENTRIES;
-  localparam [ENTRY_W:0] ENTRY_LIMIT = ENTRY_LIMIT_I[ENTRY_W:0];
-  wire                   done_tracked = done_valid && ({1'b0, done_entry} < ENTRY_LIMIT);
-  wire                   done_release = done_tracked && entry_valid[done_entry];
-  wire    [RELEASES-1:0] release_valid = {done_release, stream_free};
-  reg     [ ENTRIES-1:0] entry_freed;
-
-  integer                free_bank;
-  integer                free_entry;
+  reg     [ENTRIES-1:0] stream_sel;
+  integer               stream_bank;
   always @(*) begin
-    for (free_entry = 0; free_entry < ENTRIES; free_entry = free_entry + 1) begin
-      entry_freed[free_entry] = done_release && (done_entry == free_entry[ENTRY_W-1:0]);
-      for (free_bank = 0; free_bank < BANKS; free_bank = free_bank + 1) begin
-        if (stream_free[free_bank] &&
-            (apply_entry_reg[free_bank*ENTRY_W+:ENTRY_W] == free_entry[ENTRY_W-1:0])) begin
-          entry_freed[free_entry] = 1'b1;
-        end
+    stream_sel = {ENTRIES{1'b0}};
+    for (stream_bank = 0; stream_bank < BANKS; stream_bank = stream_bank + 1) begin
+      if (stream_free[stream_bank]) begin
+        stream_sel = stream_sel | (ONE << apply_entry_reg[stream_bank*ENTRY_W+:ENTRY_W]);
       end
     end
   end
+
+  wire done_release = done_tracked && entry_valid[done_entry];
+  wire [RELEASES-1:0] release_valid = {done_release, stream_free};
   wire [RELEASES*PART_W-1:0] release_part = {entry_part[done_entry*PART_W+:PART_W], stream_part};
+  wire [        ENTRIES-1:0] entry_freed = (done_release ? (ONE << done_entry) : {ENTRIES{1'b0}}) |
+                                           stream_sel;
 
   gk_tracker_pool #(
       .NUM_SP  (NUM_SP),

@@ -14,6 +14,7 @@ command -v verilator >/dev/null || { echo "verilator not found" >&2; exit 1; }
 SOURCES=(
     rtl/lib/gk_prio_enc.v
     rtl/lib/gk_rr_arb.v
+    rtl/lib/gk_ram_1r1w.v
     rtl/tracker/gk_tracker_entry.v
     rtl/tracker/gk_tracker_pool.v
     rtl/tracker/gk_tracker.v

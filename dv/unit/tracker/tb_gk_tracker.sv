@@ -75,6 +75,7 @@ module tb_gk_tracker;
   logic [    BANKS*DEC_W-1:0] dec_kind = '0;
   logic [    BANKS*RPL_W-1:0] dec_reason = '0;
   logic [ BANKS*SSADDR_W-1:0] dec_ssaddr = '0;
+  logic [   BANKS*PART_W-1:0] dec_part = '0;
 
   logic                       done_valid = 1'b0;
   logic [        ENTRY_W-1:0] done_entry = '0;
@@ -128,6 +129,7 @@ module tb_gk_tracker;
       .dec_kind         (dec_kind),
       .dec_reason       (dec_reason),
       .dec_ssaddr       (dec_ssaddr),
+      .dec_part         (dec_part),
       .done_valid       (done_valid),
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),
@@ -513,6 +515,7 @@ module tb_gk_tracker;
     logic [   BANKS*DEC_W-1:0] dec_kind_v = '0;
     logic [   BANKS*RPL_W-1:0] dec_reason_v = '0;
     logic [BANKS*SSADDR_W-1:0] dec_ssaddr_v = '0;
+    logic [  BANKS*PART_W-1:0] dec_part_v = '0;
     logic [         BANKS-1:0] ready_v = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       advance_bank(bank);
@@ -527,6 +530,7 @@ module tb_gk_tracker;
         dec_kind_v[bank*DEC_W+:DEC_W]         = DEC_W'(pipe[bank][6].kind);
         dec_reason_v[bank*RPL_W+:RPL_W]       = RPL_W'(pipe[bank][6].reason);
         dec_ssaddr_v[bank*SSADDR_W+:SSADDR_W] = pipe[bank][6].ssaddr;
+        dec_part_v[bank*PART_W+:PART_W]       = PART_W'(req[pipe[bank][6].id].part);
       end
       ready_v[bank] = !init_busy && chance(lk_ready_pct);
     end
@@ -538,6 +542,7 @@ module tb_gk_tracker;
     dec_kind    <= dec_kind_v;
     dec_reason  <= dec_reason_v;
     dec_ssaddr  <= dec_ssaddr_v;
+    dec_part    <= dec_part_v;
     lk_ready    <= ready_v;
   endtask
 

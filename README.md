@@ -104,7 +104,11 @@ The features below are built and run at the top level in `make test`.
   piece is never refused.
 - A request tracker with sector chains, replay that keeps a refused
   lookup's place, reserved and shared entries per partition, and two
-  entries reserved for maintenance. After a commit that raises reserves
+  entries reserved for maintenance. Entries keep their state, links,
+  sector and partition in flops and the rest of the piece in one payload
+  RAM per slave port, read a cycle ahead for woken heads and replays, and
+  each bank's decision is registered with its link search before it is
+  applied. After a commit that raises reserves
   beyond the free entries, the pool gives no shared token until the free
   entries cover every partition's unmet reserve, so the reserved-tracker
   bound holds counted from the commit (the specification's Reserve changes
@@ -244,7 +248,7 @@ the large build.
 | `gk_nt_buffer` | 82,475 | 16 | -157.1 ps (a bank's visit slot through the grant into the replacement candidate) | +473.1 ps | 60,000 | this version |
 | `gk_near_sched` | 79,125 | 4 | +337.4 ps | +826.1 ps | 50,000 | this version |
 | `gk_capacity` | 17,650 | 0 | +445.9 ps | +1,810.6 ps | 20,000 with `gk_maint` (4,645) and four `gk_rsp_mux` (1,765 each), 29,355 together | this version |
-| `gk_tracker`, small build | 74,120 | 0 | +244.2 ps | +1,282.7 ps | 40,000 | this version |
+| `gk_tracker`, small build | 59,614 | 0 | +613.0 ps (`sp_req_part` through the pool's pick into `sp_req_ready`) | +1,455.2 ps | 40,000 | this version |
 | `gk_tracker` | 392,445 | 0 | -2,463.4 ps | -825.3 ps | 120,000 | earlier version |
 | `gk_tag_bank` | 75,813 | 68 | -70.7 ps | +532.7 ps | 60,000 | earlier version |
 | `gk_far_sched` | 27,482 | 0 | +445.1 ps | +1,769.1 ps | 30,000 | this version (RTL unchanged) |
@@ -312,20 +316,20 @@ failing it.
   arbiter (-307.5 ps input to output), the NT buffer by 157.1 ps on the
   flush path from one bank's visit through the grant into the next
   replacement candidate (-28.1 ps from the probe address to the probe
-  slot), and the tracker's decision path (sector compare, the OR over 128
-  entries and the wake-up) has not been registered or resynthesized in
-  the large build. The tag bank's new busy-victim select at T4 has not
+  slot), and the tracker, whose decision path now ends at a register,
+  has not been resynthesized in the large build. The tag bank's new busy-victim select at T4 has not
   been timed. The fill engine, registers and maintenance engine have not
   been synthesized alone.
 - Area is over the architecture's budgets: slave port 123,837 cells
   against 60,000 (its piece and burst payloads are still in flops, and
   the write side still has 16 x 16 dependency matrices), NT buffer 82,475
-  against 60,000, near scheduler 79,125 against 50,000, tracker 74,120
+  against 60,000, near scheduler 79,125 against 50,000, tracker 59,614
   against 40,000 in the small build and 392,445 against 120,000 in the
   large build (earlier version), tag bank 75,813 against 60,000 (earlier
   version), and capacity, maintenance and response mux 29,355 together
-  against 20,000. The tracker's payload has not moved to a RAM, and a
-  single payload RAM would take four writes per cycle (design review D1).
+  against 20,000. In the small build the tracker's two payload RAMs are
+  flops (10,454 cells each for 32 words of 57 bits), because they are
+  below the size at which the wrapper uses a macro.
 - Capacity approval counts a bank's occupancy drop (a maintenance
   invalidation or an uncorrectable identity word) only in the cycle after
   it lands, so a fill approved in that cycle can take a sector of a
