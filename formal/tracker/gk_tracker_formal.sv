@@ -37,6 +37,7 @@ module gk_tracker_props #(
     input logic [         BANKS*ENTRY_W-1:0] dec_entry,
     input logic [       BANKS*`GK_DEC_W-1:0] dec_kind,
     input logic [    BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
+    input logic [      BANKS*`GK_PART_W-1:0] dec_part,
     input logic                              done_valid,
     input logic [               ENTRY_W-1:0] done_entry,
     input logic [               ENTRIES-1:0] entry_valid,
@@ -45,9 +46,19 @@ module gk_tracker_props #(
     input logic [               ENTRIES-1:0] entry_has_next,
     input logic [       ENTRIES*ENTRY_W-1:0] entry_next,
     input logic [             ENTRIES*3-1:0] entry_state,
-    input logic [  ENTRIES*`GK_SSADDR_W-1:0] entry_ssaddr,
+    input logic [  ENTRIES*`GK_SECTOR_W-1:0] entry_sector,
     input logic [    ENTRIES*`GK_PART_W-1:0] entry_part,
-    input logic [  NUM_PART*(ENTRY_W+1)-1:0] held
+    input logic [  NUM_PART*(ENTRY_W+1)-1:0] held,
+    input logic [                 BANKS-1:0] apply_valid,
+    input logic [         BANKS*ENTRY_W-1:0] apply_entry,
+    input logic [       BANKS*`GK_DEC_W-1:0] apply_kind,
+    input logic [                 BANKS-1:0] apply_found,
+    input logic [         BANKS*ENTRY_W-1:0] apply_tail,
+    input logic [      BANKS*`GK_SECTOR_W-1:0] apply_sector,
+    input logic [        BANKS*`GK_PART_W-1:0] apply_part,
+    input logic [                 BANKS-1:0] cand_valid,
+    input logic [         BANKS*ENTRY_W-1:0] cand_entry,
+    input logic [               ENTRIES-1:0] entry_due
 );
 
   localparam SSADDR_W = `GK_SSADDR_W;
@@ -122,14 +133,32 @@ module gk_tracker_props #(
   end
 
   function automatic logic [SECTOR_W-1:0] sector_of(input integer index);
-    sector_of = entry_ssaddr[index*SSADDR_W+SUB_W+:SECTOR_W];
+    sector_of = entry_sector[index*SECTOR_W+:SECTOR_W];
+  endfunction
+
+  // An entry is in a chain once the registered decision of its bank is
+  // applied: a release takes it out and a chain or replay puts it in
+  function automatic logic applied_to(input integer index, input integer bank);
+    applied_to = apply_valid[bank] && apply_entry[bank*ENTRY_W+:ENTRY_W] == index;
+  endfunction
+
+  function automatic logic chained_after(input integer index);
+    integer bank;
+    logic [DEC_W-1:0] applied_kind;
+    chained_after = entry_chained[index];
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      applied_kind = apply_kind[bank*DEC_W+:DEC_W];
+      if (applied_to(index, bank)) begin
+        chained_after = (applied_kind == `GK_DEC_CHAIN) || (applied_kind == `GK_DEC_REPLAY);
+      end
+    end
   endfunction
 
   function automatic logic chain_other(input integer index);
     integer other;
     chain_other = 1'b0;
     for (other = 0; other < ENTRIES; other = other + 1) begin
-      if (other != index && entry_chained[other] && sector_of(other) == sector_of(index)) begin
+      if (other != index && chained_after(other) && sector_of(other) == sector_of(index)) begin
         chain_other = 1'b1;
       end
     end
@@ -145,6 +174,7 @@ module gk_tracker_props #(
       if (dec_valid[dec_bank]) begin
         assume (in_lookup[decided] && lookup_bank[decided*2+:2] == dec_bank[1:0]);
         assume (dec_ssaddr[dec_bank*SSADDR_W+SUB_W+:SECTOR_W] == sector_of(decided));
+        assume (dec_part[dec_bank*PART_W+:PART_W] == entry_part[decided*PART_W+:PART_W]);
         if (kind == `GK_DEC_CHAIN)
           assume (!issued_head[decided]);
           else if (!issued_head[decided]) assume (!chain_other(decided));
@@ -269,15 +299,79 @@ module gk_tracker_props #(
           if (lk_valid[slot] && lk_entry[slot*ENTRY_W+:ENTRY_W] == member) begin
             slots = slots + 1'b1;
             assert (lk_head[slot] == entry_head[member]);
-            assert (entry_ssaddr[member*SSADDR_W+SUB_W+:2] == slot[1:0]);
+            assert (entry_sector[member*SECTOR_W+:2] == slot[1:0]);
           end
+        end
+        for (slot = 0; slot < BANKS; slot = slot + 1) begin
+          if (applied_to(member, slot)) slots = slots + 1'b1;
         end
         assert (slots + in_lookup[member] == ((entry_valid[member] && state_of(
             member
         ) == ST_LOOKUP) ? 1 : 0));
         if (in_lookup[member]) begin
           assert (issued_head[member] == entry_head[member]);
-          assert (lookup_bank[member*2+:2] == entry_ssaddr[member*SSADDR_W+SUB_W+:2]);
+          assert (lookup_bank[member*2+:2] == entry_sector[member*SECTOR_W+:2]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registered decisions match their lookups
+  // ==========================================================================
+  // A registered decision belongs to a valid entry of its bank in lookup,
+  // carries its sector and partition, and a found tail is the one chained
+  // entry of the sector without a successor.
+  integer             stage;
+  integer             tail_other;
+  reg     [ENTRY_W-1:0] staged;
+  reg     [ENTRY_W-1:0] staged_tail;
+  reg     [  DEC_W-1:0] staged_kind;
+  always @(*) begin
+    if (!first) begin
+      for (stage = 0; stage < BANKS; stage = stage + 1) begin
+        staged      = apply_entry[stage*ENTRY_W+:ENTRY_W];
+        staged_tail = apply_tail[stage*ENTRY_W+:ENTRY_W];
+        staged_kind = apply_kind[stage*DEC_W+:DEC_W];
+        if (apply_valid[stage]) begin
+          assert (entry_valid[staged] && state_of(staged) == ST_LOOKUP);
+          assert (entry_sector[staged*SECTOR_W+:2] == stage[1:0]);
+          assert (apply_sector[stage*SECTOR_W+:SECTOR_W] == sector_of(staged));
+          assert (apply_part[stage*PART_W+:PART_W] == entry_part[staged*PART_W+:PART_W]);
+`ifdef GK_PROVE_EXCLUSIVE
+          if (staged_kind == `GK_DEC_CHAIN) assert (!entry_head[staged]);
+          if (apply_found[stage]) begin
+            assert (staged_kind == `GK_DEC_CHAIN);
+            assert (staged_tail != staged);
+            assert (entry_valid[staged_tail] && entry_chained[staged_tail]);
+            assert (!entry_has_next[staged_tail]);
+            assert (sector_of(staged_tail) == sector_of(staged));
+          end else if (staged_kind == `GK_DEC_CHAIN || !entry_head[staged]) begin
+            for (tail_other = 0; tail_other < ENTRIES; tail_other = tail_other + 1) begin
+              if (tail_other != staged && sector_of(tail_other) == sector_of(staged)) begin
+                assert (!entry_chained[tail_other]);
+              end
+            end
+          end
+`endif
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Picked entries wait to be issued
+  // ==========================================================================
+  integer             pick_bank;
+  reg     [ENTRY_W-1:0] picked;
+  always @(*) begin
+    if (!first) begin
+      for (pick_bank = 0; pick_bank < BANKS; pick_bank = pick_bank + 1) begin
+        picked = cand_entry[pick_bank*ENTRY_W+:ENTRY_W];
+        if (cand_valid[pick_bank]) begin
+          assert (entry_valid[picked] && entry_sector[picked*SECTOR_W+:2] == pick_bank[1:0]);
+          assert (state_of(picked) == ST_ISSUE ||
+                  (state_of(picked) == ST_REPLAY && entry_due[picked]));
         end
       end
     end
@@ -353,6 +447,7 @@ bind gk_tracker gk_tracker_props #(
     .dec_entry     (dec_entry),
     .dec_kind      (dec_kind),
     .dec_ssaddr    (dec_ssaddr),
+    .dec_part      (dec_part),
     .done_valid    (done_valid),
     .done_entry    (done_entry),
     .entry_valid   (entry_valid),
@@ -361,9 +456,19 @@ bind gk_tracker gk_tracker_props #(
     .entry_has_next(entry_has_next),
     .entry_next    (entry_next),
     .entry_state   (entry_state),
-    .entry_ssaddr  (entry_ssaddr),
+    .entry_sector  (entry_sector),
     .entry_part    (entry_part),
-    .held          (held)
+    .held          (held),
+    .apply_valid   (apply_valid_reg),
+    .apply_entry   (apply_entry_reg),
+    .apply_kind    (apply_kind_reg),
+    .apply_found   (apply_found_reg),
+    .apply_tail    (apply_tail_reg),
+    .apply_sector  (apply_sector_reg),
+    .apply_part    (apply_part_reg),
+    .cand_valid    (cand_valid),
+    .cand_entry    (cand_entry),
+    .entry_due     (entry_due)
 );
 
 // ============================================================================
@@ -572,6 +677,7 @@ module gk_tracker_formal (
     input logic [ 7:0] dec_kind,
     input logic [ 7:0] dec_reason,
     input logic [4*`GK_SSADDR_W-1:0] dec_ssaddr,
+    input logic [4*`GK_PART_W-1:0] dec_part,
     input logic        done_valid,
     input logic [ 1:0] done_entry,
     input logic        rel_valid,
@@ -686,6 +792,7 @@ module gk_tracker_formal (
       .dec_kind         (dec_kind),
       .dec_reason       (dec_reason),
       .dec_ssaddr       (dec_ssaddr),
+      .dec_part         (dec_part),
       .done_valid       (done_valid),
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),

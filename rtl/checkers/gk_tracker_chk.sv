@@ -41,6 +41,7 @@ module gk_tracker_chk #(
     input logic [     BANKS*ENTRY_W-1:0] dec_entry,
     input logic [   BANKS*`GK_DEC_W-1:0] dec_kind,
     input logic [BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
+    input logic [  BANKS*`GK_PART_W-1:0] dec_part,
     input logic                          done_valid,
     input logic [           ENTRY_W-1:0] done_entry,
 
@@ -50,7 +51,7 @@ module gk_tracker_chk #(
     input logic [             ENTRIES-1:0] entry_has_next,
     input logic [     ENTRIES*ENTRY_W-1:0] entry_next,
     input logic [           ENTRIES*3-1:0] entry_state,
-    input logic [ENTRIES*`GK_SSADDR_W-1:0] entry_ssaddr,
+    input logic [ENTRIES*`GK_SECTOR_W-1:0] entry_sector,
     input logic [  ENTRIES*`GK_PART_W-1:0] entry_part,
     input logic [NUM_PART*(ENTRY_W+1)-1:0] held,
     input logic                            idle,
@@ -76,7 +77,7 @@ module gk_tracker_chk #(
   localparam logic [2:0] ST_BUSY = 3'd5;
 
   function automatic logic [SSADDR_W-SUB_W-1:0] sector_of(input int entry);
-    return entry_ssaddr[entry*SSADDR_W+SUB_W+:SSADDR_W-SUB_W];
+    return entry_sector[entry*(SSADDR_W-SUB_W)+:SSADDR_W-SUB_W];
   endfunction
 
   function automatic logic [2:0] state_of(input int entry);
@@ -90,13 +91,23 @@ module gk_tracker_chk #(
   // ==========================================================================
   // Independent occupancy model
   // ==========================================================================
-  logic [ENTRIES-1:0] allocated;
-  logic [ENTRIES-1:0] in_lookup;
-  logic [ENTRIES-1:0] allocated_next;
-  logic [ENTRIES-1:0] in_lookup_next;
-  logic [  BANKS-1:0] lk_new;
-  logic               alloc_twice;
-  logic               free_twice;
+  logic [        ENTRIES-1:0] allocated;
+  logic [        ENTRIES-1:0] in_lookup;
+  logic [        ENTRIES-1:0] allocated_next;
+  logic [        ENTRIES-1:0] in_lookup_next;
+  logic [          BANKS-1:0] lk_new;
+  logic                       alloc_twice;
+  logic                       free_twice;
+  logic [          BANKS-1:0] dec_valid_prev;
+  logic [  BANKS*ENTRY_W-1:0] dec_entry_prev;
+  logic [BANKS*`GK_DEC_W-1:0] dec_kind_prev;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dec_valid_prev <= '0;
+    else dec_valid_prev <= dec_valid;
+    dec_entry_prev <= dec_entry;
+    dec_kind_prev  <= dec_kind;
+  end
 
   always_comb begin
     allocated_next = allocated;
@@ -118,11 +129,14 @@ module gk_tracker_chk #(
       end
     end
 
+    // A decision takes effect on the entries one cycle after it is presented
     for (int bank = 0; bank < BANKS; bank++) begin
       if (dec_valid[bank]) begin
-        automatic int entry = int'(dec_entry[bank*ENTRY_W+:ENTRY_W]);
-        in_lookup_next[entry] = 1'b0;
-        if (dec_kind[bank*`GK_DEC_W+:`GK_DEC_W] == `GK_DEC_STREAM) begin
+        in_lookup_next[dec_entry[bank*ENTRY_W+:ENTRY_W]] = 1'b0;
+      end
+      if (dec_valid_prev[bank]) begin
+        automatic int entry = int'(dec_entry_prev[bank*ENTRY_W+:ENTRY_W]);
+        if (dec_kind_prev[bank*`GK_DEC_W+:`GK_DEC_W] == `GK_DEC_STREAM) begin
           if (!allocated[entry]) free_twice = 1'b1;
           allocated_next[entry] = 1'b0;
         end
@@ -235,6 +249,10 @@ module gk_tracker_chk #(
         dec_valid[bank] |-> dec_ssaddr[bank*SSADDR_W+SUB_W+:SSADDR_W-SUB_W] == sector_of(
         int'(dec)
     ));
+
+    a_dec_part :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[bank] |-> dec_part[bank*PART_W+:PART_W] == entry_part[int'(dec)*PART_W+:PART_W]);
   end
 
   // ==========================================================================
@@ -533,6 +551,7 @@ bind gk_tracker gk_tracker_chk #(
     .dec_entry     (dec_entry),
     .dec_kind      (dec_kind),
     .dec_ssaddr    (dec_ssaddr),
+    .dec_part      (dec_part),
     .done_valid    (done_valid),
     .done_entry    (done_entry),
     .entry_valid   (entry_valid),
@@ -541,7 +560,7 @@ bind gk_tracker gk_tracker_chk #(
     .entry_has_next(entry_has_next),
     .entry_next    (entry_next),
     .entry_state   (entry_state),
-    .entry_ssaddr  (entry_ssaddr),
+    .entry_sector  (entry_sector),
     .entry_part    (entry_part),
     .held          (held),
     .idle          (idle),
