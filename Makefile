@@ -29,7 +29,7 @@ export DV_LOCKS       ?= $(abspath $(BUILD)/locks)
 # ----------------------------------------------------------------------------
 UNIT_TESTS  := lib regs port tracker tag fill nt far model
 
-.PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area clean \
+.PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area gates clean \
         test-top unit-model dv-build coverage
 
 all: lint test elab
@@ -140,6 +140,11 @@ area:
 
 pnr:
 	bash syn/pnr.sh
+
+# Unit netlists from reset out of X in Icarus and in the top-level
+# testbench (outside CI)
+gates:
+	bash dv/gates/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -17,10 +17,15 @@ DV_TB_SRCS    = $(DV_MODEL)/gk_model_pkg.sv \
                 dv/agents/gk_apb_checker.sv \
                 dv/tb/gk_slc_checks.sv \
                 dv/tb/gk_tb_top.sv \
-                dv/tb/gk_coverage.sv
+                $(DV_COVER_SRCS)
 DV_TB_DEPS    = $(wildcard dv/coverage/*.vlt dv/tb/*.sv dv/agents/*.sv dv/mem/*.sv dv/tests/*.sv dv/tests/*.svh \
                            dv/model/*.c dv/model/*.h rtl/*/*.v rtl/*/*.vh rtl/*/*.sv rtl/*.f)
 DV_CHECKERS   = $(wildcard rtl/checkers/*.sv)
+
+# The cover points read signals inside the units, so a gate-level build,
+# which defines GK_GATES, sets this empty.
+DV_COVER_SRCS ?= dv/tb/gk_coverage.sv
+
 DV_MODEL    ?= dv/model
 DV_MODEL_SRCS = $(DV_MODEL)/gk_model.c
 

@@ -116,7 +116,7 @@ class gk_env;
 
   task start();
     if (gk_model_pkg::gk_model_init(small_build ? gk_model_pkg::GK_BUILD_SMALL :
-                                            gk_model_pkg::GK_BUILD_LARGE, 0) < 0)
+                                            gk_model_pkg::GK_BUILD_LARGE, sets) < 0)
       gk_tb::error($sformatf("model init: %s", gk_model_pkg::gk_model_error()));
     gk_model_pkg::gk_model_far_seed(seed);
     near.seed = {32'h0, seed} ^ 64'h6e65_6172_0000_0000;

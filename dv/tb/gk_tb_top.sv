@@ -342,10 +342,15 @@ module gk_tb_top;
   // --------------------------------------------------------------------------
   // Test plan cover points
   // --------------------------------------------------------------------------
+  // A gate-level build has a unit netlist in place of its RTL, so the cover
+  // points and the array access below, which read signals inside the units,
+  // are left out of it.
+`ifndef GK_GATES
   gk_coverage u_coverage (
       .clk  (clk),
       .rst_n(ctrl.rst_n)
   );
+`endif
 
   // --------------------------------------------------------------------------
   // Virtual interface handles
@@ -363,6 +368,7 @@ module gk_tb_top;
   // --------------------------------------------------------------------------
   // Tag and pseudo-LRU arrays, for error injection
   // --------------------------------------------------------------------------
+`ifndef GK_GATES
   // The bound RAM checker keeps its own copy of the array, so a flipped bit
   // is copied there as well.
 `define GK_TAG_ARRAYS(BANK) \
@@ -431,6 +437,7 @@ module gk_tb_top;
       gk_hint_access::pending = 1'b0;
     end
 `undef GK_HINT_BIT
+`endif
 
   // --------------------------------------------------------------------------
   // Port events by clock edge

@@ -55,8 +55,8 @@ class gk_test_worked_sequences extends gk_test;
     part_config(1, 0, capacity(), 1);
     part_config(2, 0, capacity(), 1);
     env.commit();
-    sequence_misses(gk_model_pkg::GK_SEQ_AB, 1, 1800, 3, 2, 1, "(ab)^n");
-    sequence_misses(gk_model_pkg::GK_SEQ_ANB, 2, 1810, 4, 2, 2, "(a^n b)^n");
+    sequence_misses(gk_model_pkg::GK_SEQ_AB, 1, 1800 % env.sets, 3, 2, 1, "(ab)^n");
+    sequence_misses(gk_model_pkg::GK_SEQ_ANB, 2, 1810 % env.sets, 4, 2, 2, "(a^n b)^n");
     env.check_counters();
   endtask
 
