@@ -26,7 +26,7 @@ fail() {
 # ============================================================================
 [ -n "${FLOW_HOME:-}" ] || { echo "FAIL gates: FLOW_HOME is not set"; exit 1; }
 [ -f "$FLOW_HOME/Makefile" ] || { echo "FAIL gates: no OpenROAD flow Makefile in FLOW_HOME"; exit 1; }
-for tool in yosys openroad make awk iverilog vvp verilator timeout; do
+for tool in yosys openroad make awk flock iverilog vvp verilator timeout; do
   command -v "$tool" > /dev/null || { echo "FAIL gates: $tool not found"; exit 1; }
 done
 
@@ -67,7 +67,9 @@ fi
 # Synthesis of one unit through the flow
 # ============================================================================
 # Small build with 256 sets, as make pnr lays the units out. The work area is
-# cleared first because the flow tracks only the RTL files. A netlist made
+# cleared first because the flow tracks only the RTL files. Syntheses take a
+# lock, so that two runs on one machine synthesize one unit at a time and
+# overlap only in simulation. A netlist made
 # for one value of a per-instance parameter has its modules renamed after
 # that value, so that the netlists of every value can be built together.
 synthesize() {
@@ -78,7 +80,7 @@ synthesize() {
 
   rm -rf "$out/work/$module" "$out/$module.v"
   mkdir -p "$out/work"
-  if ! "${flow[@]}" synth > "$out/synth_$module.log" 2>&1; then
+  if ! flock "$build/synth.lock" "${flow[@]}" synth > "$out/synth_$module.log" 2>&1; then
     fail "$module synthesis ($out/synth_$module.log)"
     return 1
   fi
@@ -99,6 +101,7 @@ synthesize() {
 # ============================================================================
 # The unit's ports, instance, input drive and checks are written from the
 # port declarations of the netlist into an include file of the testbench.
+# An output listed as field@valid is checked only while valid is 1.
 reset_check() {
   local unit=$1 netlist=$2 out=$3 controls=$4
   mkdir -p "$out"
@@ -133,11 +136,17 @@ reset_check() {
         printf "    end\n  endtask\n\n  task check_outputs;\n    begin\n"
         status = 0
         for (i = 1; i <= count; i++) {
-          if (direction[control[i]] != "output") {
+          name = control[i]; qualifier = ""
+          if (split(control[i], pair, "@") == 2) { name = pair[1]; qualifier = pair[2] }
+          if (direction[name] != "output" || (qualifier != "" && direction[qualifier] != "output")) {
             print "no output " control[i] " in the netlist of " unit > "/dev/stderr"
             status = 1
           }
-          printf "      if (^%s === 1\x27bx) report_unknown(\"%s\");\n", control[i], control[i]
+          if (qualifier == "")
+            printf "      if (^%s === 1\x27bx) report_unknown(\"%s\");\n", name, name
+          else
+            printf "      if (%s === 1\x27b1 && ^%s === 1\x27bx) report_unknown(\"%s\");\n", \
+              qualifier, name, control[i]
         }
         printf "    end\n  endtask\n"
         if (ports_count == 0 || count == 0) status = 1
