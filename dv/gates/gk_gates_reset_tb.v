@@ -17,7 +17,7 @@ module gk_gates_reset_tb;
   integer errors;
 
   // Ports, instance, input drive and control output check of the unit
-`include "gk_gates_dut.vh"
+  `include "gk_gates_dut.vh"
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = ~clk;
