@@ -29,7 +29,7 @@ export DV_LOCKS       ?= $(abspath $(BUILD)/locks)
 # ----------------------------------------------------------------------------
 UNIT_TESTS  := lib regs port tracker tag fill nt far model
 
-.PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area clean \
+.PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area gates clean \
         test-top unit-model dv-build coverage
 
 all: lint test elab
@@ -154,6 +154,11 @@ pnr:
 	done < $(PNR_UNITS); \
 	python3 syn/pnr_summary.py --units $(PNR_UNITS) || status=1; \
 	exit $$status
+
+# Unit netlists from reset out of X in Icarus and in the top-level
+# testbench (outside CI)
+gates:
+	bash dv/gates/run.sh
 
 clean:
 	rm -rf $(BUILD)
