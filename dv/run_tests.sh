@@ -18,20 +18,30 @@ first_fail=${GK_FIRST_FAIL:-0}
 build_dir=${DV_BUILD:-build/dv}
 wall_limit=${DV_WALL_LIMIT:-1800}
 
-# Known issues: test build reason (build is large, small or any)
+# Known issues: test build [seed] reason (build is large, small or any). A
+# line with a seed covers only the run with that seed.
 declare -A reason
 load_known() {
-  local name build text status=0
+  local name build text seed status=0
   while read -r name build text; do
     case "$name" in '' | '#'*) continue ;; esac
+    seed=""
+    if [[ "$text" =~ ^([0-9]+)[[:space:]]+(.*)$ ]]; then
+      seed=/${BASH_REMATCH[1]}
+      text=${BASH_REMATCH[2]}
+    fi
     if [ -z "$text" ]; then
       echo "FAIL setup: known issue '$name $build' has no reason"
       status=1
       continue
     fi
-    reason["$name/$build"]=$text
+    reason["$name/$build$seed"]=$text
   done < "$known"
   return $status
+}
+
+known_reason() {
+  echo "${reason["$1/$2/$3"]:-${reason["$1/$2"]:-${reason["$1/any/$3"]:-${reason["$1/any"]:-}}}}"
 }
 
 # ----------------------------------------------------------------------------
@@ -60,7 +70,7 @@ if [ "${1:-}" = "-r" ]; then
   fi
   echo "$line" > "${log%.log}.result"
   if [ "$stop" = 1 ] && [ "${line%% *}" = FAIL ] &&
-    [ -z "${reason["$name/$build"]:-${reason["$name/any"]:-}}" ]; then
+    [ -z "$(known_reason "$name" "$build" "$seed")" ]; then
     echo "$line"
     exit 1
   fi
@@ -192,7 +202,7 @@ while read -r _ name build seed _; do
     verdict=FAIL
     rest="not run (build failed or run stopped)"
   fi
-  why=${reason["$name/$build"]:-${reason["$name/any"]:-}}
+  why=$(known_reason "$name" "$build" "$seed")
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS $name $build $seed $rest${why:+ (listed as a known issue)}"
