@@ -267,6 +267,7 @@ version.
 | `gk_slave_port` | 4 | 87,736 | 18,668 | 18 | this version |
 | `gk_nt_buffer` | 1 | 97,423 | 6,503 | 16 | this version |
 | `gk_near_sched` | 1 | 37,884 | 15,724 | 4 | this version |
+| `gk_tracker` | 1 | 229,454 | 10,598 | 4 | this version |
 | `gk_tag_bank` | 4 | 58,430 | 9,059 | 68 | earlier |
 | `gk_regs` | 1 | 43,077 | 10,554 | 0 | earlier |
 | `gk_far_sched` | 1 | 15,133 | 2,539 | 0 | earlier |
@@ -275,8 +276,7 @@ version.
 | `gk_nt_route` | 1 | 622 | 21 | 0 | earlier |
 | `gk_rsp_mux` | 4 | 534 | 2 | 0 | earlier |
 
-The fill and eviction engine's run stopped in ABC and the tracker's did
-not finish, so they have no row. The largest remaining contributors are
+The fill and eviction engine's run stopped in ABC, so it has no row. The largest remaining contributors are
 the slave port's piece table (about 40,000 cells of `gk_port_rd`), the NT
 buffer's entry state and 64-way selectors, the tag bank's full row copies
 in T2 to T6, and the registers' 48-bit counters with their snapshots.
