@@ -338,3 +338,114 @@ cg_reset            Reset asserted within 256 cycles of a slave handshake, and a
 cg_regulator        Far grants for reads and writes with and without tokens, and a
                     forced write batch
 =================== =====================================================================
+
+Gate-level checks
+=================
+
+make gates synthesizes each unit listed in dv/gates/units.txt through the
+OpenROAD flow, in the small build with 256 sets as make pnr lays the units
+out, and runs two checks on the flow's synthesis netlist (1_2_yosys.v). The
+whole block does not synthesize in reasonable time on the 8-core machine,
+so the checks are made unit by unit. Both use the ASAP7 standard-cell
+Verilog models of the flow's platform directory, read where they lie, and
+the project's own macro models in dv/unit/lib/asap7. The tag bank is
+synthesized once for each value of BANK, because its four instances differ
+in that parameter. make gates is not part of CI.
+
+Reset from X
+------------
+
+The testbench dv/gates/gk_gates_reset_tb.v runs one netlist in Icarus
+Verilog, where every flop and macro output starts at X. The instance, the
+input drive and the output checks are written from the netlist's port
+declarations. rst_n is held low for one rising edge, the shortest reset
+that the specification allows. Every control output of the unit must then
+be 0 or 1 at every falling edge for 1,200 cycles, which covers the 1,024
+cycles of the initialization walk. A field that qualifies a transfer is
+checked only while the transfer's valid is 1, because it comes from a
+payload register without reset. The run is made twice, once with every
+input at 0 and once with every input other than the clock and reset drawn
+from $random after each edge. The macro contents start random, as in the
+macro models, and not at X.
+
+The control outputs are listed below.
+
+=============== ==============================================================
+Unit            Control outputs (qualified field @ its valid)
+=============== ==============================================================
+gk_far_sched    frd_ready, frr_valid, fwr_ready, fwd_ready, fb_valid,
+                fq_grant_valid, mon_rd_valid, mon_wr_valid, m_far_awvalid,
+                m_far_wvalid, m_far_wlast, m_far_bready, m_far_arvalid,
+                m_far_rready, idle
+gk_capacity     grant
+gk_maint        mt_busy, mt_done, mreq_valid
+gk_rsp_mux      in_ready, out_valid
+gk_regs         s_apb_pready, s_apb_pslverr, mt_start, spclr_valid, irq
+gk_tag_bank     init_busy, lk_ready, srch_valid, fsrch_valid, cap_req_valid,
+                cap_charge_valid, cap_drop_valid, dec_valid, nr_valid,
+                fe_valid, nt_t5_match, nt_take, nt_req, hint_displace_ready,
+                nt_maint_visit, nt_maint_take, mon_valid, mon_vsub_inc,
+                mon_vsub_dec, mon_ecc_dec, err_valid, spclr_done, fix_ready,
+                fix_done, mreq_ready, mrsp_valid,
+                cap_req_victim_valid @ cap_req_valid,
+                cap_charge_victim_valid @ cap_charge_valid,
+                fe_wb_valid @ fe_valid, nt_take_write @ nt_take,
+                nt_maint_clean @ nt_maint_take, nt_maint_inval @ nt_maint_take,
+                mon_hit @ mon_valid, mon_miss @ mon_valid,
+                mrsp_retry @ mrsp_valid
+=============== ==============================================================
+
+Top-level tests
+---------------
+
+The top-level testbench is built with Verilator in the small build with 256
+sets (GK_PNR_SETS), with the unit's netlists, the cell models and the macro
+models in place of the unit's RTL file. The unit's bound checker and the
+cover points are left out because they read signals inside the unit, and
+under GK_GATES the testbench top also drops its tag and hint array access.
+Verilator 5.052 takes the ASAP7 models as they are. It evaluates their
+sequential UDP tables, connects the delayed signals of $setuphold to their
+inputs and ignores the rest of the specify blocks, so no rewritten netlist
+is needed. The netlist has no parameters, so the parameter overrides on
+the unit's instances in gk_slc are waived (PINNOTFOUND), and the units list
+gives the values with which each unit is synthesized, equal to those
+overrides. For the tag bank a wrapper with the unit's own module header
+selects the netlist of each instance by BANK.
+
+The tests worked_sequences (exact mode, in which the reference model
+predicts every hit, miss and victim) and random_traffic (concurrent mode,
+data and final memory image checked) are run with the small-build seed and
+plusargs of dv/tests/list.txt. A test passes when its log ends with
+GK_RESULT PASS.
+
+Results
+-------
+
+The results of this version are listed below. Cells are the ASAP7 standard
+cells of the synthesis netlist, and macros are counted apart. Reset is the
+check from X with inputs at 0 and with random inputs.
+
+=================== ======= ====== ============ ================ ==============
+Netlist             Cells   Macros Reset        worked_sequences random_traffic
+=================== ======= ====== ============ ================ ==============
+gk_far_sched        18,399  0      pass, pass   pass             pass
+gk_capacity         6,733   0      pass, pass   pass             pass
+gk_maint            3,405   0      pass, pass   pass             pass
+gk_rsp_mux          2,417   0      pass, pass   pass             pass
+gk_regs             33,763  0      pass, pass   pass             pass
+gk_tag_bank, BANK 0 52,718  37     pass, pass   not run          not run
+gk_tag_bank, BANK 1 52,686  37     pass, pass   not run          not run
+gk_tag_bank, BANK 2 52,686  37     pass, pass   not run          not run
+gk_tag_bank, BANK 3 52,778  37     pass, pass   not run          not run
+=================== ======= ====== ============ ================ ==============
+
+The five units without a parameter list were run with dv/gates/run.sh in
+one pass of 94 minutes on the shared machine, most of it in the top-level
+builds. The tag bank netlists were synthesized and checked from X with the
+same script. The top-level build with its four netlists (about 211,000 cells)
+was stopped after 11 minutes of verilation on the shared machine, so the
+tag bank has no top-level result and make gates as a whole has not passed
+on this version. Both checks are
+functional. The specify blocks of the cell models are not used and no
+delays are annotated.
+

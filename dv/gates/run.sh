@@ -69,9 +69,9 @@ fi
 # Small build with 256 sets, as make pnr lays the units out. The work area is
 # cleared first because the flow tracks only the RTL files. Syntheses take a
 # lock, so that two runs on one machine synthesize one unit at a time and
-# overlap only in simulation. A netlist made
-# for one value of a per-instance parameter has its modules renamed after
-# that value, so that the netlists of every value can be built together.
+# overlap only in simulation. A netlist made for one value of a per-instance
+# parameter has its modules renamed after that value, so that the netlists
+# of every value can be built together.
 synthesize() {
   local unit=$1 module=$2 out=$3 params=$4
   local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"

@@ -57,8 +57,9 @@ each top-level testbench once per build, with line, branch and cover-point
 counters, and sharing it between the runs, the mutants and the coverage
 report. `.ci/run` installs what is missing (make, a C compiler, Python,
 patch, ccache and flock) and calls it. Verilator, verilator_coverage,
-slang, Yosys, SymbiYosys, eqy and Verible are part of the machine image and
-are checked, not installed. Verilator's C++ is compiled through ccache, so
+slang, Yosys, SymbiYosys, eqy, Verible and, for `make gates`, Icarus
+Verilog and the OpenROAD flow are part of the machine image and are
+checked, not installed. Verilator's C++ is compiled through ccache, so
 the mutant copies reuse the object files of the unchanged modules.
 
 | Target | What it does |
@@ -72,6 +73,7 @@ the mutant copies reuse the object files of the unchanged modules.
 | `make model` | Murphi models of the sector protocol (outside CI, needs the `rumur` package) |
 | `make area` | Cells and flop bits per unit from a generic Yosys synthesis of each unit, both builds (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis of the large build and layout of the small build (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top |
+| `make gates` | Synthesizes each unit of `dv/gates/units.txt` in the small build with 256 sets, checks in Icarus that its netlist leaves a one-cycle reset from X with every control output known, and runs two top-level tests with the netlist in place of the unit's RTL (outside CI) |
 
 Runs that take longer than CI allows sit in `dv/tests/list_long.txt`
 (`bash dv/run_tests.sh -l dv/tests/list_long.txt`), outside CI. The
@@ -362,6 +364,11 @@ failing it.
   in the tag bank, NT buffer and far scheduler.
 - `make pnr` of the small build has not been run on this version; only
   `gk_far_sched` has been laid out alone (before the regulator was
-  added). The gate-level check from X in Icarus has not been run.
+  added). The gate-level checks of `make gates` (test plan, section on
+  gate-level checks) pass for the netlists of the far scheduler, capacity
+  unit, maintenance engine, response mux and registers, and the four tag
+  bank netlists pass the check from X, but the top-level build with the
+  tag bank netlists has not been run to completion, so `make gates` as a
+  whole has not passed.
 - Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
   hold port lists and instance wiring only.
