@@ -704,3 +704,106 @@ stalls under 1 % of cycles at both sizes.
 
 All reads to one sector use one bank and therefore one near port, so in
 the large build they are limited to half of upstream bandwidth.
+
+10. Layout
+==========
+
+The small build is laid out on ASAP7 unit by unit, with the tag arrays
+cut to 256 sets (``GK_PNR_SETS``), because the whole small build does not
+synthesize in reasonable time on the 8-core, 23 GB build machine. Each
+unit listed in ``syn/pnr_units.txt`` is taken through the stock OpenROAD
+flow as its own top, from synthesis to the final database, with the one
+flow configuration ``syn/config.mk`` and the one constraint file
+``syn/constraints.sdc``. A unit takes the small-build defaults of its
+module parameters, or the parameters of its instance in gk_slc where the
+list gives them. ``make pnr`` lays out the listed units in turn and ends
+with one summary row per unit. ``GK_TOP=<unit> bash syn/pnr.sh <stage>``
+runs one unit to one stage.
+
+The clock is 3,000 ps. Every data port has the top's delays on it, a
+maximum of 900 ps and a minimum of 40 ps on inputs, and a maximum of
+900 ps and a minimum of -20 ps on outputs, and no path carries a timing
+exception. A path between two units is therefore checked in two halves
+at the unit boundary. A unit passes when every signal net is routed, the
+detailed router leaves no violation, and no setup or hold slack is
+negative at the slow (WC) or fast (BC) corner on the extracted
+parasitics.
+
+10.1 Cell counts
+----------------
+
+A unit is laid out only at 40,000 cells or fewer after synthesis. About
+30,000 cells route in an hour, and about 60,000 cells take 18 GB of
+memory in the flow, which the build machine cannot give. The table below
+gives each unit's standard cells after the flow's synthesis step
+(``GK_TOP=<unit> bash syn/pnr.sh synth``, small build, 256 sets) against
+its budget of Section 9.1 Area. Macros are not counted.
+
+========================== ========== ========= ============ ===============================
+Unit                       Cells      Macros    Budget       Result
+========================== ========== ========= ============ ===============================
+gk_far_sched and regulator 18,399     0         20,000       Within budget, listed
+gk_capacity                6,733      0         15,000 (1)   Listed
+gk_maint                   3,405      0         15,000 (1)   Listed
+gk_rsp_mux (per port)      2,417      0         15,000 (1)   Listed, SOURCES=3, SRC_W=2
+gk_regs                    33,763     0         30,000       Over budget, listed
+gk_near_sched              29,826     2         30,000       Within budget, not listed
+gk_nt_route                2,543      0         60,000 (2)   Not listed
+gk_tag_bank (one bank)     52,718     37        40,000       Over budget, not laid out
+gk_tracker                 74,263     0         40,000       Over budget, not laid out
+gk_nt_buffer               81,155     16        60,000 (2)   Over budget, not laid out
+gk_slave_port (one port)   119,240    18        60,000       Over budget, not laid out
+gk_fill_engine             not known  not known 100,000      Synthesis stopped at 30 minutes
+========================== ========== ========= ============ ===============================
+
+(1) The capacity unit, the maintenance engine and the two response muxes
+share one budget. Together they hold 14,972 cells.
+
+(2) The NT buffer budget covers gk_nt_buffer and gk_nt_route.
+
+The near scheduler and the NT route unit fit but are not listed, because
+other units were laid out first in the time available. The fill engine's
+synthesis was stopped after 30 minutes in the Yosys optimization passes,
+so its cell count is not known.
+
+10.2 Results
+------------
+
+``make pnr`` has not yet been run to the end on this version. The build
+machine was shared while these figures were taken, and the layout of the
+far scheduler reached the second pass of the detailed router in the two
+hours available, so no unit has a final database yet. The table below
+gives the last stage that was reported for each listed unit by
+``syn/pnr.sh``, the script that ``make pnr`` runs for each unit, as
+printed by ``syn/pnr_summary.py``, the summary that ends ``make pnr``.
+Slack is in ps. Total negative slack is 0 at both corners in every row.
+At synthesis the cells are unplaced and the clock is ideal, so those rows
+only screen for long paths.
+
+============== ===================== ====== =========== ======== ======== ======== ========
+Unit           Stage reported        Cells  Utilization WC setup WC hold  BC setup BC hold
+============== ===================== ====== =========== ======== ======== ======== ========
+gk_far_sched   Clock tree            18,291 30.7 %      434.4    7.4      827.9    0.5
+gk_capacity    Synthesis             6,733  n/a         495.9    75.6     865.1    26.9
+gk_maint       Synthesis             3,405  n/a         1,722.5  62.7     1,917.6  27.2
+gk_rsp_mux     Synthesis             2,417  n/a         896.3    43.9     1,052.6  38.8
+gk_regs        Synthesis             33,763 n/a         624.2    55.7     1,120.9  26.9
+============== ===================== ====== =========== ======== ======== ======== ========
+
+The far scheduler's clock-tree figures are on parasitics estimated from
+placement, after 1,239 hold buffers were inserted at clock tree
+synthesis. Its global route needed no further setup or hold repair. Its
+worst setup path runs from ``fq_wr_work`` to ``fq_grant_part`` through
+the grant logic, combinational from input to output. The detailed router
+ended its first pass with 2,336 violations and was stopped as its second
+pass began, after 73 minutes and at a peak of 5.2 GB of memory.
+Synthesis to global routing took 59 minutes and peaked at 0.8 GB.
+
+Two units that are not laid out already fail setup after synthesis at
+the slow corner. In the slave port, ``s_arid`` runs through the intake,
+the same-ID compare of the read order unit and the partition queues to
+the ``load_part`` output, 37 cells and -161.7 ps (a path from ``s_arid``
+into ``u_rd/u_queues/q_head_reg`` fails by 4.0 ps). In the NT buffer,
+``maint_slot`` runs through the slot compare of ``u_tags`` and the
+replacement choice of ``u_tags/u_lru`` into ``u_tags/grant_slot``, 61
+cells and -137.7 ps (WC TNS -3,406.9 ps).

@@ -71,7 +71,7 @@ the mutant copies reuse the object files of the unchanged modules.
 | `make coverage` | Merges the coverage data of every top-level run of both builds and checks RTL lines and branches against 90% and every cover point of `dv/tb/gk_coverage.sv`; exclusions are in `dv/coverage/exclusions.txt` and cover points not yet hit in `dv/coverage/unhit.txt`, each with its reason |
 | `make model` | Murphi models of the sector protocol (outside CI, needs the `rumur` package) |
 | `make area` | Cells and flop bits per unit from a generic Yosys synthesis of each unit, both builds (outside CI) |
-| `make synth`, `make pnr` | ASAP7 synthesis of the large build and layout of the small build (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top |
+| `make synth`, `make pnr` | ASAP7 synthesis of the large build, and layout of the small build at 256 sets unit by unit from `syn/pnr_units.txt` with one summary row per unit (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top, and `GK_TOP=<module> bash syn/pnr.sh <stage>` runs one unit of the small build to one stage |
 
 Runs that take longer than CI allows sit in `dv/tests/list_long.txt`
 (`bash dv/run_tests.sh -l dv/tests/list_long.txt`), outside CI. The
@@ -315,8 +315,8 @@ failing it.
   slot), and the tracker's decision path (sector compare, the OR over 128
   entries and the wake-up) has not been registered or resynthesized in
   the large build. The tag bank's new busy-victim select at T4 has not
-  been timed. The fill engine, registers and maintenance engine have not
-  been synthesized alone.
+  been timed. The fill engine has not been synthesized alone (its
+  synthesis was stopped after 30 minutes).
 - Area is over the architecture's budgets: slave port 123,837 cells
   against 60,000 (its piece and burst payloads are still in flops, and
   the write side still has 16 x 16 dependency matrices), NT buffer 82,475
@@ -360,8 +360,17 @@ failing it.
   their reasons in `dv/coverage/unhit.txt`. The unit tests are not
   instrumented for coverage. The covergroups read internal signal names
   in the tag bank, NT buffer and far scheduler.
-- `make pnr` of the small build has not been run on this version; only
-  `gk_far_sched` has been laid out alone (before the regulator was
-  added). The gate-level check from X in Icarus has not been run.
+- `make pnr` fails on this version, because no listed unit has reached
+  the final database. The far scheduler with its regulator (18,291
+  cells) was stopped in the second pass of the detailed router with
+  positive slack at both corners after clock tree synthesis, and the
+  capacity unit, maintenance engine, response mux and registers have
+  been taken only through the flow's synthesis step, where they meet
+  timing. The registers hold 33,763 cells against their budget of
+  30,000. Units past 40,000 cells are not laid out: tag bank 52,718
+  cells at 256 sets, tracker 74,263, NT buffer 81,155 and slave port
+  119,240, all small build. The microarchitecture document gives the
+  figures in Section 10. The gate-level check from X in Icarus has not
+  been run.
 - Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
   hold port lists and instance wiring only.
