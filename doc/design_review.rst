@@ -431,7 +431,8 @@ order by a link to the previous burst of the ID, shared NT buffer
 comparators with a side table for leaving entries, capacity approval
 against registered rooms with a parallel rule over the banks, and the near
 routing table in a two-port RAM behind an R intake register. Each finding
-is listed with its state in this version.
+is listed with its state in this version. D9 was found later by a top-level
+run of the restructured NT buffer.
 
 .. list-table::
    :header-rows: 1
@@ -519,3 +520,19 @@ is listed with its state in this version.
        reorder buffers, and the two near ports are steered to different
        slave ports by the near scheduler's destination choice.
      - perf_bandwidth (96.8% and 97.3% large, 99.9% and 99.8% small)
+   * - D9
+     - A WRAP write wraps inside one beat of an absent NT subsector. Its
+       first piece fills an NT entry and pins it, and its wrapped piece
+       replays as a write hit. A whole-cache clean's NT walk waits on the
+       pinned entry, and when the fill ends the walk's visit in bank 0 and
+       the write hit in the entry's own bank reach T5 in the same cycle.
+       Neither sees the other. The visit reads the entry out before the
+       hit's data arrives and then clears its dirty bit, so the wrapped
+       bytes are lost when the entry is displaced as clean
+       (rc6_maint_complete, large build, seed 55).
+     - Data corruption
+     - A visit treats an entry as busy while another bank's lookup in T5
+       has matched it, as replacement already does, and retries it.
+     - dv/tests/gk_test_nt_clean_hit_race.sv (3 subsectors lose the 18
+       wrapped bytes in the small build before the fix), NT buffer unit
+       test (visit_race), rc6_maint_complete

@@ -300,6 +300,12 @@ rule of the specification that it checks, and the builds it runs in.
      - large
      - Reads and writes of a subsector whose partial write is still on its
        way to near memory
+   * - Review D9: NT write hit meeting the clean's NT walk
+     - nt_clean_hit_race
+     - large, small
+     - WRAP writes whose wrapped pieces hit NT entries pinned by their own
+       fills while a whole-cache clean waits on those entries, with the
+       final image checked
 
 Coverage
 ========

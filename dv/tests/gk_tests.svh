@@ -55,6 +55,7 @@
 `include "gk_test_nt_lost_hint.sv"
 `include "gk_test_hint_table.sv"
 `include "gk_test_reserve_commit.sv"
+`include "gk_test_nt_clean_hit_race.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -117,6 +118,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("nt_lost_hint", gk_test_nt_lost_hint)
     `GK_TEST_CASE("hint_table", gk_test_hint_table)
     `GK_TEST_CASE("reserve_commit", gk_test_reserve_commit)
+    `GK_TEST_CASE("nt_clean_hit_race", gk_test_nt_clean_hit_race)
     default: return null;
   endcase
 endfunction

@@ -283,14 +283,6 @@ The failing top-level tests are listed with their reasons in
 `dv/tests/known_issues.txt`; they run in CI and are reported without
 failing it.
 
-- Data corruption in `rc6_maint_complete` in the large build, seed 55:
-  one read returns 12 wrong bytes and the final image has 2 wrong bytes.
-  They are the bytes written by the beats after the wrap of an earlier
-  WRAP write of sixteen 2-byte beats, which hold older data, while the
-  beats before the wrap landed.
-  The run passes with each of this version's unit changes alone on the
-  previous version (the victim placement change in an earlier state) and
-  fails with all of them merged, so the cause has not been found. Until it is, this version is not a release.
 - With every port shared between partition 0 and fifteen miss partitions
   that keep 4 reads each in flight per port, partition 0's p99 read
   latency is 2.03 times solo in the large build (`perf_isolation`). That
