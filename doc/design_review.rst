@@ -534,5 +534,5 @@ run of the restructured NT buffer.
      - A visit treats an entry as busy while another bank's lookup in T5
        has matched it, as replacement already does, and retries it.
      - dv/tests/gk_test_nt_clean_hit_race.sv (3 subsectors lose the 18
-       wrapped bytes in the small build before the fix), NT buffer unit
-       test (visit_race), rc6_maint_complete
+       wrapped bytes in the small build before the fix, passes after it),
+       NT buffer unit test (visit_race), rc6_maint_complete
