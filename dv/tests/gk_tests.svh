@@ -56,6 +56,7 @@
 `include "gk_test_hint_table.sv"
 `include "gk_test_reserve_commit.sv"
 `include "gk_test_narrow_bursts.sv"
+`include "gk_test_nt_clean_hit_race.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -119,6 +120,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("hint_table", gk_test_hint_table)
     `GK_TEST_CASE("reserve_commit", gk_test_reserve_commit)
     `GK_TEST_CASE("narrow_bursts", gk_test_narrow_bursts)
+    `GK_TEST_CASE("nt_clean_hit_race", gk_test_nt_clean_hit_race)
     default: return null;
   endcase
 endfunction
