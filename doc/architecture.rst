@@ -714,8 +714,8 @@ are merged into its reorder buffer, which takes one 64-byte beat per
 cycle. With a plain two-entry buffer per near port, a beat waiting for its
 slave port blocked every beat behind it, and the near ports lost about
 17 % of their cycles with 256-byte reads (about 6 % with 64-byte reads).
-The out-of-order return buffer of Section 3 brings the near ports' RREADY
-stalls under 1 % of cycles at both sizes.
+The out-of-order return buffer of Section 3 removes that blocking. With
+four entries per near port it keeps both read sizes above the target.
 
 All reads to one sector use one bank and therefore one near port, so in
 the large build they are limited to half of upstream bandwidth.

@@ -135,9 +135,9 @@ The features below are built and run at the top level in `make test`.
   writes merged under their strobes, write-back of dirty subsectors only,
   and no far write for a clean victim.
 - Near-memory read ordering by sequence number, a read routing table in a
-  two-port RAM behind an R intake register, near return buffers that
-  release beats out of order by destination port, and an output register
-  per slave port.
+  two-port RAM read in the cycle after each R handshake, four-entry near
+  return buffers written straight from R that release beats out of order
+  by destination port, and an output register per slave port.
 - Far-memory regulation: a token bucket and a deficit round robin per
   partition, work-conserving service of partitions without tokens, a
   pending-fill table with one list per partition so a fill that waits for
@@ -170,8 +170,8 @@ each row) on both builds.
 | Figure | Target | Large build | Small build | Measured by |
 |--------|--------|-------------|-------------|-------------|
 | Read-hit latency, AR handshake to near AR handshake | 8 cycles or fewer | 8 | 8 | `perf_latency` |
-| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 97.1% | 100.0% | `perf_bandwidth` |
-| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 98.0% | 99.9% | `perf_bandwidth` |
+| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 96.5% | 100.0% | `perf_bandwidth` |
+| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 93.5% | 99.9% | `perf_bandwidth` |
 | All ports reading one sector, 64-byte reads | reported beside the above | 50.0% | 99.7% | `perf_bandwidth` |
 | Isolation, partition 0 alone on port 0: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.04 | 1.03 | `perf_isolation` |
@@ -242,17 +242,19 @@ the large build.
 |------|-------|------------|-------------|----------------------|--------|---------|
 | `gk_slave_port` | 123,837 | 18 | -362.0 ps (`s_arid` through the 48-entry same-ID compare into the partition arbiter) | +54.2 ps | 60,000 | this version |
 | `gk_nt_buffer` | 82,475 | 16 | -157.1 ps (a bank's visit slot through the grant into the replacement candidate) | +473.1 ps | 60,000 | this version |
-| `gk_near_sched` | 79,125 | 4 | +337.4 ps | +826.1 ps | 50,000 | this version |
-| `gk_capacity` | 17,650 | 0 | +445.9 ps | +1,810.6 ps | 20,000 with `gk_maint` (4,645) and four `gk_rsp_mux` (1,765 each), 29,355 together | this version |
+| `gk_near_sched` | 52,833 | 4 | +677.8 ps | +1,164.7 ps | 50,000 | this version |
+| `gk_capacity` | 17,650 | 0 | +445.9 ps | +1,810.6 ps | 20,000 with `gk_maint` (4,645) and four `gk_rsp_mux` (1,708 each, +959.7 ps), 29,127 together | this version (capacity and maintenance RTL unchanged) |
 | `gk_tracker`, small build | 74,120 | 0 | +244.2 ps | +1,282.7 ps | 40,000 | this version |
 | `gk_tracker` | 392,445 | 0 | -2,463.4 ps | -825.3 ps | 120,000 | earlier version |
-| `gk_tag_bank` | 75,813 | 68 | -70.7 ps | +532.7 ps | 60,000 | earlier version |
+| `gk_tag_bank` | 97,413 | 77 | +407.8 ps (a displaced hint's sector input through the T5 hint recheck and pseudo-LRU forward into the T4 victim choice and its busy select) | +807.9 ps | 60,000 | this version |
 | `gk_far_sched` | 27,482 | 0 | +445.1 ps | +1,769.1 ps | 30,000 | this version (RTL unchanged) |
 
 The slave port was 309,832 cells with -2,027.3 ps before this version, the
-NT buffer 211,144 generic cells, the near scheduler 117,584 cells with
--51.9 ps, and the capacity unit -1,495.0 ps from a bank's charge input to
-another bank's grant (design review B1).
+NT buffer 211,144 generic cells, the near scheduler 79,125 cells with
++337.4 ps (117,584 cells with -51.9 ps before that), the tag bank 100,396
+cells with +412.5 ps (-396.0 ps before sizing, from `lk_valid` into the
+tag RAM address), and the capacity unit -1,495.0 ps from a bank's charge
+input to another bank's grant (design review B1).
 
 `make area` (generic Yosys cells and flop bits per instance, large build)
 gave the figures below. Rows marked as earlier were not rerun on this
@@ -262,7 +264,7 @@ version.
 |------|-----------|-------|-----------|------------|---------|
 | `gk_slave_port` | 4 | 87,736 | 18,668 | 18 | this version |
 | `gk_nt_buffer` | 1 | 97,423 | 6,503 | 16 | this version |
-| `gk_near_sched` | 1 | 37,884 | 15,724 | 4 | this version |
+| `gk_near_sched` | 1 | 32,057 | 10,344 | 4 | this version |
 | `gk_tag_bank` | 4 | 58,430 | 9,059 | 68 | earlier |
 | `gk_regs` | 1 | 43,077 | 10,554 | 0 | earlier |
 | `gk_far_sched` | 1 | 15,133 | 2,539 | 0 | earlier |
@@ -274,8 +276,10 @@ version.
 The fill and eviction engine's run stopped in ABC and the tracker's did
 not finish, so they have no row. The largest remaining contributors are
 the slave port's piece table (about 40,000 cells of `gk_port_rd`), the NT
-buffer's entry state and 64-way selectors, the tag bank's full row copies
-in T2 to T6, and the registers' 48-bit counters with their snapshots.
+buffer's entry state and 64-way selectors, the tag bank's SECDED decode
+and encode of 32 codewords and its full row copies at T4 to T6 and in the
+T3 forwarding register, and the registers' 48-bit counters with their
+snapshots.
 
 ## Known issues
 
@@ -314,17 +318,17 @@ failing it.
   replacement candidate (-28.1 ps from the probe address to the probe
   slot), and the tracker's decision path (sector compare, the OR over 128
   entries and the wake-up) has not been registered or resynthesized in
-  the large build. The tag bank's new busy-victim select at T4 has not
-  been timed. The fill engine, registers and maintenance engine have not
-  been synthesized alone.
+  the large build. The fill engine, registers and maintenance engine have
+  not been synthesized alone.
 - Area is over the architecture's budgets: slave port 123,837 cells
   against 60,000 (its piece and burst payloads are still in flops, and
   the write side still has 16 x 16 dependency matrices), NT buffer 82,475
-  against 60,000, near scheduler 79,125 against 50,000, tracker 74,120
+  against 60,000, near scheduler 52,833 against 50,000, tracker 74,120
   against 40,000 in the small build and 392,445 against 120,000 in the
-  large build (earlier version), tag bank 75,813 against 60,000 (earlier
-  version), and capacity, maintenance and response mux 29,355 together
-  against 20,000. The tracker's payload has not moved to a RAM, and a
+  large build (earlier version), tag bank 97,413 against 60,000, and
+  capacity, maintenance and response mux 29,127 together against 20,000.
+  The small build's near scheduler, tag bank and capacity group have not
+  been synthesized against their small-build budgets. The tracker's payload has not moved to a RAM, and a
   single payload RAM would take four writes per cycle (design review D1).
 - Capacity approval counts a bank's occupancy drop (a maintenance
   invalidation or an uncorrectable identity word) only in the cycle after
