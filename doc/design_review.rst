@@ -535,4 +535,5 @@ run of the restructured NT buffer.
        has matched it, as replacement already does, and retries it.
      - dv/tests/gk_test_nt_clean_hit_race.sv (3 subsectors lose the 18
        wrapped bytes in the small build before the fix, passes after it),
-       NT buffer unit test (visit_race), rc6_maint_complete
+       NT buffer unit test (visit_race), rc6_maint_complete (passes in both
+       builds, seed 55)
