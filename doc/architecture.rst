@@ -787,7 +787,7 @@ Fill engine table entries         64       48 data slots of 256 bytes
 9. Budgets
 ==========
 
-7.1 All-hit read bandwidth
+9.1 All-hit read bandwidth
 --------------------------
 
 A slave port returns 32 bytes per cycle and a near port delivers 64, so in

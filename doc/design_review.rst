@@ -541,4 +541,7 @@ run of the restructured NT buffer.
      - dv/tests/gk_test_nt_clean_hit_race.sv (3 subsectors lose the 18
        wrapped bytes in the small build before the fix, passes after it),
        NT buffer unit test (visit_race), rc6_maint_complete (passes in both
-       builds, seed 55)
+       builds, seed 55), corner_quota_cut (small build, seed 302, which lost
+       the wrapped bytes of a WRAP write under a quota-cut flush on the
+       previous version and passes on this one; that the fix alone cures
+       it has not been checked)

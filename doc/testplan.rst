@@ -306,6 +306,13 @@ rule of the specification that it checks, and the builds it runs in.
      - WRAP writes whose wrapped pieces hit NT entries pinned by their own
        fills while a whole-cache clean waits on those entries, with the
        final image checked
+   * - Narrow bursts under maintenance
+     - narrow_bursts
+     - large, small
+     - INCR and FIXED bursts of every size and length 1 to 16, and WRAP
+       bursts of lengths 2 to 16, to absent, clean, dirty and mixed
+       subsectors, racing a range clean, a clean-invalidate and a read from
+       another port, with the data and the final image checked
 
 Coverage
 ========

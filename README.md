@@ -79,15 +79,25 @@ Runs that take longer than CI allows sit in `dv/tests/list_long.txt`
 (`bash dv/run_tests.sh -l dv/tests/list_long.txt`), outside CI. The
 runs there are longer versions of runs in `list.txt`.
 
-`.ci/run` on a clean clone of this version with an empty HOME and a cold
-compiler cache took 30 minutes 17 seconds (204 processor-minutes) on the
-8-core, 23 GiB machine, with lint, elab, every unit test, 119 top-level
-runs (114 passed, 5 listed as known issues), the 35 mutant rows, the
-proofs and the coverage report, against the requirements' aim of thirty
-minutes. The longest top-level run took 287 seconds of wall clock
-(`exact_random` large seed 77), under the five minutes allowed for one
-run. `dv/tests/durations.txt` holds each run's processor seconds, so the
-longest runs start first.
+`.ci/run` on a clean clone of this version's integrated tree, with an
+empty HOME and a cold compiler cache, took 40 minutes 8 seconds (263
+processor-minutes) on the 8-core, 23 GiB machine, with a layout job
+running beside it at the lowest priority. It ran lint, elab, every unit
+test, the proofs, the 35 mutant rows and 125 top-level runs. Of those, 120
+passed, 4 failed as listed known issues, and `nt_traffic` small seed 82
+failed on its clean-displacement bound and has since been listed (see
+Known issues). Because make stopped at that failure, the coverage report
+was then run by hand on that run's data (`python3 dv/coverage/report.py
+--build build`), where it passed once the list of cover points not hit
+was brought up to date. The longest run took 407 seconds of wall clock
+(`exact_random` large seed 77 with 1,500 requests), above the five
+minutes allowed for one run, so in `list.txt` that seed now makes 750
+requests beside a new seed 85 of 750, and the 1,500-request run sits in
+`list_long.txt`. Both 750-request runs passed, in 244 and 210 seconds
+of wall clock, when run from that build. The whole `.ci/run` was not repeated after
+these list changes, so the thirty-minute aim is missed in this
+measurement. `dv/tests/durations.txt` holds each run's processor seconds
+from that run, so the longest runs start first.
 
 ## Features
 
@@ -97,9 +107,12 @@ The features below are built and run at the top level in `make test`.
   bytes, split into pieces at subsector boundaries, per-partition queues
   with weighted round robin, a 48-entry read burst table, a 128-slot
   reorder buffer with four slots reserved per partition, and per-ID
-  ordering of R and B. Same-ID read order is kept by a link from each
-  burst to the previous burst of its ID, and a sent piece is charged to the
-  slot and space counts one cycle after the split.
+  ordering of R and B. Same-ID order is kept on both sides by a link from
+  each burst to the previous burst of its ID, with no burst-by-burst
+  dependency matrix, and a sent piece is charged to the slot and space
+  counts one cycle after the split. The same-ID compare of a new AR feeds
+  only the order registers, so a first piece goes to the partition
+  arbiter in its split cycle only while no other burst is still sending.
 - A registered port-to-tracker interface: each port loads pieces into a
   two-entry skid, and the tracker gives reserve and shared entry tokens
   from registered counts and registered free-entry picks, so a presented
@@ -122,7 +135,8 @@ The features below are built and run at the top level in `make test`.
   rows, pseudo-LRU accesses and capacity requests into victim choice, and
   the victim classes of the specification. A miss whose chosen way is busy
   waits for that way, so placement does not depend on when fills end. The
-  row-write queue is a two-port RAM.
+  tag and pseudo-LRU RAMs are read from the T2 register, so their outputs
+  serve as T3, and the row-write queue is a two-port RAM.
 - Capacity approval at T5 against registered rooms that already count the
   unit's grants of the last cycle, by a parallel rule over the four banks
   in rotating order, so no bank's charge reaches a grant in its own cycle.
@@ -130,9 +144,12 @@ The features below are built and run at the top level in `make test`.
   written at eviction from the reuse bit and read at every sector miss,
   with up to four displacement hints held per slice so none is lost, and a
   64-entry fully associative buffer of subsectors with an LRU rank per
-  entry, probed beside the main array, with pins, one replacement point
-  for the four banks and four move entries for the incoming address of a
-  leaving entry. A sector miss with a non-temporal hint, or with no
+  entry, probed beside the main array, with pins and one replacement point
+  for the four banks, chosen from registered state. A displaced dirty
+  entry takes the incoming address at its grant, and its old address waits
+  in a four-entry leaving table until it is written back. A maintenance
+  visit waits while another bank's lookup matches its entry. A sector miss
+  with a non-temporal hint, or with no
   candidate way, fills the NT buffer. A displaced entry is written back
   when dirty and sets its sector's hint to temporal. Before a sector is
   installed, its buffered subsectors are written back or dropped, so no
@@ -141,9 +158,9 @@ The features below are built and run at the top level in `make test`.
   writes merged under their strobes, write-back of dirty subsectors only,
   and no far write for a clean victim.
 - Near-memory read ordering by sequence number, a read routing table in a
-  two-port RAM behind an R intake register, near return buffers that
-  release beats out of order by destination port, and an output register
-  per slave port.
+  two-port RAM, near return buffers of four entries per near port that
+  take returned beats directly and release them out of order by
+  destination port, and an output register per slave port.
 - Far-memory regulation: a token bucket and a deficit round robin per
   partition, work-conserving service of partitions without tokens, a
   pending-fill table with one list per partition so a fill that waits for
@@ -176,24 +193,24 @@ each row) on both builds.
 | Figure | Target | Large build | Small build | Measured by |
 |--------|--------|-------------|-------------|-------------|
 | Read-hit latency, AR handshake to near AR handshake | 8 cycles or fewer | 8 | 8 | `perf_latency` |
-| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 97.1% | 100.0% | `perf_bandwidth` |
-| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 98.0% | 99.9% | `perf_bandwidth` |
-| All ports reading one sector, 64-byte reads | reported beside the above | 50.0% | 99.7% | `perf_bandwidth` |
+| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 97.0% | 100.0% | `perf_bandwidth` |
+| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 93.1% | 99.9% | `perf_bandwidth` |
+| All ports reading one sector, 64-byte reads | reported beside the above | 50.0% | 99.8% | `perf_bandwidth` |
 | Isolation, partition 0 alone on port 0: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
-| Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.04 | 1.03 | `perf_isolation` |
+| Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.03 | 1.03 | `perf_isolation` |
 | Isolation, every port shared, 4 miss reads per partition and port: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
-| Isolation, every port shared, 4 miss reads per partition and port: p99 latency ratio | 1.3 or less | 2.03 | 1.04 | `perf_isolation` |
-| Isolation, every port shared within the upstream limit (2 miss reads): p99 latency ratio | 1.3 or less | 1.04 | not run (the row above is within the limit) | `perf_isolation` |
-| Far bytes per partition against its share, worst partition | within 3% | 0.02% | 0.06% | `perf_share` |
+| Isolation, every port shared, 4 miss reads per partition and port: p99 latency ratio | 1.3 or less | 2.17 | 1.05 | `perf_isolation` |
+| Isolation, every port shared within the upstream limit (2 miss reads): p99 latency ratio | 1.3 or less | 1.05 | not run (the row above is within the limit) | `perf_isolation` |
+| Far bytes per partition against its share, worst partition | within 3% | 0.02% | 0.07% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.7% | 94.7% | `perf_share` |
 | Far port utilization, two partitions idle | 90% or more | 94.7% | 94.7% | `perf_share` |
 | Bytes to the share-0 partition while others have tokens | 0% | 0.00% | 0.00% | `perf_share` |
 | Misses of (ab)^n and (a^n b)^n in one way | 3 and 4 | 3 and 4 | 3 and 4 | `worked_sequences` |
 | Initialization walk | 2056 and 1032 cycles or fewer | 2049 | 1026 | `init_walk` |
 | Reserved entry after a commit that raises a reserve, beyond the stated bound | 0 cycles or fewer | -4 | -4 | `reserve_commit` |
-| NT fills, displacements and dirty write-backs per run, at the ports | more than 0 each | 1,639 to 1,914, 1,511 to 1,786, 588 to 711 | 396 to 399, 204 to 207, 111 to 122 | `nt_traffic` |
-| RTL lines covered, both builds merged | 90% or more | 99.6% (3,686 of 3,699) | merged | `make coverage` |
-| RTL branches covered, both builds merged | 90% or more | 99.4% (1,581 of 1,591) | merged | `make coverage` |
+| NT fills, displacements and dirty write-backs per run, at the ports | more than 0 each | 1,471 to 1,793, 1,343 to 1,665, 538 to 667 | 371 to 410, 179 to 218, 104 to 124 | `nt_traffic` |
+| RTL lines covered, both builds merged | 90% or more | 99.7% (3,787 of 3,799) | merged | `make coverage` |
+| RTL branches covered, both builds merged | 90% or more | 99.5% (1,637 of 1,645) | merged | `make coverage` |
 | Cover points hit | every one | 110 of 114 | merged | `make coverage` |
 
 `perf_share` measures 200,000 cycles in the large build and 40,000 in the
@@ -201,64 +218,75 @@ small build, after warm-up. `nt_traffic` makes hundreds of NT fills,
 displacements of clean and dirty entries and pins per run under
 maintenance and resets, and fails when any of its counts is zero.
 
-The figures above were measured in a clean-clone run of the integrated
-design made before `perf_share` was split into one run per phase. The
-split runs keep the 200,000-cycle window and every check of their phase,
-and pass in the clean-clone run of this version.
+The figures above were measured in the clean-clone run of this version
+described under Running.
 Verilator's line coverage counts procedural statements only, so the line
 figure leaves out continuous assignments, and the branch figure counts the
 arms of every if, else, case item and conditional operator. The unit tests
 are not instrumented, so the figures come from the top-level runs alone.
 
 `make formal` proves, by k-induction with SymbiYosys: tracker exclusivity
-and that no entry is lost or duplicated in a sector chain (depth 4, 165 s),
+and that no entry is lost or duplicated in a sector chain (depth 4, 65 s),
 the reserved-tracker bound with reserves that change in any cycle (depth
-7, 201 s), both at two ports, two partitions and four entries, and the
+7, 79 s), both at two ports, two partitions and four entries, and the
 slave port's per-ID send and return order at four bursts (depth 6). Each
 property is also a concurrent assertion in the bound checkers
 (`gk_tracker_chk`, `gk_port_rd_order_chk`) that runs in every top-level
 test.
 
 The mutant table `dv/mutants/mutants.tsv` has 35 live rows over ten units,
-19 of them in control logic. In the clean-clone run 32 were killed, M21
-and M29 were proved equivalent by eqy and M17 is waived with its reason.
+19 of them in control logic. M32 to M35 left it because their lines are
+gone from the restructured NT tags, and M40 to M43 were drawn for the NT
+buffer in their place. In the clean-clone run 32 were killed, M21 and M29
+were proved equivalent by eqy and M17 is waived with its reason.
 
 ## Synthesis and area
 
-`make synth` of the large build was started at the beginning of this
-version's work, on the previous version's RTL, and was stopped after 3.9
-hours in ABC's per-module mapping with 29 modules mapped, as the run
-before it was after three hours. It has not completed on any recent
-version, so there is no whole-block slack, cell count or area for this
-version. The tracker (392,445 cells in its last unit run) and, before
-this version, each slave port (309,832) are single modules well above the
-150,000 cells that ABC maps in reasonable time here. The last completed run, on an older design
-before the maintenance engine, gave -3,069 ps for 2.09 million cells and
-288 RAM macros in 68 minutes.
+`make synth` of the large build has been run twice on recent versions.
+Both runs were stopped in ABC's per-module mapping, after three hours and
+after 3.9 hours (29 modules mapped), so there is no whole-block slack,
+cell count or area for this version. It was not run again on this
+version, because the tracker of the large build (229,454 generic cells
+by `make area`) is still one module above the 150,000 cells that ABC maps
+in reasonable time here, and the run needs the whole machine for hours.
+The last completed run, on an older design before the maintenance
+engine, gave -3,069 ps for 2.09 million cells and 288 RAM macros in 68
+minutes.
 
-Single units of the large build were synthesized through the same flow
-and report script (`GK_TOP=<module> bash syn/synth.sh`), with the top's
-900 ps input and output delays on the unit's ports, so a unit port that
-starts or ends at a register at the top is timed pessimistically. The
-slack is the worst after `repair_design` (driver sizing without
-placement). The budget is the architecture's per-instance cell budget for
-the large build.
+Single units were synthesized through the same flow and report script
+(`GK_TOP=<module> bash syn/synth.sh`, with `GK_BUILD=small` for the small
+build), with the top's 900 ps input and output delays on the unit's
+ports, so a unit port that starts or ends at a register at the top is
+timed pessimistically. The slack is the worst after `repair_design`
+(driver sizing without placement). The budget is the architecture's
+per-instance cell budget.
 
-| Unit | Cells | RAM macros | Worst slack | Register to register | Budget | Version |
-|------|-------|------------|-------------|----------------------|--------|---------|
-| `gk_slave_port` | 123,837 | 18 | -362.0 ps (`s_arid` through the 48-entry same-ID compare into the partition arbiter) | +54.2 ps | 60,000 | this version |
-| `gk_nt_buffer` | 82,475 | 16 | -157.1 ps (a bank's visit slot through the grant into the replacement candidate) | +473.1 ps | 60,000 | this version |
-| `gk_near_sched` | 79,125 | 4 | +337.4 ps | +826.1 ps | 50,000 | this version |
-| `gk_capacity` | 17,650 | 0 | +445.9 ps | +1,810.6 ps | 20,000 with `gk_maint` (4,645) and four `gk_rsp_mux` (1,765 each), 29,355 together | this version |
-| `gk_tracker`, small build | 59,614 | 0 | +613.0 ps (`sp_req_part` through the pool's pick into `sp_req_ready`) | +1,455.2 ps | 40,000 | this version |
-| `gk_tracker` | 392,445 | 0 | -2,463.4 ps | -825.3 ps | 120,000 | earlier version |
-| `gk_tag_bank` | 75,813 | 68 | -70.7 ps | +532.7 ps | 60,000 | earlier version |
-| `gk_far_sched` | 27,482 | 0 | +445.1 ps | +1,769.1 ps | 30,000 | this version (RTL unchanged) |
+| Unit | Build | Cells | RAM macros | Worst slack | Register to register | Budget |
+|------|-------|-------|------------|-------------|----------------------|--------|
+| `gk_slave_port` | large | 122,339 | 18 | -77.1 ps (`s_arsize[2]` through the burst split into a read queue's size register) | +568.9 ps | 60,000 |
+| `gk_nt_buffer` | large | 77,096 | 16 | +127.8 ps (the registered grant through the rank tree) | +127.8 ps | 60,000 |
+| `gk_tag_bank` | large | 97,413 | 77 | +407.8 ps (a displaced hint's sector input through the T5 hint recheck into the T4 victim choice and its busy select) | +807.9 ps | 60,000 |
+| `gk_near_sched` | large | 52,833 | 4 | +677.8 ps | +1,164.7 ps | 50,000 |
+| `gk_near_sched` | small | 29,432 | 2 | +707.4 ps | +1,823.1 ps | 30,000 |
+| `gk_tracker` | small | 59,614 | 0 | +613.0 ps (`sp_req_part` through the pool's pick into `sp_req_ready`) | +1,455.2 ps | 40,000 |
+| `gk_capacity` | large | 17,650 | 0 | +445.9 ps | +1,810.6 ps | 20,000 with `gk_maint` (4,645) and four `gk_rsp_mux` (1,708 each), 29,127 together |
+| `gk_far_sched` | large | 27,482 | 0 | +445.1 ps | +1,769.1 ps | 30,000 |
 
-The slave port was 309,832 cells with -2,027.3 ps before this version, the
-NT buffer 211,144 generic cells, the near scheduler 117,584 cells with
--51.9 ps, and the capacity unit -1,495.0 ps from a bank's charge input to
-another bank's grant (design review B1).
+The NT buffer row was measured before the NT visit fix (design review
+D9) was merged, which adds one slot compare per bank pair to the NT
+visit view. The capacity, maintenance and
+far scheduler rows are from RTL that this version does not change. The
+tracker of the large build has no flow figure (see above).
+
+The small build at 256 sets was also taken through the flow's synthesis
+step by `syn/pnr.sh` (`GK_TOP=<module> bash syn/pnr.sh synth`) on the
+units of the previous version. It gave 18,399 cells for the far
+scheduler (budget 20,000), 14,972 for the capacity unit, maintenance
+engine and two response muxes together (15,000), 29,826 for the near
+scheduler (30,000), 33,763 for the registers (30,000), 52,718 for a tag
+bank (40,000), 74,263 for the tracker (40,000, 59,614 on this version as
+above), 81,155 for the NT buffer (60,000) and 119,240 for a slave port
+(60,000). The fill engine's synthesis was stopped after 30 minutes.
 
 `make area` (generic Yosys cells and flop bits per instance, large build)
 gave the figures below. Rows marked as earlier were not rerun on this
@@ -266,10 +294,10 @@ version.
 
 | Unit | Instances | Cells | Flop bits | RAM macros | Version |
 |------|-----------|-------|-----------|------------|---------|
-| `gk_slave_port` | 4 | 87,736 | 18,668 | 18 | this version |
-| `gk_nt_buffer` | 1 | 97,423 | 6,503 | 16 | this version |
-| `gk_near_sched` | 1 | 37,884 | 15,724 | 4 | this version |
 | `gk_tracker` | 1 | 229,454 | 10,598 | 4 | this version |
+| `gk_slave_port` | 4 | 87,736 | 18,668 | 18 | earlier |
+| `gk_nt_buffer` | 1 | 82,965 | 6,669 | 16 | this version |
+| `gk_near_sched` | 1 | 32,057 | 10,344 | 4 | this version |
 | `gk_tag_bank` | 4 | 58,430 | 9,059 | 68 | earlier |
 | `gk_regs` | 1 | 43,077 | 10,554 | 0 | earlier |
 | `gk_far_sched` | 1 | 15,133 | 2,539 | 0 | earlier |
@@ -278,10 +306,73 @@ version.
 | `gk_nt_route` | 1 | 622 | 21 | 0 | earlier |
 | `gk_rsp_mux` | 4 | 534 | 2 | 0 | earlier |
 
-The fill and eviction engine's run stopped in ABC, so it has no row. The largest remaining contributors are
-the slave port's piece table (about 40,000 cells of `gk_port_rd`), the NT
-buffer's entry state and 64-way selectors, the tag bank's full row copies
-in T2 to T6, and the registers' 48-bit counters with their snapshots.
+The fill and eviction engine's run stopped in ABC, so it has no row. The
+largest remaining contributors are the tracker's per-entry state and
+compares, the slave port's read order unit, read queues and write side
+(about 10,000, 10,000 and 21,000 cells), the NT buffer's 256 sector and
+256 subsector comparators of its four probes, the tag bank's SECDED
+decode and encode of 32 codewords and its full-row copies at T4 to T6,
+and the registers' 48-bit counters with their snapshots.
+
+## Layout and gate-level checks
+
+`make pnr` lays out the small build at 256 sets unit by unit, because the
+whole does not synthesize in reasonable time here, from the one
+`syn/config.mk` and `syn/constraints.sdc`. The units and any reduced
+parameter are listed in `syn/pnr_units.txt`, and `syn/pnr_summary.py`
+prints one row per unit (cells, area, utilization, macros, setup and hold
+WNS and TNS at the WC and BC corners, routed and unrouted nets, router
+DRC count) and fails on a missing report or an unparsed line. A unit
+past 40,000 cells is left out, because this machine cannot route it in
+memory. The microarchitecture document gives the plan in its Layout
+section.
+
+The far scheduler with its regulator (18,291 cells, 30.7% utilization)
+is the only unit whose layout was started on this version. It passed
+placement and clock tree synthesis (1,239 hold buffers) and global
+routing with positive slack at both corners on placement parasitics
+(WC setup +434.4 ps and hold +7.4 ps, BC setup +827.9 ps and hold
++0.5 ps), and was stopped in the detailed router with violations still
+open (2,336 after its first pass and fewer in the later passes), so it
+has no routed result. The capacity unit, maintenance engine, response
+mux and registers were taken only through the flow's synthesis step,
+where they meet timing at both corners. No unit has a DRC or routed-net
+figure, and `make pnr` has not passed.
+
+`make gates` synthesizes each unit of `dv/gates/units.txt` in the small
+build at 256 sets, checks in Icarus with the ASAP7 cell models that its
+netlist leaves a one-cycle reset from X with every control output known
+for 1,200 cycles (inputs held at 0 and driven randomly), and runs
+`worked_sequences` (seed 62) and `random_traffic` (seed 13) in the small
+build with the netlist in place of the unit's RTL, against the reference
+model. Fields that travel with a valid are checked only while their
+valid is set. The results below were measured by `dv/gates/run.sh`, the
+script that `make gates` runs, on the previous version's units.
+
+| Unit | Cells | From X | `worked_sequences` | `random_traffic` |
+|------|-------|--------|--------------------|------------------|
+| `gk_far_sched` | 18,399 | pass | pass | pass |
+| `gk_capacity` | 6,733 | pass | pass | pass |
+| `gk_maint` | 3,405 | pass | pass | pass |
+| `gk_rsp_mux` | 2,417 | pass | pass | pass |
+| `gk_regs` | 33,763 | pass | pass | pass |
+| `gk_tag_bank`, one netlist per bank | 52,686 to 52,778 | pass | not run | not run |
+
+The top-level build with the four tag bank netlists was stopped after 11
+minutes of Verilator, so `make gates` as one target has not passed. The
+slave port, tracker, fill engine, NT buffer and near scheduler are not in
+the list.
+
+## Release
+
+Release 1.0 is not made with this version. `make pnr` has not passed,
+because no unit has completed its layout, and `make gates` has not
+passed as a whole. The units above 40,000 cells in the small build
+(tag bank, tracker, NT buffer and slave port) must be brought to their
+area budgets before they can be laid out here. The data corruption found
+in `rc6_maint_complete` (design review D9) is fixed, and no data
+corruption or hang is known on this version, but the weaknesses listed
+below stand.
 
 ## Known issues
 
@@ -304,26 +395,38 @@ failing it.
 - With 64-byte reads one sector read by all four ports is bounded at 50%
   in the large build, because every read of a sector goes to one bank and
   one near port (`perf_bandwidth`).
-- Timing is not met and not measured for the whole block. `make synth`
-  has not completed (see above). At the unit level the slave port fails
-  by 362.0 ps from `s_arid` through the same-ID compare into the partition
-  arbiter (-307.5 ps input to output), the NT buffer by 157.1 ps on the
-  flush path from one bank's visit through the grant into the next
-  replacement candidate (-28.1 ps from the probe address to the probe
-  slot), and the tracker, whose decision path now ends at a register,
-  has not been resynthesized in the large build. The tag bank's new busy-victim select at T4 has not
-  been timed. The fill engine has not been synthesized alone (its synthesis was
-  stopped after 30 minutes).
-- Area is over the architecture's budgets: slave port 123,837 cells
-  against 60,000 (its piece and burst payloads are still in flops, and
-  the write side still has 16 x 16 dependency matrices), NT buffer 82,475
-  against 60,000, near scheduler 79,125 against 50,000, tracker 59,614
-  against 40,000 in the small build and 392,445 against 120,000 in the
-  large build (earlier version), tag bank 75,813 against 60,000 (earlier
-  version), and capacity, maintenance and response mux 29,355 together
-  against 20,000. In the small build the tracker's two payload RAMs are
-  flops (10,454 cells each for 32 words of 57 bits), because they are
-  below the size at which the wrapper uses a macro.
+- `nt_traffic` small seed 301 makes no clean NT displacement, because in
+  every round its bypass writes outnumber the NT fills above the 64
+  entries, and the run fails on that zero count. Data, final image and
+  counters are correct. The stimulus has not been strengthened yet.
+- Timing is not measured for the whole block, because `make synth` has
+  not completed (see above). At the unit level the slave port fails by
+  77.1 ps from `s_arsize` through the burst split's size and WRAP
+  arithmetic into a read queue register, and its `load_valid` and
+  `load_part` outputs reach the tracker from the partition arbiter
+  without a register, because the tracker spends its token in the same
+  cycle. The tracker of the large build and the fill engine have not been
+  synthesized alone on this version.
+- Area is over the architecture's budgets: slave port 122,339 cells
+  against 60,000, NT buffer 77,096 against 60,000, tag bank 97,413
+  against 60,000 (52,718 against 40,000 in the small build at 256 sets,
+  previous version), near scheduler 52,833 against 50,000, tracker 59,614
+  against 40,000 in the small build and 229,454 generic cells against
+  120,000 in the large build (`make area`), registers 33,763 against
+  30,000 in the small build, and capacity, maintenance and response mux
+  29,127 together against 20,000. All figures are from the unit runs of
+  `syn/synth.sh` or `syn/pnr.sh` named above. In the small build the
+  tracker's two payload RAMs are flops (10,454 cells each for 32 words of
+  57 bits), because they are below the size at which the wrapper uses a
+  macro.
+- `make pnr` fails: the far scheduler is the only unit whose layout has
+  been started, and the capacity unit, maintenance engine, response mux
+  and registers have been taken only through the flow's synthesis step,
+  where they meet timing. `make gates` has not passed as one target (see
+  above).
+- The near return buffer holds 4 entries per near port in both builds,
+  which lowers the large build's all-hit bandwidth with 256-byte reads
+  from 98.0% to the figure above.
 - Capacity approval counts a bank's occupancy drop (a maintenance
   invalidation or an uncorrectable identity word) only in the cycle after
   it lands, so a fill approved in that cycle can take a sector of a
@@ -334,11 +437,16 @@ failing it.
   damaged valid bits, as the specification states.
 - The wait of a miss for a busy victim way has no bound while the way
   stays busy, and back-to-back misses to one set alternate between placing
-  and replaying.
-- The NT buffer's LRU rank logic reads four touched ranks by variable
-  index, above the two that the architecture allows, and its four move
-  entries are filled only by the NT unit test, never in the top-level
-  runs.
+  and replaying. A maintenance visit of an NT entry likewise waits while
+  other banks' lookups keep matching the entry at T5 (design review D9),
+  and that wait has not been tested.
+- `nt_clean_hit_race` needs a replay and a visit retry to meet, which
+  seed 87 gives in the small build. The NT unit test's `visit_race` case
+  is the deterministic check of the fix. `narrow_bursts` does not create
+  evictions or quota cuts, and it did not reproduce the corruption.
+- The NT buffer's leaving table and the rank carried with the candidate
+  assume that an invalid entry becomes valid only through a grant. The NT
+  unit test's victim model checks this, but no assertion does.
 - The hint table is compared with the model's only at the end of
   `worked_sequences`, `l3_nt_displace_write`, `rc2_hint_recover`,
   `nt_lost_hint` and `hint_table`. The other NT tests run concurrent
@@ -353,27 +461,12 @@ failing it.
   partitions and four entries and does not cover the port's weighted
   round robin, and the exclusivity proof holds reserves fixed. The port
   order proof covers the order unit against assumptions taken from the
-  read side of the port.
+  read side of the port. Wakes and replays in the tracker take one cycle
+  more than before, because their payload is read a cycle ahead.
 - Four cover points are not hit by any top-level run; they are listed with
   their reasons in `dv/coverage/unhit.txt`. The unit tests are not
   instrumented for coverage. The covergroups read internal signal names
   in the tag bank, NT buffer and far scheduler.
-- `make pnr` fails on this version, because no listed unit has reached
-  the final database. The far scheduler with its regulator (18,291
-  cells) was stopped in the second pass of the detailed router with
-  positive slack at both corners after clock tree synthesis, and the
-  capacity unit, maintenance engine, response mux and registers have
-  been taken only through the flow's synthesis step, where they meet
-  timing. The registers hold 33,763 cells against their budget of
-  30,000. Units past 40,000 cells are not laid out: tag bank 52,718
-  cells at 256 sets, tracker 74,263, NT buffer 81,155 and slave port
-  119,240, all small build. The microarchitecture document gives the
-  figures in Section 10.
-- The gate-level checks of `make gates` (test plan, section on
-  gate-level checks) pass for the netlists of the far scheduler, capacity
-  unit, maintenance engine, response mux and registers, and the four tag
-  bank netlists pass the check from X, but the top-level build with the
-  tag bank netlists has not been run to completion, so `make gates` as a
-  whole has not passed.
-- Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
-  hold port lists and instance wiring only.
+- Files over the 600-line guide: `gk_tracker.v` (about 711 lines of
+  logic), and `gk_fill_engine.v` and `gk_slc.v`, which hold port lists and
+  instance wiring only.
