@@ -94,9 +94,10 @@ was brought up to date. The longest run took 407 seconds of wall clock
 minutes allowed for one run, so in `list.txt` that seed now makes 750
 requests beside a new seed 85 of 750, and the 1,500-request run sits in
 `list_long.txt`. Both 750-request runs passed, in 244 and 210 seconds
-of wall clock, when run from that build. The whole `.ci/run` was not repeated after
-these list changes, so the thirty-minute aim is missed in this
-measurement. `dv/tests/durations.txt` holds each run's processor seconds
+of wall clock, when run from that build. The next longest run,
+`maint_traffic` large seed 75 (one maintenance action), took 303 seconds
+and was left as it is. The whole `.ci/run` was not repeated after these
+list changes, and the thirty-minute aim is missed in this measurement. `dv/tests/durations.txt` holds each run's processor seconds
 from that run, so the longest runs start first.
 
 ## Features
@@ -395,10 +396,14 @@ failing it.
 - With 64-byte reads one sector read by all four ports is bounded at 50%
   in the large build, because every read of a sector goes to one bank and
   one near port (`perf_bandwidth`).
-- `nt_traffic` small seed 301 makes no clean NT displacement, because in
-  every round its bypass writes outnumber the NT fills above the 64
-  entries, and the run fails on that zero count. Data, final image and
-  counters are correct. The stimulus has not been strengthened yet.
+- `nt_traffic` small seed 82 reports no clean NT displacement, because in
+  every round its bypass writes (67, 74 and 81) outnumber the NT fills
+  above the 64 entries (55, 48 and 76), so the lower bound that the test
+  derives from what it sees at the ports is zero, and the run fails on
+  that zero count. It counts at least 179 displacements and 124 dirty
+  write-backs, and data, final image and counters are correct. The seed
+  passed on the previous version, and seed 301 failed there the same way
+  and passes now. The stimulus has not been strengthened yet.
 - Timing is not measured for the whole block, because `make synth` has
   not completed (see above). At the unit level the slave port fails by
   77.1 ps from `s_arsize` through the burst split's size and WRAP
