@@ -97,7 +97,12 @@ requests beside a new seed 85 of 750, and the 1,500-request run sits in
 of wall clock, when run from that build. The next longest run,
 `maint_traffic` large seed 75 (one maintenance action), took 303 seconds
 and was left as it is. The whole `.ci/run` was not repeated after these
-list changes, and the thirty-minute aim is missed in this measurement. `dv/tests/durations.txt` holds each run's processor seconds
+list changes. `make test-top coverage` was then run again in the same
+clone on the final lists, with no other job on the machine: 121 runs
+passed, none failed and 5 failed as listed known issues in 20 minutes 40
+seconds, `maint_traffic` large seed 75 again took 303 seconds, and the
+coverage report passed with the figures below. The thirty-minute aim for
+the whole of CI is missed in the one full measurement. `dv/tests/durations.txt` holds each run's processor seconds
 from that run, so the longest runs start first.
 
 ## Features
