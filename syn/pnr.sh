@@ -83,8 +83,9 @@ cat "${report}"
 # no negative setup or hold slack at either corner.
 if [ "${stage}" = "finish" ]; then
     awk '/^== slack/ { table = 1; next } /^== / { table = 0 }
-         table && $1 != "corner" && ($3 < 0 || $4 < 0) { bad = 1 }
-         END { exit bad }' "${report}" || fail "negative slack"
+         table && NF == 4 && $1 != "corner" { rows++; if ($3 + 0 < 0 || $4 + 0 < 0) bad = 1 }
+         table && NF != 0 && NF != 4 { bad = 1 }
+         END { exit bad || rows != 4 }' "${report}" || fail "negative slack or unparsed slack table"
     unrouted="$(awk '/^unrouted nets/ { print $3 }' "${report}")"
     violations="$(awk '/^router DRC violations/ { print $4 }' "${report}")"
     [ "${unrouted}" = "0" ] || fail "${unrouted:-unknown} unrouted nets"
