@@ -146,10 +146,11 @@ PNR_CORES ?= 4
 
 pnr:
 	@status=0; \
-	while read -r unit params reason; do \
+	while read -r unit params util reason; do \
 	    case "$$unit" in ""|\#*) continue ;; esac; \
 	    [ "$$params" = "-" ] && params=""; \
-	    GK_TOP="$$unit" GK_PARAMS="$$params" NUM_CORES=$(PNR_CORES) \
+	    [ "$$util" = "-" ] && util=""; \
+	    GK_TOP="$$unit" GK_PARAMS="$$params" GK_UTIL="$$util" NUM_CORES=$(PNR_CORES) \
 	        bash syn/pnr.sh finish < /dev/null || status=1; \
 	done < $(PNR_UNITS); \
 	python3 syn/pnr_summary.py --units $(PNR_UNITS) || status=1; \

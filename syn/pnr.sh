@@ -40,8 +40,9 @@ done
 # ----------------------------------------------------------------------------
 # The work area is kept, so a run stopped at one stage resumes from there.
 # Remove the work area after a change to the configuration. GK_TOP names
-# one unit to lay out alone, with the small build parameters, and
-# GK_PARAMS its parameter overrides (SOURCES=3,SRC_W=2).
+# one unit to lay out alone, with the small build parameters, GK_PARAMS
+# its parameter overrides (SOURCES=3,SRC_W=2) and GK_UTIL its core
+# utilization in percent where it differs from the configuration's.
 mkdir -p "${out}"
 flow=(make -f "${FLOW_HOME}/Makefile"
       DESIGN_CONFIG="${root}/syn/config.mk"
@@ -50,6 +51,9 @@ flow=(make -f "${FLOW_HOME}/Makefile"
       GK_TOP="${top}"
       GK_PARAMS="${params}"
       WORK_HOME="${out}/work")
+if [ -n "${GK_UTIL:-}" ]; then
+    flow+=(CORE_UTILIZATION="${GK_UTIL}")
+fi
 
 echo "pnr: running the flow to ${stage}, log in ${out}/flow.log"
 "${flow[@]}" "${stage}" >> "${out}/flow.log" 2>&1 || fail "flow stopped before ${stage}, see ${out}/flow.log"

@@ -40,8 +40,8 @@ def read_units(path):
         words = line.split()
         if not words or words[0].startswith("#"):
             continue
-        if len(words) < 2:
-            raise ReportError(f"{path}: unit line without parameters: {line}")
+        if len(words) < 3:
+            raise ReportError(f"{path}: unit line without parameters or utilization: {line}")
         units.append(words[0])
     return units
 
