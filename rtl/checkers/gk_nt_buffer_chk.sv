@@ -32,6 +32,12 @@ module gk_nt_buffer_chk #(
     input logic [      ENTRIES-1:0] poison_reg,
     input logic [      ENTRIES-1:0] pin_reg,
     input logic [      ENTRIES-1:0] leave_reg,
+    input logic [      ENTRIES-1:0] changed_reg,
+    input logic [        BANKS-1:0] maint_busy,
+    input logic                     walk_visit,
+    input logic                     hold_valid_reg,
+    input logic [       SLOT_W-1:0] hold_slot_reg,
+    input logic                     hold_lapse,
     input logic                     merge_valid,
     input logic [       SLOT_W+1:0] merge_row,
     input logic                     read_out_start,
@@ -153,6 +159,91 @@ module gk_nt_buffer_chk #(
   endgenerate
 
   // ==========================================================================
+  // Entry state
+  // ==========================================================================
+  // The leaving table and the rank carried with the candidate rely on an
+  // invalid entry becoming valid only through a grant, which pins it
+  logic [ENTRIES-1:0] grant_hot;
+
+  assign grant_hot = (|fill_grant) ? (ENTRIES'(1) << grant_slot) : '0;
+
+  assert property ((valid_reg & ~$past(valid_reg) & ~$past(grant_hot)) == '0)
+  else $error("NT buffer: an entry of %h became valid without a grant", valid_reg);
+
+  assert property ((valid_reg & ~$past(valid_reg) & ~pin_reg) == '0)
+  else $error("NT buffer: an entry of %h became valid unpinned", valid_reg);
+
+  // ==========================================================================
+  // Walk hold
+  // ==========================================================================
+  // A held entry is taken only by the walk visit that holds it
+  logic held_open;
+
+  assign held_open = hold_valid_reg && !pin_reg[hold_slot_reg] && !leave_reg[hold_slot_reg] &&
+      !changed_reg[hold_slot_reg];
+
+  assert property (hold_valid_reg && (|fill_grant) |-> (grant_slot != hold_slot_reg))
+  else $error("NT buffer: held entry %0d granted to a fill", hold_slot_reg);
+
+  generate
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_hold
+      assert property (hold_valid_reg && take_valid[bank] |->
+                       (t5_slot[bank*SLOT_W+:SLOT_W] != hold_slot_reg))
+      else $error("NT buffer: bank %0d took held entry %0d", bank, hold_slot_reg);
+
+      assert property (hold_valid_reg && maint_take[bank] &&
+                       (maint_slot[bank*SLOT_W+:SLOT_W] == hold_slot_reg) |->
+                       (bank == 0) && walk_visit)
+      else $error("NT buffer: bank %0d visit took held entry %0d", bank, hold_slot_reg);
+    end
+  endgenerate
+
+  // The walk visit of its held entry waits only for the accesses already on
+  // the entry
+  assert property (walk_visit && held_open && (maint_slot[0+:SLOT_W] == hold_slot_reg) |->
+                   !maint_busy[0])
+  else $error("NT buffer: walk visit of held entry %0d busy with no access on it", hold_slot_reg);
+
+  // Once the held entry is free, the walk visits it within HOLD_CYCLES
+  // cycles, the lapse time of a hold
+  localparam int HOLD_CYCLES = 32;
+
+  int open_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !held_open || walk_visit) open_cycles <= 0;
+    else open_cycles <= open_cycles + 1;
+  end
+
+  assert property (open_cycles <= HOLD_CYCLES)
+  else
+    $error(
+        "NT buffer: held entry %0d free for %0d cycles without a walk visit",
+        hold_slot_reg,
+        open_cycles
+    );
+
+  // A hold lapses only when the walk has moved on, so the next walk visit
+  // names another entry
+  logic              lapsed_valid;
+  logic [SLOT_W-1:0] lapsed_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || walk_visit) begin
+      lapsed_valid <= 1'b0;
+    end else if (hold_lapse) begin
+      lapsed_valid <= 1'b1;
+      lapsed_slot  <= hold_slot_reg;
+    end
+  end
+
+  assert property (walk_visit && lapsed_valid |-> (maint_slot[0+:SLOT_W] != lapsed_slot))
+  else $error("NT buffer: walk returned to entry %0d after its hold lapsed", lapsed_slot);
+
+  cover property (walk_visit && hold_valid_reg && (maint_slot[0+:SLOT_W] == hold_slot_reg) &&
+                  maint_take[0]);
+
+  // ==========================================================================
   // Slot data
   // ==========================================================================
   // A slot is written only by the access that pinned it, and never while a
@@ -233,6 +324,12 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .poison_reg       (u_tags.poison_reg),
     .pin_reg          (u_tags.pin_reg),
     .leave_reg        (u_tags.leave_reg),
+    .changed_reg      (u_tags.changed_reg),
+    .maint_busy       (maint_busy),
+    .walk_visit       (u_tags.walk_visit),
+    .hold_valid_reg   (u_tags.hold_valid_reg),
+    .hold_slot_reg    (u_tags.hold_slot_reg),
+    .hold_lapse       (u_tags.hold_lapse),
     .merge_valid      (u_store.merge_valid_reg),
     .merge_row        (u_store.merge_row_reg),
     .read_out_start   (u_store.rq_pop),

@@ -120,8 +120,10 @@ module gk_nt_tags #(
   wire    [ ENTRIES-1:0] use_pending;
   wire                   use_full;
 
+  wire    [ ENTRIES-1:0] hold_hot;
+
   assign state_valid   = valid_reg;
-  assign state_busy    = pin_reg | leave_reg | use_pending | {ENTRIES{use_full}};
+  assign state_busy    = pin_reg | leave_reg | use_pending | hold_hot | {ENTRIES{use_full}};
   assign state_changed = changed_reg;
   assign state_poison  = poison_reg;
   assign idle          = ~|(pin_reg | leave_reg | use_pending);
@@ -282,7 +284,7 @@ module gk_nt_tags #(
   wire [ SLOT_W-1:0] cand_rank = granted_reg ? other_rank_reg : oldest_rank_reg;
   wire [ENTRIES-1:0] cand_onehot = cand_valid ? (one_hot << cand_slot) : {ENTRIES{1'b0}};
 
-  wire [ENTRIES-1:0] open_vec = ~pin_reg & ~leave_reg & ~use_pending;
+  wire [ENTRIES-1:0] open_vec = ~pin_reg & ~leave_reg & ~use_pending & ~hold_hot;
   wire [ENTRIES-1:0] free_vec = ~valid_reg & open_vec;
   wire [ENTRIES-1:0] lru_vec = valid_reg & open_vec;
   wire               cand_free = cand_valid && free_vec[cand_slot];
@@ -390,7 +392,8 @@ module gk_nt_tags #(
 
   always @(*) begin
     cand_blocked = !cand_valid || pin_reg[cand_slot] || leave_reg[cand_slot] ||
-        use_pending[cand_slot] || use_full || (valid_reg[cand_slot] && !(&hint_ready)) ||
+        use_pending[cand_slot] || hold_hot[cand_slot] || use_full ||
+        (valid_reg[cand_slot] && !(&hint_ready)) ||
         (victim_dirty && leaving_full);
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (t5_match[bank] && (t5_slot[bank*SLOT_W+:SLOT_W] == cand_slot)) begin
@@ -440,6 +443,54 @@ module gk_nt_tags #(
   end
 
   // ==========================================================================
+  // Walk hold
+  // ==========================================================================
+  // A walk visit that could act but takes nothing holds its entry, because
+  // a stream of hits from other banks could otherwise keep the entry busy
+  // at every retry. A held entry reads busy to every lookup, fill and other
+  // visit, so the walk's retry no longer waits on lookups in T5 and goes in
+  // once the accesses already on the entry have ended. Walk visits carry
+  // the maintenance engine's entry numbers, the top two, which no lookup
+  // uses. The hold moves with the next walk visit and lapses after
+  // HOLD_CYCLES cycles without one, which frees the entry of a last visit
+  // that was out of scope.
+  localparam HOLD_CYCLES = 32;
+  localparam AGE_W = 5;
+  localparam integer HOLD_LAST_I = HOLD_CYCLES - 1;
+  localparam integer MAINT_ENTRY_I = `GK_TRK - 2;
+  localparam [AGE_W-1:0] HOLD_LAST = HOLD_LAST_I[AGE_W-1:0];
+  localparam [ENTRY_W-1:0] MAINT_ENTRY = MAINT_ENTRY_I[ENTRY_W-1:0];
+
+  reg hold_valid_reg;
+  reg [SLOT_W-1:0] hold_slot_reg;
+  reg [AGE_W-1:0] hold_age_reg;
+
+  wire walk_visit = maint_visit[0] && (take_entry[0+:ENTRY_W] >= MAINT_ENTRY) &&
+      (maint_clean[0] || maint_inval[0]);
+  wire walk_acts = maint_valid[0] &&
+      (maint_inval[0] || (maint_clean[0] && (maint_dirty[0] || maint_poison[0])));
+  wire hold_lapse = hold_valid_reg && !walk_visit && (hold_age_reg == HOLD_LAST);
+
+  assign hold_hot = hold_valid_reg ? (one_hot << hold_slot_reg) : {ENTRIES{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= 1'b0;
+      hold_slot_reg  <= SLOT_NONE;
+      hold_age_reg   <= {AGE_W{1'b0}};
+    end else if (walk_visit) begin
+      hold_valid_reg <= walk_acts && !maint_take[0];
+      hold_slot_reg  <= maint_slot[0+:SLOT_W];
+      hold_age_reg   <= {AGE_W{1'b0}};
+    end else begin
+      if (hold_lapse) begin
+        hold_valid_reg <= 1'b0;
+      end
+      hold_age_reg <= hold_age_reg + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Visit view
   // ==========================================================================
   // Only bank 0 visits for maintenance and a bank writes back only entries of
@@ -451,10 +502,13 @@ module gk_nt_tags #(
   // leaving or just changed, and the visit sees it busy. A visit of any
   // other entry also sees it busy. An entry matched by another bank's lookup
   // in T5 is busy as well, because that lookup may pin and write it in this
-  // cycle while the visit cleans it.
+  // cycle while the visit cleans it. A held entry is the exception for the
+  // walk visit that holds it, since no lookup can take it.
   localparam VIEW_W = SUB_W + PART_W;
 
   reg     [        SLOT_W-1:0] view_slot;
+  reg                          view_held;
+  reg                          view_walk;
   reg     [BANKS*SSADDR_W-1:0] probed_reg;
   reg     [  BANKS*SLOT_W-1:0] view_read_reg;
   wire    [  BANKS*VIEW_W-1:0] view_copy;
@@ -504,12 +558,18 @@ module gk_nt_tags #(
           maint_busy[bank] = 1'b1;
         end
       end
+      view_held = hold_valid_reg && (hold_slot_reg == view_slot);
+      view_walk = (bank == 0) && walk_visit;
+      if (view_held && !view_walk) begin
+        maint_busy[bank] = 1'b1;
+      end
       for (other = 0; other < BANKS; other = other + 1) begin
         if ((other < bank) && maint_visit[other] &&
             (maint_slot[other*SLOT_W+:SLOT_W] == view_slot)) begin
           maint_busy[bank] = 1'b1;
         end
-        if ((other != bank) && t5_match[other] && (t5_slot[other*SLOT_W+:SLOT_W] == view_slot)) begin
+        if ((other != bank) && t5_match[other] && (t5_slot[other*SLOT_W+:SLOT_W] == view_slot) &&
+            !(view_held && view_walk)) begin
           maint_busy[bank] = 1'b1;
         end
       end

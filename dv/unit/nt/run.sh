@@ -47,7 +47,7 @@ done
 # ============================================================================
 # Simulation, both builds
 # ============================================================================
-tests="random:1 random:5 random:9 pair:3 maint_race:1 visit_race:1 hint_burst:1 hint_burst:2 move_burst:4"
+tests="random:1 random:5 random:9 pair:3 maint_race:1 visit_race:1 visit_starve:1 hint_burst:1 hint_burst:2 move_burst:4"
 for build_name in large small; do
   define=""
   [ "$build_name" = small ] && define="-DGK_BUILD_SMALL"

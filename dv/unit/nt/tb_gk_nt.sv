@@ -48,7 +48,7 @@ module tb_gk_nt;
   logic [SSADDR_W-1:0] maint_ssaddr;
   logic [3:0] maint_part;
   logic maint_dirty, maint_poison, maint_busy;
-  logic maint_take, maint_clean, maint_inval;
+  logic maint_visit, maint_take, maint_clean, maint_inval;
   // Only bank 0 visits entries here
   logic [BANKS-1:0] view_valid, view_dirty, view_poison, view_busy;
   logic [BANKS*SSADDR_W-1:0] view_ssaddr;
@@ -130,7 +130,7 @@ module tb_gk_nt;
       .probe_sector_match(probe_sector_match),
       .probe_sector_slot (probe_sector_slot),
       .maint_slot     ({{((BANKS - 1) * SLOT_W){1'b0}}, maint_slot}),
-      .maint_visit    ({{(BANKS - 1){1'b0}}, maint_take}),
+      .maint_visit    ({{(BANKS - 1){1'b0}}, maint_visit || maint_take}),
       .maint_valid    (view_valid),
       .maint_ssaddr   (view_ssaddr),
       .maint_part     (view_part),
@@ -299,6 +299,7 @@ module tb_gk_nt;
     fill_part = '0;
     fill_write = '0;
     maint_slot = '0;
+    maint_visit = 1'b0;
     maint_take = 1'b0;
     maint_clean = 1'b0;
     maint_inval = 1'b0;
@@ -581,6 +582,121 @@ module tb_gk_nt;
     clean(slot, 1'b0);
   endtask
 
+  // Bank `bank` looks up the entry's subsector at T5 in every cycle and
+  // takes it with a write whenever the entry reads free, as a tag bank does.
+  // The walk visits the entry every `retry` cycles from bank 0 and cleans it
+  // once its visit is not busy. After the first visit has waited, the entry
+  // must read busy until the walk takes it, at its first retry after the
+  // write in flight is done. With `leave` set the walk stops after its
+  // first visit, and the hold must lapse after HOLD_CYCLES cycles without
+  // a walk visit.
+  localparam int MAINT_ENTRY = `GK_TRK - 2;
+  localparam int HOLD_CYCLES = 32;
+  localparam int STARVE_LIMIT = 1000;
+
+  task automatic visit_starve(int slot, int bank, int retry, bit leave, int entry);
+    bit held = 1'b0;
+    bit taken = 1'b0;
+    bit expected_busy;
+    bit visit;
+    int last_visit = -1;
+    int free_cycle = -1;
+    int take_cycle = -1;
+    int takes = 0;
+    int cycle;
+
+    for (cycle = 0; cycle < STARVE_LIMIT && !taken && !(leave && takes > 1); cycle++) begin
+      // Let a write completing in this cycle update the model first
+      #0.05;
+      visit = (cycle % retry == 0) && (!leave || cycle == 0);
+      if (held && cycle - last_visit > HOLD_CYCLES) held = 1'b0;
+      expected_busy = model[slot].pin || held;
+      if (held && !model[slot].pin && free_cycle < 0) free_cycle = cycle;
+
+      t5_match[bank] = 1'b1;
+      t5_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+      t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(entry);
+      if (visit) begin
+        maint_slot = SLOT_W'(slot);
+        maint_visit = 1'b1;
+        maint_clean = 1'b1;
+        maint_inval = 1'b0;
+        t5_entry[0+:ENTRY_W] = ENTRY_W'(MAINT_ENTRY);
+      end
+      #0.1;
+      check(state_busy[slot] == expected_busy,
+            $sformatf("cycle %0d: entry %0d reads busy %0b, model %0b", cycle, slot,
+                      state_busy[slot], expected_busy));
+
+      // The lookup in T5 matches the entry, so the walk waits unless it holds it
+      if (visit) begin
+        check(maint_busy == (model[slot].pin || !held),
+              $sformatf("cycle %0d: visit of entry %0d busy %0b, model %0b", cycle, slot,
+                        maint_busy, model[slot].pin || !held));
+        last_visit = cycle;
+        if (!model[slot].pin && held) begin
+          maint_take = 1'b1;
+          taken = 1'b1;
+          take_cycle = cycle;
+        end else begin
+          held = 1'b1;
+        end
+      end
+
+      if (!expected_busy) begin
+        automatic int first = $urandom_range(0, 3);
+        automatic int last = $urandom_range(first, 3);
+        automatic bit full = $urandom_range(0, 1);
+        take_valid[bank] = 1'b1;
+        take_write[bank] = 1'b1;
+        take_full[bank] = full;
+        model[slot].pin = 1'b1;
+        model[slot].dirty = 1'b1;
+        if (full) model[slot].poison = 1'b0;
+        model[slot].stamp = ++clock_count;
+        takes++;
+        fork
+          begin
+            cycles(1);
+            store_write(slot, full ? 0 : first, full ? 3 : last, full, BUF_W'(entry % 40));
+            done(entry, slot);
+          end
+        join_none
+      end
+      cycles(1);
+      take_valid = '0;
+      maint_visit = 1'b0;
+      maint_take = 1'b0;
+    end
+    t5_match = '0;
+    t5_slot = '0;
+    t5_entry = '0;
+    maint_slot = '0;
+    check(takes > 0, "no lookup took the entry");
+
+    if (leave) begin
+      check(!taken && takes > 1, $sformatf("entry %0d not taken again after its hold lapsed", slot));
+      while (model[slot].pin) cycles(1);
+      cycles(2);
+    end else begin
+      check(taken, $sformatf("visit of entry %0d starved for %0d cycles", slot, STARVE_LIMIT));
+      check(take_cycle - free_cycle < retry,
+            $sformatf("visit of entry %0d took it %0d cycles after it was free, retry %0d", slot,
+                      take_cycle - free_cycle, retry));
+      check(takes == 1, $sformatf("entry %0d taken %0d times after the walk held it", slot, takes));
+      store_read_out(slot, model[slot].data);
+      cycles(2);
+      model[slot].dirty = 1'b0;
+      if (model[slot].poison) model[slot].valid = 1'b0;
+      model[slot].poison = 1'b0;
+      check(state_valid[slot] == model[slot].valid, "entry after the held clean");
+      cleans++;
+      $display("Entry %0d: walk held it at cycle %0d, free at %0d, taken at %0d", slot, 0, free_cycle,
+               take_cycle);
+    end
+    hits += takes;
+  endtask
+
   // Two banks ask in one cycle: one grant, and the next cycle another slot
   task automatic fill_pair(bit [SSADDR_W-1:0] first_addr, bit [SSADDR_W-1:0] second_addr);
     int taken;
@@ -853,6 +969,13 @@ module tb_gk_nt;
       cycles(4);
       for (int round = 0; round < 8; round++) begin
         visit_race((round * 7) % ENTRIES, 1 + round % (BANKS - 1), 60 + round);
+      end
+    end else if (test == "visit_starve") begin
+      for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
+      cycles(4);
+      for (int round = 0; round < 9; round++) begin
+        visit_starve((round * 11 + 5) % ENTRIES, 1 + round % (BANKS - 1), 4 + round, round == 8,
+                     70 + round);
       end
     end else if (test == "move_burst") begin
       move_burst();
