@@ -628,13 +628,14 @@ module tb_gk_nt;
             $sformatf("cycle %0d: entry %0d reads busy %0b, model %0b", cycle, slot,
                       state_busy[slot], expected_busy));
 
-      // The lookup in T5 matches the entry, so the walk waits unless it holds it
+      // The lookup in T5 matches the entry, so the walk waits unless it holds
+      // it. Both sides act on what the buffer reports, as the tag banks do.
       if (visit) begin
         check(maint_busy == (model[slot].pin || !held),
               $sformatf("cycle %0d: visit of entry %0d busy %0b, model %0b", cycle, slot,
                         maint_busy, model[slot].pin || !held));
         last_visit = cycle;
-        if (!model[slot].pin && held) begin
+        if (!maint_busy) begin
           maint_take = 1'b1;
           taken = 1'b1;
           take_cycle = cycle;
@@ -643,7 +644,7 @@ module tb_gk_nt;
         end
       end
 
-      if (!expected_busy) begin
+      if (!state_busy[slot]) begin
         automatic int first = $urandom_range(0, 3);
         automatic int last = $urandom_range(first, 3);
         automatic bit full = $urandom_range(0, 1);
@@ -674,12 +675,16 @@ module tb_gk_nt;
     maint_slot = '0;
     check(takes > 0, "no lookup took the entry");
 
-    if (leave) begin
-      check(!taken && takes > 1, $sformatf("entry %0d not taken again after its hold lapsed", slot));
+    $display("Entry %0d: %0d lookup takes, free at cycle %0d, taken by the walk at cycle %0d", slot,
+             takes, free_cycle, take_cycle);
+    if (leave || !taken) begin
+      check(leave || taken, $sformatf("visit of entry %0d starved for %0d cycles", slot,
+                                      STARVE_LIMIT));
+      check(!leave || (!taken && takes > 1),
+            $sformatf("entry %0d not taken again after its hold lapsed", slot));
       while (model[slot].pin) cycles(1);
       cycles(2);
     end else begin
-      check(taken, $sformatf("visit of entry %0d starved for %0d cycles", slot, STARVE_LIMIT));
       check(take_cycle - free_cycle < retry,
             $sformatf("visit of entry %0d took it %0d cycles after it was free, retry %0d", slot,
                       take_cycle - free_cycle, retry));
@@ -691,8 +696,6 @@ module tb_gk_nt;
       model[slot].poison = 1'b0;
       check(state_valid[slot] == model[slot].valid, "entry after the held clean");
       cleans++;
-      $display("Entry %0d: walk held it at cycle %0d, free at %0d, taken at %0d", slot, 0, free_cycle,
-               take_cycle);
     end
     hits += takes;
   endtask
