@@ -191,10 +191,15 @@ module gk_nt_buffer_chk #(
                        (t5_slot[bank*SLOT_W+:SLOT_W] != hold_slot_reg))
       else $error("NT buffer: bank %0d took held entry %0d", bank, hold_slot_reg);
 
-      assert property (hold_valid_reg && maint_take[bank] &&
-                       (maint_slot[bank*SLOT_W+:SLOT_W] == hold_slot_reg) |->
-                       (bank == 0) && walk_visit)
-      else $error("NT buffer: bank %0d visit took held entry %0d", bank, hold_slot_reg);
+      if (bank == 0) begin : g_walk
+        assert property (hold_valid_reg && maint_take[0] &&
+                         (maint_slot[0+:SLOT_W] == hold_slot_reg) |-> walk_visit)
+        else $error("NT buffer: bank 0 lookup visit took held entry %0d", hold_slot_reg);
+      end else begin : g_visit
+        assert property (!(hold_valid_reg && maint_take[bank] &&
+                           (maint_slot[bank*SLOT_W+:SLOT_W] == hold_slot_reg)))
+        else $error("NT buffer: bank %0d visit took held entry %0d", bank, hold_slot_reg);
+      end
     end
   endgenerate
 
