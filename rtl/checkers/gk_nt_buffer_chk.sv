@@ -35,6 +35,7 @@ module gk_nt_buffer_chk #(
     input logic [      ENTRIES-1:0] changed_reg,
     input logic [        BANKS-1:0] maint_busy,
     input logic                     walk_visit,
+    input logic                     walk_acts,
     input logic                     hold_valid_reg,
     input logic [       SLOT_W-1:0] hold_slot_reg,
     input logic                     hold_lapse,
@@ -276,9 +277,18 @@ module gk_nt_buffer_chk #(
   longint displaced = 0;
   longint written_back = 0;
   longint hits = 0;
+  longint held = 0;
+  longint held_taken = 0;
+  longint lapsed = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      if (walk_visit && walk_acts && !maint_take[0] &&
+          !(hold_valid_reg && (maint_slot[0+:SLOT_W] == hold_slot_reg)))
+        held <= held + 1;
+      if (walk_visit && hold_valid_reg && (maint_slot[0+:SLOT_W] == hold_slot_reg) && maint_take[0])
+        held_taken <= held_taken + 1;
+      if (hold_lapse) lapsed <= lapsed + 1;
       if (|fill_grant) begin
         fills <= fills + 1;
         if (valid_reg[grant_slot]) displaced <= displaced + 1;
@@ -295,6 +305,9 @@ module gk_nt_buffer_chk #(
       $display("GK_FIGURE %-28s %8d", "NT hits", hits);
       $display("GK_FIGURE %-28s %8d", "NT displacements", displaced);
       $display("GK_FIGURE %-28s %8d", "NT dirty write-backs", written_back);
+      $display("GK_FIGURE %-28s %8d", "NT walk holds", held);
+      $display("GK_FIGURE %-28s %8d", "NT held entries walked", held_taken);
+      $display("GK_FIGURE %-28s %8d", "NT walk holds lapsed", lapsed);
     end
   end
 
@@ -332,6 +345,7 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .changed_reg      (u_tags.changed_reg),
     .maint_busy       (maint_busy),
     .walk_visit       (u_tags.walk_visit),
+    .walk_acts        (u_tags.walk_acts),
     .hold_valid_reg   (u_tags.hold_valid_reg),
     .hold_slot_reg    (u_tags.hold_slot_reg),
     .hold_lapse       (u_tags.hold_lapse),
