@@ -522,6 +522,28 @@ busy. An entry whose address changed since the probe is pinned, leaving or
 just changed, so the visit finds it busy, and a checker assertion fails
 any visit of another bank that takes an entry of a different sector.
 
+A visit waits while its entry is pinned, leaving or just changed, and
+while another bank's lookup in T5 matches the entry, because that lookup
+may pin and write the entry in the same cycle. Hits from other banks in
+every cycle could therefore keep a maintenance visit waiting at every
+retry. To bound the wait, a walk visit that could act on its entry but
+takes nothing holds the entry. A held entry reads busy to every lookup,
+fill and other visit and is left out of the replacement candidates, so no
+T5 match can take it and the walk's own visit stops waiting on T5 matches.
+The walk's next retry after the accesses already on the entry have ended
+(their pins and any read-out) takes it. The NT buffer recognizes a walk
+visit by its entry number, one of the two that belong to the maintenance
+engine. The buffer cannot see the walk's scope, so a visit out of scope
+also holds its entry, until the walk's next visit. The hold moves to the
+entry of the next walk visit and lapses after 32 cycles without one, which
+frees the entry of a last visit that was out of scope. The walk repeats a
+refused visit as soon as its answer returns, well within 32 cycles, and
+checker assertions fail a walk visit that returns to a lapsed entry and a
+held entry that stays free for more than 32 cycles without a walk visit. A
+maintenance visit of an NT entry therefore waits at most until the
+accesses that held the entry when it first waited have ended, plus 32
+cycles and any wait for a write-back credit.
+
 A true LRU order is kept as a 6-bit rank per entry, a permutation with 0
 for the least recently used entry. A hit or a grant is a use of its entry,
 at most one per bank and cycle. Uses enter an eight-entry queue in bank
@@ -536,20 +558,20 @@ nothing is granted, so the lookups replay.
 
 Two replacement candidates are registered each cycle from registered state
 only. The first is the lowest invalid entry, otherwise the oldest entry
-that is neither pinned, leaving nor queued. The second is chosen in the
-same way with the current candidate left out. A grant selects the second
-candidate for the next cycle, so fills in consecutive cycles get different
-entries, and neither a visit nor a grant reaches the rank tree in the
-cycle in which it happens. One tree of rank compares serves both
-candidates. It leaves the current candidate out, and the first candidate
-is the better of its result and the current candidate, whose rank is
-registered with it and aged by the use applied in the cycle. An entry hit,
-granted or visited in a cycle is pinned, leaving or changed in the next
-one, and the grant then waits a cycle for a fresh candidate. One NT fill
-per cycle, chosen in rotating bank order, is granted the candidate unless
-a T5 lookup has matched it or a visit takes it in that cycle. The grant
-returns to the bank in the same cycle as the capacity approval does. A
-clean victim is replaced at once. A dirty or poisoned victim sets its
+that is not pinned, leaving, queued or held for a visit. The second is
+chosen in the same way with the current candidate left out. A grant
+selects the second candidate for the next cycle, so fills in consecutive
+cycles get different entries, and neither a visit nor a grant reaches the
+rank tree in the cycle in which it happens. One tree of rank compares
+serves both candidates. It leaves the current candidate out, and the first
+candidate is the better of its result and the current candidate, whose
+rank is registered with it and aged by the use applied in the cycle. An
+entry hit, granted or visited in a cycle is pinned, leaving or changed in
+the next one, and the grant then waits a cycle for a fresh candidate. One
+NT fill per cycle, chosen in rotating bank order, is granted the candidate
+unless a T5 lookup has matched it or a visit takes it in that cycle. The
+grant returns to the bank in the same cycle as the capacity approval does.
+A clean victim is replaced at once. A dirty or poisoned victim sets its
 leave bit, so lookups of both subsectors replay, and the fill's dispatch
 carries a write-back record of one subsector that reads the slot out. When
 the read-out ends the entry takes the state of the new subsector.
@@ -600,19 +622,21 @@ The maintenance engine runs one walker per bank. Each walker visits every
 (set, way) of its bank once per operation and keeps up to eight visits in
 flight. A visit enters the bank as an internal lookup beside the tracker's
 lookups, as the set-poison clear does. At T5 the bank answers retry when
-the way is busy, and otherwise cleans, invalidates or clean-invalidates the
-way through the normal T6 row update. A clean sends a write-back-only
+the way is busy, and otherwise cleans, invalidates or clean-invalidates
+the way through the normal T6 row update. A clean sends a write-back-only
 dispatch to the fill and eviction engine under a maintenance entry number,
 charged to the way's partition, and the tracker ignores completions of
 those numbers. The commit walk clean-invalidates a way outside its
 partition's way mask or of a partition above its maximum. After the
 walkers, the engine visits the 64 NT buffer entries one at a time through
 bank 0, with the entry number in the set field, and repeats a visit that
-is answered with a retry. A clean of a dirty entry sends a write-back
-dispatch whose record reads the slot, and the entry stays busy until that
-read-out ends. When the NT visits have finished, the engine waits until
-the fill and eviction engine has taken every queued dispatch, takes a snapshot of its live write-back
-records and completes the operation when all of them have ended.
+is answered with a retry. The NT buffer holds the entry of a repeated
+visit against new accesses (section 4.2). A clean of a dirty entry sends a
+write-back dispatch whose record reads the slot, and the entry stays busy
+until that read-out ends. When the NT visits have finished, the engine
+waits until the fill and eviction engine has taken every queued dispatch,
+takes a snapshot of its live write-back records and completes the
+operation when all of them have ended.
 
 6. Far memory
 =============

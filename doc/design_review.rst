@@ -537,10 +537,26 @@ run of the restructured NT buffer.
        (rc6_maint_complete, large build, seed 55).
      - Data corruption
      - A visit treats an entry as busy while another bank's lookup in T5
-       has matched it, as replacement already does, and retries it.
+       has matched it, as replacement already does, and retries it. Hits
+       from other banks in every cycle would then keep a walk visit
+       waiting without end, so a walk visit that could act and takes
+       nothing holds its entry. No lookup, fill or other visit takes a
+       held entry, and the walk takes it at its first retry after the
+       accesses already on it have ended. The hold lapses after 32 cycles
+       without a walk visit, and a checker assertion fails a walk that
+       returns to an entry after its hold has lapsed.
      - dv/tests/gk_test_nt_clean_hit_race.sv (3 subsectors lose the 18
        wrapped bytes in the small build before the fix, passes after it),
-       NT buffer unit test (visit_race), rc6_maint_complete (passes in both
+       NT buffer unit test (visit_race, and visit_starve, in which another
+       bank takes the entry whenever it reads free and the walk must take
+       it at its first retry after the write in flight is done, in eight
+       rounds with retries every 4 to 11 cycles, and a hold that the walk
+       leaves must lapse after 32 cycles; on the previous version all
+       eight visits starve for the 1,000 cycles of the case). With the
+       hold, nt_clean_hit_race, rc6_maint_complete, o4_nt_pin,
+       nt_refill_displace and nt_traffic (seed 81) pass in both builds,
+       and in the small build the walk takes 21, 28 and 26 held entries in
+       the first three (NT figures). rc6_maint_complete (passes in both
        builds, seed 55), corner_quota_cut (small build, seed 302, which lost
        the wrapped bytes of a WRAP write under a quota-cut flush on the
        previous version and passes on this one; that the fix alone cures
