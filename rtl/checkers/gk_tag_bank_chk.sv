@@ -8,7 +8,8 @@ module gk_tag_bank_chk #(
     parameter WAY_W    = `GK_WAY_W,
     parameter ENTRY_W  = `GK_TRK_W,
     parameter WAY_BITS = 60,
-    parameter DROW_W   = 961
+    parameter DROW_W   = 961,
+    parameter ROW_W    = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +44,15 @@ module gk_tag_bank_chk #(
     input logic              t5_maint,
     input logic              t6_maint,
     input logic              t6_flush,
+
+    input logic               t5_is_holder,
+    input logic [  ROW_W-1:0] t5_set_row,
+    input logic               t5_touch,
+    input logic               t5_lock_take,
+    input logic               lock_valid,
+    input logic [  ROW_W-1:0] lock_row,
+    input logic [  WAY_W-1:0] lock_way,
+    input logic [ENTRY_W-1:0] lock_entry,
 
     input logic queue_push,
     input logic queue_room,
@@ -124,6 +134,29 @@ module gk_tag_bank_chk #(
   assert property (t5_valid && !t5_internal |-> t5_row_next[DROW_W-1] == t5_row[DROW_W-1]);
 
   // ==========================================================================
+  // Victim lock
+  // ==========================================================================
+  // While a miss holds the lock, no other lookup places into the locked
+  // way, dispatches on it or streams from it
+  a_lock_exclusive :
+  assert property (
+      t5_valid && !t5_internal && t5_touch && lock_valid && (t5_set_row == lock_row) &&
+      (t5_way == lock_way) |-> t5_is_holder);
+
+  // A miss that waits for a busy way always leaves a lock behind it
+  a_wait_leaves_lock :
+  assert property (t5_valid && !t5_internal && t5_lock_take |=> lock_valid);
+
+  // Only the holder's own decision ends the lock or moves it to another way
+  logic [ENTRY_W+ROW_W+WAY_W-1:0] lock_state;
+  logic                           lock_decided;
+  assign lock_state   = {lock_entry, lock_row, lock_way};
+  assign lock_decided = t5_valid && !t5_internal && t5_is_holder;
+
+  a_lock_held_until_decided :
+  assert property (lock_valid && !lock_decided |=> lock_valid && $stable(lock_state));
+
+  // ==========================================================================
   // Row queue and error reports
   // ==========================================================================
   a_queue_room :
@@ -138,7 +171,8 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .WAY_W   (WAY_W),
     .ENTRY_W (ENTRY_W),
     .WAY_BITS(WAY_BITS),
-    .DROW_W  (DROW_W)
+    .DROW_W  (DROW_W),
+    .ROW_W   (ROW_W)
 ) u_tag_bank_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -169,6 +203,14 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .t5_maint     (u_resolve.decide_maint || u_resolve.u_decide.fixup),
     .t6_maint     (t6_valid_reg && u_resolve.t6_maint_reg),
     .t6_flush     (t6_valid_reg && u_resolve.t6_flush_reg),
+    .t5_is_holder (u_resolve.t5_holder),
+    .t5_set_row   (t5_info_reg[I_ROW+:ROW_W]),
+    .t5_touch     (u_resolve.u_decide.touch),
+    .t5_lock_take (u_resolve.u_decide.lock_take),
+    .lock_valid   (u_resolve.lock_valid_reg),
+    .lock_row     (u_resolve.lock_row_reg),
+    .lock_way     (u_resolve.lock_way_reg),
+    .lock_entry   (u_resolve.lock_entry_reg),
     .queue_push   (u_front.queue_push),
     .queue_room   (u_front.u_queue.match_found || u_front.u_queue.free_found),
     .err_load     (t6_valid_reg && t6_err_load_reg),

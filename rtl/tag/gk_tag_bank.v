@@ -286,6 +286,10 @@ module gk_tag_bank #(
   wire [`GK_SECTOR_W-1:0] shadow_sector_reg;
   wire shadow_dispatch;
   wire [WAY_W-1:0] shadow_way;
+  wire lock_valid_reg;
+  wire [ROW_W-1:0] lock_row_reg;
+  wire [WAY_W-1:0] lock_way_reg;
+  wire [ENTRY_W-1:0] lock_entry_reg;
 
   wire [ROW_W-1:0] t6_row = t6_sector[`GK_BANK_W+:ROW_W];
 
@@ -463,6 +467,10 @@ module gk_tag_bank #(
       .shadow_sector          (shadow_sector_reg),
       .shadow_dispatch        (shadow_dispatch),
       .shadow_way             (shadow_way),
+      .lock_valid             (lock_valid_reg),
+      .lock_row               (lock_row_reg),
+      .lock_way               (lock_way_reg),
+      .lock_entry             (lock_entry_reg),
       .t5_valid_reg           (t5_valid_reg),
       .t5_info_reg            (t5_info_reg),
       .t5_row_reg             (t5_row_reg),
@@ -638,6 +646,10 @@ module gk_tag_bank #(
       .shadow_sector_reg      (shadow_sector_reg),
       .shadow_dispatch        (shadow_dispatch),
       .shadow_way             (shadow_way),
+      .lock_valid_reg         (lock_valid_reg),
+      .lock_row_reg           (lock_row_reg),
+      .lock_way_reg           (lock_way_reg),
+      .lock_entry_reg         (lock_entry_reg),
       .dec_valid              (dec_valid),
       .dec_entry              (dec_entry),
       .dec_kind               (dec_kind),

@@ -63,6 +63,14 @@ module gk_tag_compare #(
     input wire [           WAY_W-1:0] shadow_way,
 
     // ------------------------------------------------------------------------
+    // Victim lock
+    // ------------------------------------------------------------------------
+    input wire                        lock_valid,
+    input wire [SET_W-`GK_BANK_W-1:0] lock_row,
+    input wire [           WAY_W-1:0] lock_way,
+    input wire [         ENTRY_W-1:0] lock_entry,
+
+    // ------------------------------------------------------------------------
     // T5 stage
     // ------------------------------------------------------------------------
     output wire                    t4_valid,
@@ -191,17 +199,29 @@ module gk_tag_compare #(
   wire t4_ahead_t6 = t6_valid && (t6_row == t4_row);
   wire t4_ahead_s1 = shadow_valid && (shadow_row == t4_row);
 
+  // Locked way. The holder is the only port lookup that may act on it, so a
+  // lookup of the set in T5 that is not the holder will replay and does not
+  // keep the way busy for the holder.
+  wire [WAYS-1:0] one = {{(WAYS - 1) {1'b0}}, 1'b1};
+  wire [ENTRY_W-1:0] t4_entry = t4_info_reg[I_ENTRY+:ENTRY_W];
+  wire t4_port = t4_valid_reg && !t4_info_reg[I_INTERNAL];
+  wire t4_lock_set = t4_port && lock_valid && (lock_row == t4_row);
+  wire t4_holder = t4_lock_set && (lock_entry == t4_entry);
+  wire t4_locked = t4_lock_set && (lock_entry != t4_entry);
+  wire [WAYS-1:0] lock_bit = one << lock_way;
+  wire [WAYS-1:0] t5_claim_kept = t4_holder ? ~lock_bit : {WAYS{1'b1}};
+
   // Busy ways: live records, and ways that lookups ahead in the set claim or
   // dispatched too recently for the record search to have seen
-  wire [WAYS-1:0] one = {{(WAYS - 1) {1'b0}}, 1'b1};
   wire [WAYS-1:0] t5_claim = ({WAYS{t5_hit_reg}} & (one << t5_hit_way_reg)) |
                              ({WAYS{t5_victim_found_reg}} & (one << t5_victim_way_reg));
   wire [WAYS-1:0] t4_busy = fsrch_busy_ways |
-                            ({WAYS{t4_ahead_t5 && !t5_internal}} & t5_claim) |
+                            ({WAYS{t4_ahead_t5 && !t5_internal}} & t5_claim & t5_claim_kept) |
                             ({WAYS{t4_ahead_t5 && t5_maint}} & (one << t5_mway)) |
                             ({WAYS{t4_ahead_t6}} & t6_claim) |
                             ({WAYS{t4_ahead_s1 && shadow_dispatch}} &
-                             (one << shadow_way));
+                             (one << shadow_way)) |
+                            ({WAYS{t4_locked}} & lock_bit);
 
   wire t4_victim_found;
   wire [WAY_W-1:0] t4_victim_way;
@@ -287,17 +307,19 @@ module gk_tag_compare #(
       .WAY_W   (WAY_W),
       .NUM_PART(NUM_PART)
   ) u_victim (
-      .present  (t4_present),
-      .owner    (t4_owner),
-      .waymask  (cfg_waymask[t4_part*WAYS+:WAYS]),
-      .part     (t4_part),
-      .over_max (t4_over_max),
-      .at_max   (t4_at_max),
-      .above_min(t4_above_min),
-      .below_min(t4_below_min),
-      .plru     (t4_pick_plru),
-      .found    (t4_victim_found),
-      .way      (t4_victim_way)
+      .present     (t4_present),
+      .owner       (t4_owner),
+      .waymask     (cfg_waymask[t4_part*WAYS+:WAYS]),
+      .part        (t4_part),
+      .over_max    (t4_over_max),
+      .at_max      (t4_at_max),
+      .above_min   (t4_above_min),
+      .below_min   (t4_below_min),
+      .plru        (t4_pick_plru),
+      .prefer_valid(t4_holder),
+      .prefer_way  (lock_way),
+      .found       (t4_victim_found),
+      .way         (t4_victim_way)
   );
 
   // ==========================================================================

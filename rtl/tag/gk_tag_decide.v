@@ -35,6 +35,14 @@ module gk_tag_decide #(
     input wire                                          view_stale,
 
     // ------------------------------------------------------------------------
+    // Victim lock
+    // ------------------------------------------------------------------------
+    input  wire way_locked,
+    output wire lock_take,
+    output wire lock_keep,
+    output wire lock_aim,
+
+    // ------------------------------------------------------------------------
     // Hazards and resources
     // ------------------------------------------------------------------------
     input wire chain,
@@ -251,7 +259,8 @@ module gk_tag_decide #(
   // The subsector is never both in the main array and in the NT buffer. A
   // buffered subsector of a present sector is absent in its way.
   wire nt_here = nt_hit && !(hit && sub_held);
-  wire hit_path = open_path && hit && !nt_here && !busy_sub && (sub_held || !set_poisoned);
+  wire hit_path = open_path && hit && !nt_here && !busy_sub && !way_locked &&
+      (sub_held || !set_poisoned);
   wire want_stream = hit_path && !write && sub_valid;
   wire want_hit_dispatch = hit_path && (write || !sub_valid);
   wire want_nt_access = open_path && nt_here && !nt_busy;
@@ -261,11 +270,17 @@ module gk_tag_decide #(
   // A miss waits for a busy victim instead of placing elsewhere, so where it
   // goes does not depend on when older transfers end
   wire main_miss = sector_miss && !miss_hint_nt;
-  wire want_wait = main_miss && (view_stale || (victim_found && victim_busy));
+  wire want_wait = main_miss && (view_stale || (victim_found && (victim_busy || way_locked)));
   wire want_place = main_miss && victim_found && !want_wait;
   wire want_install = want_place && !nt_sector_held;
   wire want_flush = want_place && nt_sector_held;
   wire want_nt_fill = sector_miss && (miss_hint_nt || (!victim_found && !view_stale));
+
+  // A waiting miss may lock its busy way, and the holder keeps the lock
+  // while it still waits for a way of the main array
+  assign lock_take = want_wait && !view_stale && victim_busy && !way_locked;
+  assign lock_keep = !open_path || (main_miss && (victim_found || view_stale));
+  assign lock_aim  = main_miss && victim_found && !view_stale;
 
   // A sector is installed only when none of its subsectors is buffered. The
   // lookup writes back or drops one buffered subsector per pass and replays.

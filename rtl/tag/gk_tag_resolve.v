@@ -106,6 +106,14 @@ module gk_tag_resolve #(
     output wire [           WAY_W-1:0] shadow_way,
 
     // ------------------------------------------------------------------------
+    // Victim lock
+    // ------------------------------------------------------------------------
+    output reg                        lock_valid_reg,
+    output reg [SET_W-`GK_BANK_W-1:0] lock_row_reg,
+    output reg [           WAY_W-1:0] lock_way_reg,
+    output reg [         ENTRY_W-1:0] lock_entry_reg,
+
+    // ------------------------------------------------------------------------
     // Decision, dispatches, monitor events and maintenance response (T6)
     // ------------------------------------------------------------------------
     output wire                      dec_valid,
@@ -280,6 +288,18 @@ module gk_tag_resolve #(
        (t5_same_sector_reg[2] && shadow_holds_reg[1]));
 
   // ==========================================================================
+  // T5: locked way
+  // ==========================================================================
+  wire [ROW_W-1:0] t5_row = t5_info_reg[I_ROW+:ROW_W];
+  wire t5_port = t5_valid_reg && !t5_internal;
+  wire t5_lock_set = t5_port && lock_valid_reg && (lock_row_reg == t5_row);
+  wire t5_holder = t5_lock_set && (lock_entry_reg == t5_info_reg[I_ENTRY+:ENTRY_W]);
+  wire t5_locked_set = t5_lock_set && !t5_holder;
+  wire [WAY_W-1:0] t5_target_way = t5_hit ? t5_hit_way : t5_victim_way_reg;
+  wire t5_way_locked = t5_locked_set && (t5_hit || t5_victim_found_reg) &&
+      (t5_target_way == lock_way_reg);
+
+  // ==========================================================================
   // T5: credits and error reporting room
   // ==========================================================================
   reg [`GK_CREDIT_W-1:0] nr_credits_reg;
@@ -338,6 +358,9 @@ module gk_tag_resolve #(
   wire decide_clear_done;
   wire decide_fix_done;
   wire decide_fix_retry;
+  wire decide_lock_take;
+  wire decide_lock_keep;
+  wire decide_lock_aim;
 
   gk_tag_decide #(
       .SET_W(SET_W),
@@ -362,6 +385,10 @@ module gk_tag_resolve #(
       .victim_busy         (t5_victim_busy_reg),
       .victim_record       (t5_victim_record_reg),
       .view_stale          (t5_view_stale_reg),
+      .way_locked          (t5_way_locked),
+      .lock_take           (decide_lock_take),
+      .lock_keep           (decide_lock_keep),
+      .lock_aim            (decide_lock_aim),
       .chain               (t5_chain),
       .busy_sub            (t5_busy_sub),
       .stale               (t5_stale),
@@ -468,6 +495,36 @@ module gk_tag_resolve #(
 
   assign t5_plru_touch           = t5_valid_reg && decide_plru_touch;
   assign t5_plru_next            = decide_plru;
+
+  // ==========================================================================
+  // Victim lock
+  // ==========================================================================
+  // The first miss of the bank to wait for a busy way, while no lock is
+  // held, locks the way until it decides anything but a replay. The lock
+  // follows its victim if that way leaves the chosen class.
+  wire lock_release = t5_holder && ((decide_kind != `GK_DEC_REPLAY) || !decide_lock_keep);
+  wire lock_move = t5_holder && (decide_kind == `GK_DEC_REPLAY) && decide_lock_aim;
+  wire lock_take = t5_port && !lock_valid_reg && decide_lock_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_valid_reg <= 1'b0;
+    end else if (lock_release) begin
+      lock_valid_reg <= 1'b0;
+    end else if (lock_take) begin
+      lock_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lock_take) begin
+      lock_row_reg   <= t5_row;
+      lock_entry_reg <= t5_info_reg[I_ENTRY+:ENTRY_W];
+    end
+    if (lock_take || lock_move) begin
+      lock_way_reg <= t5_victim_way_reg;
+    end
+  end
 
   // ==========================================================================
   // Credits

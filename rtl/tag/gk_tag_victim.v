@@ -17,6 +17,8 @@ module gk_tag_victim #(
     input  wire [       NUM_PART-1:0] above_min,
     input  wire [       NUM_PART-1:0] below_min,
     input  wire [           WAYS-2:0] plru,
+    input  wire                       prefer_valid,
+    input  wire [          WAY_W-1:0] prefer_way,
     output wire                       found,
     output wire [          WAY_W-1:0] way
 );
@@ -88,6 +90,8 @@ module gk_tag_victim #(
   // ==========================================================================
   // Way within the class
   // ==========================================================================
+  wire [WAY_W-1:0] plru_way;
+
   gk_tag_plru_pick #(
       .WAYS (WAYS),
       .WAY_W(WAY_W)
@@ -95,7 +99,11 @@ module gk_tag_victim #(
       .plru      (plru),
       .candidates(chosen_class),
       .found     (found),
-      .way       (way)
+      .way       (plru_way)
   );
+
+  // A miss that holds the lock on a way keeps it while the way stays in the
+  // chosen class, so accesses to other ways of the set cannot move its wait
+  assign way = (prefer_valid && chosen_class[prefer_way]) ? prefer_way : plru_way;
 
 endmodule

@@ -154,34 +154,142 @@
   // Partition 7 holds one way of the row. A fill of A keeps that way busy
   // while B misses behind it at every distance, so B must wait for the way
   // and never go to the NT buffer. B looked up again once the records have
-  // ended evicts A.
+  // ended evicts A, as the tracker's replay would.
   task automatic test_busy_victim();
     int row = 12;
     int no_candidate_before = no_candidate_count;
     int wait_before = victim_wait_count;
     logic [TAG_W-1:0] a;
-    logic [TAG_W-1:0] b;
+    lookup_t b;
     record_life_min = 40;
     record_life_max = 60;
     cfg_mask[7] = '0;
     cfg_mask[7][2] = 1'b1;
     for (int d = 1; d <= 12; d++) begin
       a = tag_of(1100 + 2 * d);
-      b = tag_of(1101 + 2 * d);
+      b = make(d % 2 == 0 ? `GK_OP_WRITE : `GK_OP_READ, row, tag_of(1101 + 2 * d), (d + 3) % SUBS,
+               7, d);
       issue(make(`GK_OP_READ, row, a, d % SUBS, 7, 80));
-      issue(make(d % 2 == 0 ? `GK_OP_WRITE : `GK_OP_READ, row, b, (d + 3) % SUBS, 7, d));
+      issue(b);
+      drain();
+      repeat (80) @(posedge clk);
+      b.gap = 1;
+      issue(b);
+      drain();
+      if (m_ways[row][2].tag != b.tag || !present(m_ways[row][2]))
+        fail($sformatf("distance %0d: the miss looked up again did not evict the filled sector", d));
     end
-    drain();
-    repeat (80) @(posedge clk);
-    issue(make(`GK_OP_READ, row, b, 0, 7, 1));
-    drain();
     compare_arrays("busy victim");
     if (no_candidate_count != no_candidate_before)
       fail("a miss with a busy victim went to the NT buffer");
     if (victim_wait_count - wait_before < 12)
       fail($sformatf("%0d waits for a busy victim, expected 12", victim_wait_count - wait_before));
-    if (m_ways[row][2].tag != b || !present(m_ways[row][2]))
-      fail("the miss looked up again did not evict the filled sector");
+    record_life_min = 4;
+    record_life_max = 30;
+    open_quotas();
+  endtask
+
+  // ==========================================================================
+  // Misses of one set racing for a busy way
+  // ==========================================================================
+  // Partition 6 holds one way of the row. B waits for the way while the fill
+  // of A holds it and locks it. C and D, and a write hit to A, meet the lock
+  // and wait. When the records have ended, C and D look up again before B,
+  // and without the lock either would take the way. B then places in it,
+  // and D and C follow one at a time, each locking the way in turn.
+  // First tag from n on whose hint for the partition is temporal, so that
+  // its sector miss goes to the main array
+  function automatic logic [TAG_W-1:0] temporal_tag(int row, int part, int n);
+    while (m_hint[hint_index({tag_of(n), set_of(row)}, part)]) n++;
+    return tag_of(n);
+  endfunction
+
+  task automatic test_victim_lock();
+    int row = 14;
+    int way = 5;
+    int taken_before = lock_taken_count;
+    int blocked_before = lock_block_count;
+    logic [TAG_W-1:0] a;
+    lookup_t b;
+    lookup_t c;
+    lookup_t d;
+    lookup_t hit_a;
+    // Lookups that waited in earlier cases are never looked up again here, so
+    // one of them may still hold the bank's lock. Start from reset.
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    while (init_busy) @(posedge clk);
+    repeat (2) @(posedge clk);
+
+    record_life_min = 50;
+    record_life_max = 70;
+    cfg_mask[6] = '0;
+    cfg_mask[6][way] = 1'b1;
+    a = temporal_tag(row, 6, 1200);
+    issue(make(`GK_OP_READ, row, a, 3, 6, 40));
+    b = make(`GK_OP_READ, row, temporal_tag(row, 6, 1210), 0, 6, 4);
+    c = make(`GK_OP_WRITE, row, temporal_tag(row, 6, 1220), 1, 6, 1);
+    d = make(`GK_OP_READ, row, temporal_tag(row, 6, 1230), 2, 6, 1);
+    hit_a = make(`GK_OP_WRITE, row, a, 7, 2, 1);
+    issue(b);
+    issue(c);
+    issue(hit_a);
+    issue(d);
+    drain();
+    if (!m_lock.valid || m_lock.entry != b.entry || m_lock.way != way)
+      fail("the first miss to wait did not lock the way");
+
+    // The records have ended. The losers look up again first, and each would
+    // take the free way without the lock. B then places in it.
+    repeat (100) @(posedge clk);
+    c.gap = 1;
+    d.gap = 1;
+    b.gap = 1;
+    hit_a.gap = 1;
+    issue(c);
+    issue(d);
+    issue(hit_a);
+    issue(b);
+    // D meets the fill of B and locks the way, and C waits behind it
+    d.gap = 6;
+    c.gap = 1;
+    issue(d);
+    issue(c);
+    drain();
+    compare_arrays("victim lock placement");
+    if (m_ways[row][way].tag != b.tag) fail("the lock holder did not place in its way");
+    if (!m_lock.valid || m_lock.entry != d.entry) fail("the lock did not pass to the next miss");
+
+    // C, looking up first once the fill of B has ended, still loses to D
+    repeat (100) @(posedge clk);
+    c.gap = 1;
+    d.gap = 1;
+    issue(c);
+    issue(d);
+    c.gap = 6;
+    issue(c);
+    drain();
+    if (m_ways[row][way].tag != d.tag) fail("the second lock holder did not place in its way");
+    if (!m_lock.valid || m_lock.entry != c.entry) fail("the last miss did not lock the way");
+    repeat (100) @(posedge clk);
+    c.gap = 1;
+    issue(c);
+    drain();
+    if (m_ways[row][way].tag != c.tag) fail("the last lock holder did not place in its way");
+    if (m_lock.valid) fail("a lock is left after every miss has placed");
+    repeat (100) @(posedge clk);
+    compare_arrays("victim lock");
+    if (lock_taken_count - taken_before != 3)
+      fail($sformatf("%0d locks taken, expected 3", lock_taken_count - taken_before));
+    if (lock_block_count - blocked_before < 4)
+      fail($sformatf("%0d lookups met the lock, expected 4 or more", lock_block_count - blocked_before));
+    $display("victim lock: %0d locks taken, %0d lookups met the lock, way %0d holds %0h",
+             lock_taken_count - taken_before, lock_block_count - blocked_before, way,
+             m_ways[row][way].tag);
     record_life_min = 4;
     record_life_max = 30;
     open_quotas();
@@ -522,6 +630,7 @@
     test_credits();
     test_chain();
     test_busy_victim();
+    test_victim_lock();
     test_ecc();
     test_ecc_empty_way();
     test_reset_in_traffic();

@@ -356,6 +356,14 @@ module tb_gk_tag_bank;
     int              issue;
   } lookup_t;
 
+  // Lock of the first miss of the bank that waits for a busy way
+  typedef struct {
+    logic valid;
+    int   row;
+    int   way;
+    int   entry;
+  } lock_t;
+
   typedef struct {
     int              issue;
     int              row;
@@ -379,6 +387,7 @@ module tb_gk_tag_bank;
     int              asked_victim_part;
     int              sub;
     logic            nt_fill;
+    lock_t          lock_before;
   } history_t;
 
   lookup_t  waiting[$];
@@ -400,6 +409,9 @@ module tb_gk_tag_bank;
   int       stale_wait_count;
   int       distance_count[9];
   int       queue_full_seen = 0;
+  lock_t   m_lock = '{default: 0};
+  int       lock_taken_count = 0;
+  int       lock_block_count = 0;
 
   function automatic logic [`GK_SSADDR_W-1:0] ssaddr_of(lookup_t l);
     logic [SET_W-1:0] set;
@@ -585,7 +597,7 @@ module tb_gk_tag_bank;
   // their minimum unless the requester is below its own minimum. Busy ways
   // stay candidates.
   function automatic int choose_victim(set_t ways, int part, int occ[NUM_PART],
-                                       logic [WAYS-2:0] bits);
+                                       logic [WAYS-2:0] bits, int prefer = -1);
     logic [WAYS-1:0] cls[4];
     logic starved = occ[part] < cfg_min[part];
     for (int c = 0; c < 4; c++) cls[c] = '0;
@@ -594,6 +606,7 @@ module tb_gk_tag_bank;
       logic [WAYS-1:0] own = '0;
       for (int w = 0; w < WAYS; w++)
         if (cfg_mask[part][w] && present(ways[w]) && int'(ways[w].part) == part) own[w] = 1'b1;
+      if (prefer >= 0 && own[prefer]) return prefer;
       return (own != '0) ? plru_choose(bits, own) : -1;
     end
     for (int w = 0; w < WAYS; w++) begin
@@ -604,7 +617,10 @@ module tb_gk_tag_bank;
       else if (owner == part) cls[starved ? 3 : 2][w] = 1'b1;
       else if (owner < NUM_PART && occ[owner] > cfg_min[owner]) cls[starved ? 2 : 3][w] = 1'b1;
     end
-    for (int c = 0; c < 4; c++) if (cls[c] != '0) return plru_choose(bits, cls[c]);
+    // The lock holder keeps its locked way while it is in the chosen class
+    for (int c = 0; c < 4; c++) begin
+      if (cls[c] != '0) return (prefer >= 0 && cls[c][prefer]) ? prefer : plru_choose(bits, cls[c]);
+    end
     return -1;
   endfunction
 
@@ -665,6 +681,13 @@ module tb_gk_tag_bank;
     logic            acted = 1'b0;
     way_t            old;
     way_t            now;
+    lock_t          lock4;
+    logic            holder4;
+    logic            locked4;
+    logic            holder5;
+    logic            way_locked;
+    logic            main_miss;
+    logic            waits;
 
     e = '{default: 0};
     for (int w = 0; w < WAYS; w++) seq[w] = m_ways[row][w];
@@ -687,15 +710,28 @@ module tb_gk_tag_bank;
       end
     end
 
+    // T4 sees the lock as it was before the lookup one cycle ahead decided
+    lock4 = m_lock;
+    foreach (history[i]) if (history[i].issue == l.issue - 1) lock4 = history[i].lock_before;
+    holder4 = lock4.valid && lock4.row == row && lock4.entry == l.entry;
+    locked4 = lock4.valid && lock4.row == row && lock4.entry != l.entry;
+
+    // The lookup one ahead cannot act on the locked way unless it holds the
+    // lock, so it keeps that way busy for every lookup but the holder
     busy = record_ways(row, t3);
     foreach (history[i]) begin
       if (history[i].row != row) continue;
-      if (history[i].issue == l.issue - 1) busy |= history[i].claim_early;
+      if (history[i].issue == l.issue - 1) begin
+        logic [WAYS-1:0] early = history[i].claim_early;
+        if (holder4) early[lock4.way] = 1'b0;
+        busy |= early;
+      end
       if (history[i].issue == l.issue - 2) busy |= history[i].claim_final;
     end
+    if (locked4) busy[lock4.way] = 1'b1;
 
     hit4   = find_way(view, l.tag);
-    victim = choose_victim(view, l.part, view_occ, view_plru);
+    victim = choose_victim(view, l.part, view_occ, view_plru, holder4 ? lock4.way : -1);
     hit    = find_way(seq, l.tag);
     victim_busy   = (victim >= 0) && busy[victim];
     victim_record = (victim >= 0) && searched_ways(row, t3)[victim];
@@ -707,6 +743,7 @@ module tb_gk_tag_bank;
       if (history[i].issue == l.issue - 1 && history[i].row == row && history[i].asked) stale = 1'b1;
 
     h = '{default: 0};
+    h.lock_before = m_lock;
     h.issue = l.issue;
     h.row   = row;
     h.tag   = l.tag;
@@ -743,6 +780,11 @@ module tb_gk_tag_bank;
     nr_ok = NR_CREDITS - count_before(nr_spend, t5) + count_before(nr_return, t5) > 0;
     fe_ok = FE_CREDITS - count_before(fe_spend, t5) + count_before(fe_return, t5) > 0;
 
+    // At T5 no lookup but the holder acts on the locked way
+    holder5 = m_lock.valid && m_lock.row == row && m_lock.entry == l.entry;
+    way_locked = m_lock.valid && m_lock.row == row && !holder5 &&
+                  ((hit >= 0) ? (hit == m_lock.way) : (victim == m_lock.way));
+
     e.kind   = `GK_DEC_REPLAY;
     e.reason = `GK_RPL_RESOURCE;
     // A poisoned subsector of a present sector counts as a hit
@@ -773,6 +815,9 @@ module tb_gk_tag_bank;
       e.way = hit;
       if (record_sub(row, hit, l.sub, t3)) begin
         e.reason = `GK_RPL_INFLIGHT;
+      end else if (way_locked) begin
+        e.reason = `GK_RPL_RESOURCE;
+        lock_block_count++;
       end else if (!write && w.valid[l.sub]) begin
         if (nr_ok) e.kind = `GK_DEC_STREAM;
       end else if (fe_ok) begin
@@ -790,10 +835,12 @@ module tb_gk_tag_bank;
         e.op   = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
         e.way  = victim >= 0 ? victim : 0;
       end
-    end else if (!hint_nt && (stale || victim_busy)) begin
-      // The sequential victim is busy or unsure: wait, never place elsewhere
+    end else if (!hint_nt && (stale || victim_busy || way_locked)) begin
+      // The sequential victim is busy, locked or unsure: wait, never place
+      // elsewhere
       e.reason = (victim_record && !stale) ? `GK_RPL_INFLIGHT : `GK_RPL_RESOURCE;
       if (victim_busy) victim_wait_count++;
+      if (way_locked) lock_block_count++;
       if (stale) stale_wait_count++;
     end else if (hint_nt || victim < 0) begin
       if (fe_ok && !hint_nt) no_candidate_count++;
@@ -815,6 +862,20 @@ module tb_gk_tag_bank;
       e.way   = victim;
       e.op    = !write ? `GK_FE_READ_FILL : l.full ? `GK_FE_WRITE_FULL : `GK_FE_WRITE_FILL;
       install = 1'b1;
+    end
+
+    // Lock update. The holder keeps the lock while it replays and still
+    // wants a way of the main array, and follows its victim.
+    main_miss = !chain && !nt_recent && hit < 0 && !m_flag[row] && !hint_nt;
+    waits = main_miss && victim >= 0 && e.kind == `GK_DEC_REPLAY && !stale && victim_busy &&
+            !way_locked;
+    if (holder5) begin
+      if (e.kind != `GK_DEC_REPLAY || !(chain || (main_miss && (victim >= 0 || stale))))
+        m_lock.valid = 1'b0;
+      else if (main_miss && victim >= 0 && !stale) m_lock.way = victim;
+    end else if (!m_lock.valid && waits) begin
+      m_lock = '{valid: 1'b1, row: row, way: victim, entry: l.entry};
+      lock_taken_count++;
     end
 
     // Apply the decision to the model. A lookup that chains or replays
@@ -1100,6 +1161,7 @@ module tb_gk_tag_bank;
     nr_due.delete();
     fe_due.delete();
     last_issue = -100;
+    m_lock = '{default: 0};
     for (int i = 0; i < 1024; i++) begin
       m_hint[i] = 1'b0;
       m_hint_prev[i] = 1'b0;
