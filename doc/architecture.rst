@@ -328,6 +328,57 @@ maintenance visit (it may drop a way), a sector miss right behind it in
 the same set asks for nothing and replays as well. Its next pass sees the
 row through the forwarding paths.
 
+The wait for a busy way needs a lock to be bounded. A waiting miss is
+looked up again a few cycles after the record release that wakes it, and a
+miss of the same set that reaches T4 first in that window finds the way
+free and places in it. Write hits and subsector fills of the sector held
+in the way can also keep a record on it at every pass of the waiting miss.
+In a partition confined to one way, traffic of either kind to one set
+starves the miss. Each bank therefore holds one victim lock register with
+the row, the way and the tracker entry of its holder. A port lookup that
+waits at T5 for a busy victim while the bank holds no lock locks its
+victim way. While the lock is held, the rules below apply.
+
+* A port lookup of the locked row from another entry that hits the locked
+  way, or chooses it as its victim, replays instead of streaming,
+  dispatching or placing. At T4 the locked way counts as busy for it.
+* At T4 the holder's victim within the chosen class is the locked way, so
+  accesses to other ways of the set do not move its wait. If the way
+  leaves the chosen class (a quota or way-mask change, or its owner at its
+  minimum), the pseudo-LRU choice is used and the lock moves to that way.
+* The holder ignores the T5 claim of a lookup ahead of it on the locked
+  way, because that lookup will replay at T5.
+* Maintenance visits, fix-ups and poison clears are not held by the lock.
+  A fix-up must not wait, because the fill record that it closes may be
+  the one that the holder waits for.
+
+The lock ends when the holder decides anything other than a replay, or
+replays while it no longer wants a way of the main array (it hits, finds
+its subsector in the NT buffer or finds the set poisoned). Its replays
+for a stale view, credits, capacity or an NT flush keep the lock.
+
+Once way V is locked, no lookup of another entry streams from V,
+dispatches on V or places into V (checker assertion a_lock_exclusive).
+V then stays busy only for the records that were live when it was locked,
+which end without waiting for any lookup, for at most one maintenance
+clean of its sector per operation, and for the few cycles in which a
+lookup already in the pipeline claims it. The holder is woken by a record
+release of its set or by the 255-cycle in-flight timeout. It places at
+its first pass after those records have ended, unless that pass is
+replayed for a stale view (an install into another way of the set one
+cycle ahead), a capacity refusal, a missing credit or an NT flush. None of
+these comes from the locked way. Note that a stream of installs into other
+ways of the set, each timed one cycle ahead of a pass of the holder, can
+still replay it, so the bound covers the locked way and not those
+replays. With one request outstanding no other lookup meets the lock, and
+the holder chooses its pseudo-LRU victim on every pass, so placement is
+unchanged.
+
+One lock is held per bank. A miss that waits while another miss of the
+bank holds the lock, in any set, waits as before, and a new miss can take
+the freed lock ahead of it. Its wait is bounded only from the moment it
+holds the lock.
+
 2.6 Dispatch credits
 --------------------
 

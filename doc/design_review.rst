@@ -432,7 +432,8 @@ comparators with a side table for leaving entries, capacity approval
 against registered rooms with a parallel rule over the banks, and the near
 routing table in a two-port RAM behind an R intake register. Each finding
 is listed with its state in this version. D9 was found later by a top-level
-run of the restructured NT buffer.
+run of the restructured NT buffer, and D10 by tracing the wait for a busy
+victim way through the tag bank and the tracker's replay order.
 
 .. list-table::
    :header-rows: 1
@@ -545,3 +546,21 @@ run of the restructured NT buffer.
        the wrapped bytes of a WRAP write under a quota-cut flush on the
        previous version and passes on this one; that the fix alone cures
        it has not been checked)
+   * - D10
+     - Partition 6 is confined to one way of a set. Miss B finds that way
+       busy with the fill of A and waits for a record release of the set.
+       When the fill ends, B is woken and reaches T4 a few cycles later,
+       but miss C of the same set arrives from a port in that window,
+       finds the way free and places in it, so B waits again. With a new
+       miss arriving at every release, or with write hits to A keeping a
+       record on the way at each of B's passes, B never completes.
+     - Hang
+     - Each bank holds one victim lock. The first miss of the bank to wait
+       for a busy way locks it, and until the holder is decided no other
+       lookup streams from, dispatches on or places into the way. The
+       holder keeps the way as its victim while it stays in the chosen
+       class. A second miss of the bank that waits while the lock is held
+       is not bounded until it holds the lock.
+     - Tag bank unit test (victim_lock, the expected placements from the
+       bench's model), tag bank checker assertions a_lock_exclusive,
+       a_wait_leaves_lock and a_lock_held_until_decided

@@ -559,6 +559,8 @@ Lookup refused for capacity, record, NT slot or credit    Replays and keeps its 
 Piece whose subsector is still being moved                Replays until that fill, write or read-out has ended
 Victim choice against a sector in use                     A busy way is never evicted. The miss waits until the way is no longer busy, then chooses again.
 Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way.
+Misses of one set waiting for one busy way                The first to wait in its bank locks the way and is placed in it first. Other misses that choose the way wait until the lock ends.
+Hit to a way locked by a waiting miss                     Replays until the lock ends, and misses if the holder has evicted its sector
 Sector installed while one of its subsectors is buffered  The buffered subsector is written back (dirty or poisoned) or dropped (clean) before the install
 Eviction while another subsector of the sector is filling A miss that chooses the way waits until the fill has ended, and then evicts the sector with that subsector
 Read hit, then an eviction of the same way                The near write of the new sector waits until the read has returned its data
@@ -640,8 +642,10 @@ bank, and each victim choice sees the installations, removals, pseudo-LRU
 accesses and occupancy changes of every lookup of the set decided before
 it. A miss is therefore placed where it would be placed if every lookup
 decided before it had completed first, whatever the timing of their
-transfers. With one request outstanding at the block, every placement is
-the one that performing its pieces in order gives.
+transfers. The one exception is a miss that holds a victim lock (see the
+section on busy victim ways), which keeps its locked way while that way is
+in its chosen class. With one request outstanding at the block, every
+placement is the one that performing its pieces in order gives.
 
 Busy victim ways
 ----------------
@@ -659,13 +663,40 @@ of an older lookup in the tag pipeline is looked up again without waiting
 for a record. The new lookup makes the whole decision again from the state
 of the set at that time, and it may choose another way, hit, or go to the
 NT buffer by the rules above. The piece is counted once, when it is
-placed. The wait always ends, because no record waits for a request's
-lookup to end, and a lookup leaves the tag pipeline within a few cycles.
+placed. No single record or lookup keeps the way busy for long, because
+no record waits for a request's lookup to end, and a lookup leaves the tag
+pipeline within a few cycles. Other requests can still keep it busy one
+after another, and the victim lock below bounds that.
 
 This applies to every sector miss, including a later piece of a burst
 whose chosen way is still busy with the fill of an earlier piece. A miss
 never moves to another way or to the NT buffer because its way is busy, so
 placement does not depend on when fills complete.
+
+Each tag bank holds one victim lock. A sector miss that waits for its
+busy victim way while its bank holds no lock locks that way, and holds the
+lock until it is decided as anything other than a replay, or until it
+replays as a hit, an NT buffer access or a miss in a poisoned set. While
+the lock is held, the rules below apply.
+
+* No other request streams from the locked way, writes or fills it, or
+  places a sector in it. A hit or a sector miss of another request that
+  would act on the way replays as if the way were busy, and a hit that
+  waits in this way becomes a miss once the holder has evicted the sector.
+* The holder's victim is the locked way whenever that way is in the class
+  that the victim order chooses, whatever the pseudo-LRU bits. Otherwise
+  the holder chooses by the rules above, and if it replays, the lock
+  moves to the way that it chose.
+* Maintenance visits are not held by the lock.
+
+The locked way is therefore busy only for the records that covered it
+when it was locked and for at most one maintenance write-back of its
+sector per operation, and the holder is placed once they have ended,
+unless a capacity refusal, a resource or an install into another way of
+the set decided one cycle ahead of it replays it. A miss that waits
+while another miss of the same bank holds the lock has no such bound until
+it holds the lock itself, and a miss that arrives later can take the lock
+first.
 
 Tree pseudo-LRU
 ---------------

@@ -187,6 +187,16 @@ rule of the specification that it checks, and the builds it runs in.
        and the final image matches. The unit test issues the miss at every
        distance from 1 to 12 cycles and checks that it never goes to the
        NT buffer
+   * - Misses of one set racing for a busy way, review D10
+     - tag bank unit test (victim_lock)
+     - large, small
+     - In a one-way partition the first miss to wait for the fill of the
+       way locks it. Two later misses and a write hit to the filled sector
+       meet the lock and replay, and the losers look up again before the
+       holder once the fill has ended. The holder is placed first and the
+       lock passes to the next miss that waits. Decisions and arrays are
+       checked against the bench's model, and the checker asserts that no
+       other lookup acts on a locked way
    * - Memory errors, poison, partition ID out of range, interrupt
      - errors
      - large, small
