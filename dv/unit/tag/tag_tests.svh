@@ -290,9 +290,57 @@
     $display("victim lock: %0d locks taken, %0d lookups met the lock, way %0d holds %0h",
              lock_taken_count - taken_before, lock_block_count - blocked_before, way,
              m_ways[row][way].tag);
+    test_lock_keeps_way(lock_taken_count);
     record_life_min = 4;
     record_life_max = 30;
     open_quotas();
+  endtask
+
+  // The holder keeps its locked way when an access to another way of the
+  // set moves the pseudo-LRU choice. Partition 6 holds four ways of the row,
+  // a subsector fill keeps the model's victim V busy without a pseudo-LRU
+  // access, and miss G locks V. A read hit to the way beside V then points
+  // the pseudo-LRU bits at the other pair, and G looked up again still
+  // places in V.
+  task automatic test_lock_keeps_way(int taken_before);
+    int row = 15;
+    int victim;
+    int moved;
+    set_t ways;
+    lookup_t g;
+    logic [TAG_W-1:0] resident[4];
+    cfg_mask[6] = WAYS'(4'hF);
+    for (int k = 0; k < 4; k++) begin
+      resident[k] = temporal_tag(row, 6, 1300 + 10 * k);
+      issue(make(`GK_OP_READ, row, resident[k], 0, 6, 40));
+    end
+    drain();
+    repeat (100) @(posedge clk);
+    for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+    victim = choose_victim(ways, 6, m_occ, m_plru[row]);
+    if (victim < 0 || victim > 3) fail($sformatf("victim %0d outside the partition's ways", victim));
+
+    issue(make(`GK_OP_READ, row, m_ways[row][victim].tag, 5, 6, 1));
+    g = make(`GK_OP_WRITE, row, temporal_tag(row, 6, 1350), 2, 6, 4);
+    issue(g);
+    issue(make(`GK_OP_READ, row, m_ways[row][victim ^ 1].tag, 0, 2, 3));
+    drain();
+    if (!m_lock.valid || m_lock.entry != g.entry || m_lock.way != victim)
+      fail("the miss did not lock the busy victim");
+    for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+    moved = choose_victim(ways, 6, m_occ, m_plru[row]);
+    if (moved == victim) fail("the access beside the victim did not move the pseudo-LRU choice");
+
+    repeat (100) @(posedge clk);
+    g.gap = 1;
+    issue(g);
+    drain();
+    if (m_ways[row][victim].tag != g.tag) fail("the holder did not place in its locked way");
+    if (m_lock.valid) fail("the lock is left after the holder has placed");
+    compare_arrays("lock keeps way");
+    if (lock_taken_count - taken_before != 1)
+      fail($sformatf("%0d locks taken, expected 1", lock_taken_count - taken_before));
+    $display("lock keeps way: locked way %0d, pseudo-LRU choice %0d", victim, moved);
   endtask
 
   // ==========================================================================
