@@ -563,4 +563,6 @@ victim way through the tag bank and the tracker's replay order.
        is not bounded until it holds the lock.
      - Tag bank unit test (victim_lock, the expected placements from the
        bench's model), tag bank checker assertions a_lock_exclusive,
-       a_wait_leaves_lock and a_lock_held_until_decided
+       a_wait_leaves_lock and a_lock_held_until_decided in every run.
+       same_set_misses, b2b_victims, exact_random, random_traffic (one
+       seed per build) and l1_same_set (large) pass with the lock

@@ -194,7 +194,9 @@ rule of the specification that it checks, and the builds it runs in.
        way locks it. Two later misses and a write hit to the filled sector
        meet the lock and replay, and the losers look up again before the
        holder once the fill has ended. The holder is placed first and the
-       lock passes to the next miss that waits. Decisions and arrays are
+       lock passes to the next miss that waits. In a four-way partition a
+       read hit beside the locked way moves the pseudo-LRU choice, and the
+       holder still places in its locked way. Decisions and arrays are
        checked against the bench's model, and the checker asserts that no
        other lookup acts on a locked way
    * - Memory errors, poison, partition ID out of range, interrupt
