@@ -53,7 +53,7 @@ module gk_port_rd_intake #(
     output wire [`GK_SSADDR_W-1:0] piece_ssaddr,
     output wire [  `GK_BEAT_W-1:0] piece_first,
     output wire [  `GK_BEAT_W-1:0] piece_last,
-    output reg  [     BEATS_W-1:0] piece_beats,
+    output wire [     BEATS_W-1:0] piece_beats,
     output wire [             7:0] piece_start,
     output wire                    piece_fixed
 );
@@ -130,6 +130,11 @@ module gk_port_rd_intake #(
   // ==========================================================================
   // One piece per cycle. A piece ends at a subsector boundary or where a
   // WRAP burst wraps, so addresses inside a piece only increase.
+  //
+  // The first piece is split from the AR port in its handshake cycle, so the
+  // beat size is used only in masks and in one shift ahead of a compare or
+  // an add. These forms hold for the AXI bursts that the port accepts: a
+  // WRAP burst is aligned to its size, and its length minus one is a mask.
   reg                split_busy_reg;
   reg  [BURST_W-1:0] split_burst_reg;
   reg  [PIECE_W-1:0] split_prev_reg;
@@ -137,51 +142,47 @@ module gk_port_rd_intake #(
   reg  [BEATS_W-1:0] split_left_reg;
 
   wire               ar_err;
+  wire               piece_wrap;
   wire [       11:0] cur_off;
   wire [BEATS_W-1:0] cur_left;
-  wire [       11:0] size_bytes;
-  wire [       11:0] off_aligned;
-  wire [       12:0] wrap_bytes;
-  wire [       11:0] wrap_base;
-  wire [       12:0] to_sub_end;
-  wire [       12:0] to_wrap_end;
+  wire [        7:0] left_less;
+  wire [        7:0] size_mask;
+  wire [       11:0] wrap_mask;
+  wire [       11:0] end_mask;
+  wire [        7:0] span_less;
   wire [        7:0] piece_last_off;
-  wire [       12:0] next_off_raw;
+  wire [        1:0] end_beat;
+  wire [       11:0] next_sub;
   wire [       11:0] next_off;
 
-  assign ar_err      = ({1'b0, ar_part} >= NUM_PART_V);
+  assign ar_err = ({1'b0, ar_part} >= NUM_PART_V);
   assign piece_burst = split_busy ? split_burst : burst_free_idx;
-  assign cur_off     = split_busy ? split_off_reg : ar_addr[11:0];
-  assign cur_left    = split_busy ? split_left_reg : {1'b0, ar_len} + 1'b1;
-  assign size_bytes  = 12'd1 << ar_size;
-  assign off_aligned = cur_off & ~(size_bytes - 12'd1);
-  assign wrap_bytes  = ({5'd0, ar_len} + 13'd1) << ar_size;
-  assign wrap_base   = cur_off & ~(wrap_bytes[11:0] - 12'd1);
-  assign to_sub_end  = 13'd256 - {5'd0, off_aligned[7:0]};
-  assign to_wrap_end = {1'b0, wrap_base} + wrap_bytes - {1'b0, off_aligned};
   assign piece_fixed = (ar_burst == `GK_BURST_FIXED);
+  assign piece_wrap = (ar_burst == `GK_BURST_WRAP);
+  assign cur_off = split_busy ? split_off_reg : ar_addr[11:0];
+  assign cur_left = split_busy ? split_left_reg : {1'b0, ar_len} + 1'b1;
+  assign left_less = split_busy ? split_left_reg[7:0] - 8'd1 : ar_len;
 
-  always @(*) begin
-    if (piece_fixed) begin
-      piece_beats = cur_left;
-    end else if (ar_burst == `GK_BURST_WRAP && to_wrap_end < to_sub_end) begin
-      piece_beats = to_wrap_end[BEATS_W-1:0] >> ar_size;
-    end else begin
-      piece_beats = to_sub_end[BEATS_W-1:0] >> ar_size;
-    end
-    if (piece_beats > cur_left) begin
-      piece_beats = cur_left;
-    end
-  end
+  // Byte masks of the beat and of the window that ends the piece
+  assign size_mask = ~(8'hFF << ar_size);
+  assign wrap_mask = ({4'd0, ar_len} << ar_size) | {4'd0, size_mask};
+  assign end_mask = piece_wrap ? wrap_mask : 12'hFFF;
 
-  assign piece_last_off = piece_fixed ? cur_off[7:0]
-                                      : off_aligned[7:0] + ((piece_beats[7:0] - 8'd1) << ar_size);
-  assign next_off_raw = {1'b0, off_aligned} + ({4'd0, piece_beats} << ar_size);
-  assign next_off = (ar_burst == `GK_BURST_WRAP && next_off_raw == {1'b0, wrap_base} + wrap_bytes)
-                    ? wrap_base : next_off_raw[11:0];
+  // Beats to the end of the window, less one
+  assign span_less = ((~cur_off[7:0]) >> ar_size) & (piece_wrap ? ar_len : 8'hFF);
+
+  // Piece length and last beat
+  assign split_last = piece_fixed || (span_less >= left_less);
+  assign piece_beats = split_last ? cur_left : {1'b0, span_less} + 1'b1;
+  assign piece_last_off = (cur_off[7:0] & ~size_mask) + (left_less << ar_size);
+  assign end_beat = cur_off[7:6] | end_mask[7:6];
+
+  // Next piece starts at the next subsector, or at the window base on a wrap
+  assign next_sub = {cur_off[11:8] + 4'd1, 8'd0};
+  assign next_off = (cur_off & ~end_mask) | (next_sub & end_mask);
 
   assign piece_first = cur_off[7:6];
-  assign piece_last = piece_last_off[7:6];
+  assign piece_last = piece_fixed ? cur_off[7:6] : split_last ? piece_last_off[7:6] : end_beat;
   assign piece_start = cur_off[7:0];
   assign piece_ssaddr = {ar_addr[`GK_ADDR_W-1:12], cur_off[11:8]};
 
@@ -189,7 +190,6 @@ module gk_port_rd_intake #(
   assign err_start = ar_valid && !split_busy && ar_err && burst_free_valid;
   assign split_start = ar_valid && !split_busy && !ar_err && burst_free_valid && piece_free_valid;
   assign split_fire = (split_busy && piece_free_valid) || split_start;
-  assign split_last = (piece_beats == cur_left);
   assign ar_pop = err_start || (split_fire && split_last);
 
   always @(posedge clk) begin
@@ -204,7 +204,7 @@ module gk_port_rd_intake #(
     if (split_fire) begin
       split_burst_reg <= piece_burst;
       split_off_reg   <= next_off;
-      split_left_reg  <= cur_left - piece_beats;
+      split_left_reg  <= {1'b0, left_less - span_less};
       split_prev_reg  <= piece_free_idx;
     end
   end
