@@ -81,6 +81,19 @@ boundaries and where a WRAP burst wraps. Addresses therefore only increase
 inside a piece. AXI forbids an INCR burst from crossing 4 KiB, so every
 piece of a burst belongs to one sector.
 
+The first piece is split from the AR inputs in the handshake cycle, so
+AxSIZE passes through at most one shift before a compare or an add. The
+beats of a piece less one are the inverted byte offset shifted right by
+AxSIZE, masked for WRAP by AxLEN, and one compare with the beats left less
+one decides whether the burst ends in the piece. The last beat of such a
+piece is the aligned offset plus the beats left less one shifted left by
+AxSIZE. The window that ends a piece is a byte mask, the subsector for
+INCR and AxLEN shifted left by AxSIZE with the beat bits for WRAP, and the
+next piece starts at the window base or at the next subsector by the same
+mask. These forms rely on the AXI rules that a WRAP burst is aligned to
+its size and has 2, 4, 8 or 16 beats, so the split of a burst outside
+those rules is undefined.
+
 Read bursts take one of 48 burst entries and their pieces one of 64 piece
 entries. The pieces wait in one linked list per partition, threaded
 through the piece table. A weighted round robin over the partitions picks the
