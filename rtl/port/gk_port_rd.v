@@ -208,6 +208,7 @@ module gk_port_rd #(
   wire [         `GK_PART_W-1:0] grant_part;
   wire                           send_new;
   wire [            PIECE_W-1:0] send_idx;
+  wire [            PIECE_W-1:0] head_idx;
   wire                           new_enqueue;
   wire [         `GK_PART_W-1:0] new_part;
   wire                           new_sendable;
@@ -250,9 +251,9 @@ module gk_port_rd #(
       .new_burst      (cur_burst),
       .new_need       (new_need),
       .new_sendable   (new_sendable),
-      .send_next      (p_lnext_reg[send_idx]),
-      .send_next_burst(p_lburst_reg[send_idx]),
-      .send_next_need (p_lneed_reg[send_idx]),
+      .send_next      (p_lnext_reg[head_idx]),
+      .send_next_burst(p_lburst_reg[head_idx]),
+      .send_next_need (p_lneed_reg[head_idx]),
       .link_valid     (link_valid),
       .link_idx       (link_idx),
       .send_clear     (b_send_clear),
@@ -265,6 +266,7 @@ module gk_port_rd #(
       .send_fire      (send_fire),
       .send_new       (send_new),
       .send_idx       (send_idx),
+      .head_idx       (head_idx),
       .send_burst     (send_burst),
       .send_need      (sent_need),
       .new_enqueue    (new_enqueue)
@@ -567,10 +569,10 @@ module gk_port_rd #(
 
   // A piece split in this cycle is offered before its table entry is written
   assign cand_tag        = {{(`GK_PORT_TAG_W - PIECE_W) {1'b0}}, send_idx};
-  assign cand_ssaddr     = offer_new ? new_ssaddr : p_ssaddr_reg[send_idx];
+  assign cand_ssaddr     = offer_new ? new_ssaddr : p_ssaddr_reg[head_idx];
   assign cand_part       = grant_part;
-  assign cand_beat_first = offer_new ? new_first : p_first_reg[send_idx];
-  assign cand_beat_last  = offer_new ? new_last : p_last_reg[send_idx];
+  assign cand_beat_first = offer_new ? new_first : p_first_reg[head_idx];
+  assign cand_beat_last  = offer_new ? new_last : p_last_reg[head_idx];
   assign rsp_ready       = 1'b1;
 
   // ========================================================================

@@ -52,6 +52,7 @@ module gk_port_rd_queues #(
     output wire                  send_fire,
     output wire                  send_new,
     output wire [   PIECE_W-1:0] send_idx,
+    output wire [   PIECE_W-1:0] head_idx,
     output wire [   BURST_W-1:0] send_burst,
     output wire [           2:0] send_need,
     output wire                  new_enqueue
@@ -120,6 +121,10 @@ module gk_port_rd_queues #(
   assign new_enqueue = new_valid && !send_new;
   assign send_fire   = (|eligible) && cand_take;
   assign cand_valid  = |eligible;
+
+  // Table fields of a queued head are read by head_idx, which skips the
+  // select of the new piece, because they are used only when offer_new is low
+  assign head_idx = q_head_reg[grant_idx];
 
   // ========================================================================
   // Queue state
