@@ -14,6 +14,8 @@ tests=${GK_GATES_TESTS:-worked_sequences random_traffic}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 macro_models=dv/unit/lib/asap7/asap7_models.f
 timeout_sim=${GK_GATES_TIMEOUT:-1800}
+timeout_build=${GK_GATES_BUILD_TIMEOUT:-5400}
+build_jobs=${GK_GATES_JOBS:-2}
 
 failures=0
 fail() {
@@ -44,19 +46,42 @@ done
 # A line that starts with white space continues the control outputs of the
 # unit above it.
 declare -a unit_names
-declare -A unit_params unit_controls
+declare -A unit_params unit_checks unit_controls
 while IFS= read -r line; do
   case "$line" in '' | '#'*) continue ;; esac
   if [[ "$line" =~ ^[[:space:]] ]]; then
     [ ${#unit_names[@]} -gt 0 ] || { echo "FAIL gates: $units_file starts with a continuation"; exit 1; }
     unit_controls[${unit_names[-1]}]+=" $line"
   else
-    read -r name params controls <<< "$line"
+    read -r name params checks controls <<< "$line"
+    case "$checks" in
+      reset | reset,top) ;;
+      *) echo "FAIL gates: $units_file: checks of $name are not reset or reset,top"; exit 1 ;;
+    esac
     unit_names+=("$name")
     unit_params[$name]=$params
+    unit_checks[$name]=$checks
     unit_controls[$name]=$controls
   fi
 done < "$units_file"
+
+# Every unit that make pnr lays out gets both checks, with the parameters
+# that it is laid out with, and a unit that is not laid out gets the reset
+# check only.
+declare -A pnr_params
+while read -r name params _; do
+  case "$name" in '' | '#'*) continue ;; esac
+  pnr_params[$name]=$params
+done < syn/pnr_units.txt
+[ ${#pnr_params[@]} -gt 0 ] || { echo "FAIL gates: no units in syn/pnr_units.txt"; exit 1; }
+for name in "${!pnr_params[@]}"; do
+  [ "${unit_checks[$name]:-}" = reset,top ] && [ "${unit_params[$name]}" = "${pnr_params[$name]}" ] ||
+    { echo "FAIL gates: laid-out unit $name has no reset,top line with its parameters in $units_file"; exit 1; }
+done
+for name in "${unit_names[@]}"; do
+  [ "${unit_checks[$name]}" = reset ] || [ -n "${pnr_params[$name]:-}" ] ||
+    { echo "FAIL gates: $name is not laid out, so its checks in $units_file must be reset"; exit 1; }
+done
 
 selected=("${unit_names[@]}")
 if [ $# -gt 0 ]; then
@@ -114,8 +139,10 @@ reset_check() {
         if ($2 ~ /^\[/) { range = $2; name = $3 }
         sub(/;$/, "", name)
         width = 1
-        if (range != "") { split(substr(range, 2), limit, ":"); width = limit[1] - limit[2] + 1 }
+        low = 0
+        if (range != "") { split(substr(range, 2), limit, ":"); width = limit[1] - limit[2] + 1; low = limit[2] + 0 }
         ports[++ports_count] = name; direction[name] = $1; widths[name] = width; ranges[name] = range
+        lows[name] = low
       }
       END {
         printf "  localparam UNIT_NAME = \"%s\";\n\n", unit
@@ -141,12 +168,24 @@ reset_check() {
           if (direction[name] != "output" || (qualifier != "" && direction[qualifier] != "output")) {
             print "no output " control[i] " in the netlist of " unit > "/dev/stderr"
             status = 1
+            continue
           }
-          if (qualifier == "")
+          if (qualifier == "") {
             printf "      if (^%s === 1\x27bx) report_unknown(\"%s\");\n", name, name
-          else
+          } else if (widths[qualifier] == 1) {
             printf "      if (%s === 1\x27b1 && ^%s === 1\x27bx) report_unknown(\"%s\");\n", \
               qualifier, name, control[i]
+          } else if (widths[name] % widths[qualifier] != 0) {
+            print control[i] " has no whole field per valid bit in " unit > "/dev/stderr"
+            status = 1
+          } else {
+            # One field lane per bit of a vector of valids
+            lane = widths[name] / widths[qualifier]
+            for (j = 0; j < widths[qualifier]; j++)
+              printf "      if (%s[%d] === 1\x27b1 && ^%s[%d:%d] === 1\x27bx) report_unknown(\"%s[%d]\");\n", \
+                qualifier, lows[qualifier] + j, name, lows[name] + (j + 1) * lane - 1, lows[name] + j * lane, \
+                control[i], j
+          }
         }
         printf "    end\n  endtask\n"
         if (ports_count == 0 || count == 0) status = 1
@@ -162,7 +201,7 @@ reset_check() {
     return 1
   fi
 
-  local mode
+  local mode status=0
   for mode in zero random; do
     timeout "$timeout_sim" vvp -n "$out/reset.vvp" +seed=1 "+$mode" > "$out/reset_$mode.log" 2>&1
     if grep -q "^PASS $unit" "$out/reset_$mode.log"; then
@@ -170,35 +209,45 @@ reset_check() {
     else
       fail "$unit reset from X, $mode inputs: $(grep -m1 -E '^(FAIL|X or Z)' "$out/reset_$mode.log")" \
         "($out/reset_$mode.log)"
+      status=1
     fi
   done
+  return $status
 }
 
 # ============================================================================
 # Top-level tests with the unit netlists
 # ============================================================================
-# The unit's RTL file and its bound checker are left out, and the netlists,
-# the cell models and the macro models take their place. The netlist has no
-# parameters, so the overrides on the unit's instance in gk_slc are waived.
-# The parameters in the unit list must therefore equal those overrides. With
-# one netlist per value of a parameter, a wrapper with the unit's own module
-# header picks the netlist of each instance by that value.
+# Every unit's RTL file and bound checkers are left out, and the netlists,
+# the cell models and the macro models take their place in one build. The
+# netlist has no parameters, so the overrides on the unit's instance in
+# gk_slc are waived. The parameters in the unit list must therefore equal
+# those overrides. With one netlist per value of a parameter, a wrapper with
+# the unit's own module header picks the netlist of each instance by that
+# value.
 top_tests() {
-  local unit=$1 out=$2 variant=$3
-  shift 3
-  local modules=("$@")
-  local rtl_file
-  rtl_file=$(grep -l "^module $unit\b" $(grep -v '^[+-]' rtl/gk_slc_units.f))
-  [ -n "$rtl_file" ] || { fail "$unit has no RTL file in rtl/gk_slc_units.f"; return 1; }
+  local out=$build/top
+  local units=("$@")
+  local unit rtl_file module value variant
+  local -a rtl_files=() netlists=()
+  mkdir -p "$out"
 
-  local module value
-  if [ -n "$variant" ]; then
+  for unit in "${units[@]}"; do
+    rtl_file=$(grep -l "^module $unit\b" $(grep -v '^[+-]' rtl/gk_slc_units.f))
+    [ -n "$rtl_file" ] || { fail "$unit has no RTL file in rtl/gk_slc_units.f"; return 1; }
+    rtl_files+=("$rtl_file")
+
+    variant=${unit_variant[$unit]}
+    for module in ${unit_modules[$unit]}; do
+      netlists+=("$build/$unit/$module.v")
+    done
+    [ -n "$variant" ] || continue
     {
       echo '`include "gk_defs.vh"'
       sed -n "/^module $unit\b/,/^);/p" "$rtl_file"
       echo "  generate"
       echo "    case (${variant%%=*})"
-      for module in "${modules[@]}"; do
+      for module in ${unit_modules[$unit]}; do
         value=${module##*_${variant%%=*}}
         echo "      $value: begin : g_$value"
         echo "        $module u_gates (.*);"
@@ -211,33 +260,35 @@ top_tests() {
       echo "  endgenerate"
       echo "endmodule"
     } > "$out/${unit}_wrapper.sv"
-  fi
+    netlists+=("$out/${unit}_wrapper.sv")
+  done
 
   {
     echo "-Wno-PINNOTFOUND"
     echo "+define+GK_PNR_SETS"
     echo "+define+GK_GATES"
-    grep -vxF "$rtl_file" rtl/gk_slc_units.f
-    grep -L "^bind $unit " rtl/checkers/*.sv
-    for module in "${modules[@]}"; do
-      echo "$out/$module.v"
-    done
-    [ -z "$variant" ] || echo "$out/${unit}_wrapper.sv"
+    grep -vxF "$(printf "%s\n" "${rtl_files[@]}")" rtl/gk_slc_units.f
+    grep -L -E "^bind ($(IFS='|'; echo "${units[*]}")) " rtl/checkers/*.sv
+    printf "%s\n" "${netlists[@]}"
     printf "%s\n" "${cell_models[@]}"
     cat "$macro_models"
   } > "$out/design.f"
 
-  if ! make -f dv/dv.mk DV_BUILD="$out/dv" DV_COVERAGE=0 DV_COVER_SRCS= DV_JOBS=3 \
-      DV_RTL_SMALL="-f $out/design.f" "$out/dv/small/Vgk_tb_top" > "$out/dv_build.log" 2>&1; then
-    fail "$unit top-level build ($out/dv_build.log, $out/dv/small.log)"
+  local start
+  start=$(date +%s)
+  if ! timeout "$timeout_build" make -f dv/dv.mk DV_BUILD="$out/dv" DV_COVERAGE=0 DV_COVER_SRCS= \
+      DV_JOBS="$build_jobs" DV_RTL_SMALL="-f $out/design.f" "$out/dv/small/Vgk_tb_top" \
+      > "$out/dv_build.log" 2>&1; then
+    fail "top-level build with ${units[*]} ($out/dv_build.log, $out/dv/small.log)"
     return 1
   fi
+  echo "PASS top-level build with ${units[*]} in $(($(date +%s) - start)) s"
 
   local test entry seed plusargs log code
   for test in $tests; do
     entry=$(awk -v test="$test" '$1 == test && $2 == "small" { print; exit }' dv/tests/list.txt)
     if [ -z "$entry" ]; then
-      fail "$unit top-level test $test: no small entry in dv/tests/list.txt"
+      fail "top-level test $test: no small entry in dv/tests/list.txt"
       continue
     fi
     read -r _ _ seed plusargs <<< "$entry"
@@ -246,9 +297,9 @@ top_tests() {
       +verilator+seed+"$seed" $plusargs > "$log" 2>&1
     code=$?
     if [ $code -eq 0 ] && grep -q "^GK_RESULT PASS" "$log"; then
-      echo "PASS $unit top-level $test small seed $seed"
+      echo "PASS top-level $test small seed $seed"
     else
-      fail "$unit top-level $test small seed $seed, exit $code:" \
+      fail "top-level $test small seed $seed, exit $code:" \
         "$(grep -m1 -E '^GK_RESULT|ERROR|%Error' "$log" | cut -c1-120) ($log)"
     fi
   done
@@ -257,9 +308,24 @@ top_tests() {
 # ============================================================================
 # Units
 # ============================================================================
-# A parameter given as VALUE/VALUE/... gets one netlist per value. The loop
-# sits in a function, so that bash has read all of it before it starts.
+# A parameter given as VALUE/VALUE/... gets one netlist per value. The reset
+# check of a unit runs while the next unit is synthesized. The loop sits in a
+# function, so that bash has read all of it before it starts.
+declare -A unit_modules unit_variant
+
+wait_reset() {
+  [ -n "${reset_pid:-}" ] || return 0
+  wait "$reset_pid" || failures=$((failures + 1))
+  reset_pid=
+}
+
 main() {
+  local unit out start params variant value module complete=()
+  local -a values modules
+  local run_start
+  run_start=$(date +%s)
+  reset_pid=
+
   for unit in "${selected[@]}"; do
     if [ -z "${unit_params[$unit]:-}" ]; then
       fail "$unit is not in $units_file"
@@ -284,18 +350,32 @@ main() {
           modules+=("$module")
       fi
     done
+    echo "$unit synthesized in $(($(date +%s) - start)) s"
 
-    for module in "${modules[@]}"; do
-      reset_check "$module" "$out/$module.v" "$out/reset_$module" "${unit_controls[$unit]}"
-    done
+    wait_reset
+    (
+      status=0
+      for module in "${modules[@]}"; do
+        reset_check "$module" "$out/$module.v" "$out/reset_$module" "${unit_controls[$unit]}" || status=1
+      done
+      exit $status
+    ) &
+    reset_pid=$!
 
     # The top-level build needs the netlist of every value
-    if [ ${#modules[@]} -eq ${#values[@]} ]; then
-      top_tests "$unit" "$out" "$variant" "${modules[@]}"
+    unit_modules[$unit]="${modules[*]}"
+    unit_variant[$unit]=$variant
+    if [ "${unit_checks[$unit]}" = reset,top ] && [ ${#modules[@]} -eq ${#values[@]} ]; then
+      complete+=("$unit")
     fi
-    echo "$unit done in $(($(date +%s) - start)) s"
   done
+  wait_reset
 
+  if [ ${#complete[@]} -gt 0 ]; then
+    top_tests "${complete[@]}"
+  fi
+
+  echo "gates run took $(($(date +%s) - run_start)) s"
   if [ "$failures" -ne 0 ]; then
     echo "FAIL gates: $failures failure(s)"
     return 1
