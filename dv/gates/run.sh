@@ -230,6 +230,10 @@ top_tests() {
   local units=("$@")
   local unit rtl_file module value variant
   local -a rtl_files=() netlists=()
+
+  # The testbench makefile does not track the netlists, so the build
+  # starts from an empty directory.
+  rm -rf "$out"
   mkdir -p "$out"
 
   for unit in "${units[@]}"; do
