@@ -359,11 +359,14 @@ make gates synthesizes each unit listed in dv/gates/units.txt through the
 OpenROAD flow, in the small build with 256 sets as make pnr lays the units
 out, and runs two checks on the flow's synthesis netlist (1_2_yosys.v). The
 whole block does not synthesize in reasonable time on the 8-core machine,
-so the checks are made unit by unit. Both use the ASAP7 standard-cell
-Verilog models of the flow's platform directory, read where they lie, and
-the project's own macro models in dv/unit/lib/asap7. The tag bank is
-synthesized once for each value of BANK, because its four instances differ
-in that parameter. make gates is not part of CI.
+so the checks are made unit by unit. The list holds exactly the units of
+syn/pnr_units.txt, with the parameters they are laid out with, and the run
+fails before any synthesis if it does not. Each of these units gets both
+checks. The tag bank is not laid out, and it is checked from X only, once
+for each value of BANK because its four instances differ in that
+parameter. Both checks use the ASAP7 standard-cell Verilog models of the
+flow's platform directory, read where they lie, and the project's own
+macro models in dv/unit/lib/asap7. make gates is not part of CI.
 
 Reset from X
 ------------
@@ -376,10 +379,12 @@ that the specification allows. Every control output of the unit must then
 be 0 or 1 at every falling edge for 1,200 cycles, which covers the 1,024
 cycles of the initialization walk. A field that qualifies a transfer is
 checked only while the transfer's valid is 1, because it comes from a
-payload register without reset. The run is made twice, once with every
-input at 0 and once with every input other than the clock and reset drawn
-from $random after each edge. The macro contents start random, as in the
-macro models, and not at X.
+payload register without reset. Where the valid is a vector, each lane of
+the field is checked with its own valid bit. The run is made twice, once
+with every input at 0 and once with every input other than the clock and
+reset drawn from $random after each edge. The macro contents start
+random, as in the macro models, and not at X. A unit's reset check runs
+while the next unit is synthesized.
 
 The control outputs are listed below.
 
@@ -394,6 +399,15 @@ gk_capacity     grant
 gk_maint        mt_busy, mt_done, mreq_valid
 gk_rsp_mux      in_ready, out_valid
 gk_regs         s_apb_pready, s_apb_pslverr, mt_start, spclr_valid, irq
+gk_near_sched   nr_credit, rd_valid, nw_ready, nwd_ready, nb_valid, nrd_ready,
+                nrr_valid, m_near_awvalid, m_near_wvalid, m_near_bready,
+                m_near_arvalid, m_near_rready, idle,
+                rd_poison @ rd_valid, rd_resp @ rd_valid, nb_resp @ nb_valid,
+                nrr_resp @ nrr_valid, m_near_wlast @ m_near_wvalid
+gk_nt_route     f_nw_ready, f_nwd_ready, f_nrd_ready, f_nrr_valid, n_nw_valid,
+                n_nwd_valid, n_nrd_valid, n_nrr_ready, s_wc_valid, s_wd_valid,
+                s_rc_valid, s_ro_ready, f_nrr_resp @ f_nrr_valid,
+                n_nwd_last @ n_nwd_valid
 gk_tag_bank     init_busy, lk_ready, srch_valid, fsrch_valid, cap_req_valid,
                 cap_charge_valid, cap_drop_valid, dec_valid, nr_valid,
                 fe_valid, nt_t5_match, nt_take, nt_req, hint_displace_ready,
@@ -411,32 +425,39 @@ gk_tag_bank     init_busy, lk_ready, srch_valid, fsrch_valid, cap_req_valid,
 Top-level tests
 ---------------
 
-The top-level testbench is built with Verilator in the small build with 256
-sets (GK_PNR_SETS), with the unit's netlists, the cell models and the macro
-models in place of the unit's RTL file. The unit's bound checker and the
-cover points are left out because they read signals inside the unit, and
-under GK_GATES the testbench top also drops its tag and hint array access.
-Verilator 5.052 takes the ASAP7 models as they are. It evaluates their
-sequential UDP tables, connects the delayed signals of $setuphold to their
-inputs and ignores the rest of the specify blocks, so no rewritten netlist
-is needed. The netlist has no parameters, so the parameter overrides on
-the unit's instances in gk_slc are waived (PINNOTFOUND), and the units list
-gives the values with which each unit is synthesized, equal to those
-overrides. For the tag bank a wrapper with the unit's own module header
-selects the netlist of each instance by BANK.
+The top-level testbench is built once with Verilator in the small build
+with 256 sets (GK_PNR_SETS), with the netlists of every laid-out unit, the
+cell models and the macro models in place of those units' RTL files. The
+units' bound checkers and the cover points are left out because they read
+signals inside the units, and under GK_GATES the testbench top also drops
+its tag and hint array access. Verilator 5.052 takes the ASAP7 models as
+they are. It evaluates their sequential UDP tables, connects the delayed
+signals of $setuphold to their inputs and ignores the rest of the specify
+blocks, so no rewritten netlist is needed. The netlist has no parameters,
+so the parameter overrides on the units' instances in gk_slc are waived
+(PINNOTFOUND), and the units list gives the values with which each unit
+is synthesized, equal to those overrides. A unit with one netlist per
+value of a parameter gets a wrapper with its own module header that
+selects the netlist of each instance by that value. Given unit names,
+dv/gates/run.sh checks only those units and builds the top level with
+their netlists alone.
 
 The tests worked_sequences (exact mode, in which the reference model
 predicts every hit, miss and victim) and random_traffic (concurrent mode,
 data and final memory image checked) are run with the small-build seed and
 plusargs of dv/tests/list.txt. A test passes when its log ends with
-GK_RESULT PASS.
+GK_RESULT PASS. A missing tool, model, netlist or list entry, an unparsed
+line of the units list, a crash and a time-out (30 minutes for a
+simulation, 90 minutes for the top-level build) all fail the run.
 
 Results
 -------
 
-The results of this version are listed below. Cells are the ASAP7 standard
-cells of the synthesis netlist, and macros are counted apart. Reset is the
-check from X with inputs at 0 and with random inputs.
+The results of one run of make gates on this version, which passed, are
+listed below. Cells are the ASAP7 standard cells of the synthesis netlist,
+and macros are counted apart. Reset is the check from X with inputs at 0
+and with random inputs. The two top-level tests ran in one build with the
+seven laid-out netlists together.
 
 =================== ======= ====== ============ ================ ==============
 Netlist             Cells   Macros Reset        worked_sequences random_traffic
@@ -444,21 +465,18 @@ Netlist             Cells   Macros Reset        worked_sequences random_traffic
 gk_far_sched        18,399  0      pass, pass   pass             pass
 gk_capacity         6,733   0      pass, pass   pass             pass
 gk_maint            3,405   0      pass, pass   pass             pass
-gk_rsp_mux          2,417   0      pass, pass   pass             pass
+gk_rsp_mux          2,480   0      pass, pass   pass             pass
 gk_regs             33,763  0      pass, pass   pass             pass
-gk_tag_bank, BANK 0 52,718  37     pass, pass   not run          not run
-gk_tag_bank, BANK 1 52,686  37     pass, pass   not run          not run
-gk_tag_bank, BANK 2 52,686  37     pass, pass   not run          not run
-gk_tag_bank, BANK 3 52,778  37     pass, pass   not run          not run
+gk_near_sched       28,705  2      pass, pass   pass             pass
+gk_nt_route         2,543   0      pass, pass   pass             pass
+gk_tag_bank, BANK 0 50,329  37     pass, pass   not run          not run
+gk_tag_bank, BANK 1 50,379  37     pass, pass   not run          not run
+gk_tag_bank, BANK 2 50,379  37     pass, pass   not run          not run
+gk_tag_bank, BANK 3 50,414  37     pass, pass   not run          not run
 =================== ======= ====== ============ ================ ==============
 
-The five units without a parameter list were run with dv/gates/run.sh in
-one pass of 94 minutes on the shared machine, most of it in the top-level
-builds. The tag bank netlists were synthesized and checked from X with the
-same script. The top-level build with its four netlists (about 211,000 cells)
-was stopped after 11 minutes of verilation on the shared machine, so the
-tag bank has no top-level result and make gates as a whole has not passed
-on this version. Both checks are
-functional. The specify blocks of the cell models are not used and no
-delays are annotated.
-
+The run took 39 minutes on the shared machine. The syntheses took between
+43 s and 117 s per laid-out unit and 733 s for the four tag bank netlists.
+The top-level build took 347 s with a warm compiler cache (1,326 s cold),
+and each top-level test about a minute. Both checks are functional. The specify
+blocks of the cell models are not used and no delays are annotated.

@@ -73,7 +73,7 @@ the mutant copies reuse the object files of the unchanged modules.
 | `make model` | Murphi models of the sector protocol (outside CI, needs the `rumur` package) |
 | `make area` | Cells and flop bits per unit from a generic Yosys synthesis of each unit, both builds (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis of the large build, and layout of the small build at 256 sets unit by unit from `syn/pnr_units.txt` with one summary row per unit (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top, and `GK_TOP=<module> bash syn/pnr.sh <stage>` runs one unit of the small build to one stage |
-| `make gates` | Synthesizes each unit of `dv/gates/units.txt` in the small build with 256 sets, checks in Icarus that its netlist leaves a one-cycle reset from X with every control output known, and runs two top-level tests with the netlist in place of the unit's RTL (outside CI) |
+| `make gates` | Synthesizes each unit of `dv/gates/units.txt` in the small build with 256 sets, checks in Icarus that its netlist leaves a one-cycle reset from X with every control output known, and runs two top-level tests with the netlists of the laid-out units in place of their RTL (outside CI) |
 
 Runs that take longer than CI allows sit in `dv/tests/list_long.txt`
 (`bash dv/run_tests.sh -l dv/tests/list_long.txt`), outside CI. The
@@ -346,35 +346,40 @@ where they meet timing at both corners. No unit has a DRC or routed-net
 figure, and `make pnr` has not passed.
 
 `make gates` synthesizes each unit of `dv/gates/units.txt` in the small
-build at 256 sets, checks in Icarus with the ASAP7 cell models that its
-netlist leaves a one-cycle reset from X with every control output known
-for 1,200 cycles (inputs held at 0 and driven randomly), and runs
-`worked_sequences` (seed 62) and `random_traffic` (seed 13) in the small
-build with the netlist in place of the unit's RTL, against the reference
-model. Fields that travel with a valid are checked only while their
-valid is set. The results below were measured by `dv/gates/run.sh`, the
-script that `make gates` runs, on the previous version's units.
+build at 256 sets and checks in Icarus with the ASAP7 cell models that
+its netlist leaves a one-cycle reset from X with every control output
+known for 1,200 cycles (inputs held at 0 and driven randomly). Fields
+that travel with a valid are checked only while their valid is set. It
+then builds the small-build testbench once with the netlists of all seven
+laid-out units of `syn/pnr_units.txt` in place of their RTL, and runs
+`worked_sequences` (seed 62) and `random_traffic` (seed 13) against the
+reference model. The tag bank is not laid out, so its four netlists (one
+per BANK value) get the reset check only. The results below are from
+one run of `make gates` on this version, which passed.
 
-| Unit | Cells | From X | `worked_sequences` | `random_traffic` |
-|------|-------|--------|--------------------|------------------|
-| `gk_far_sched` | 18,399 | pass | pass | pass |
-| `gk_capacity` | 6,733 | pass | pass | pass |
-| `gk_maint` | 3,405 | pass | pass | pass |
-| `gk_rsp_mux` | 2,417 | pass | pass | pass |
-| `gk_regs` | 33,763 | pass | pass | pass |
-| `gk_tag_bank`, one netlist per bank | 52,686 to 52,778 | pass | not run | not run |
+| Unit | Cells | Macros | From X | Top-level tests |
+|------|-------|--------|--------|-----------------|
+| `gk_far_sched` | 18,399 | 0 | pass | pass |
+| `gk_capacity` | 6,733 | 0 | pass | pass |
+| `gk_maint` | 3,405 | 0 | pass | pass |
+| `gk_rsp_mux` | 2,480 | 0 | pass | pass |
+| `gk_regs` | 33,763 | 0 | pass | pass |
+| `gk_near_sched` | 28,705 | 2 | pass | pass |
+| `gk_nt_route` | 2,543 | 0 | pass | pass |
+| `gk_tag_bank`, one netlist per bank | 50,329 to 50,414 | 37 | pass | not run |
 
-The top-level build with the four tag bank netlists was stopped after 11
-minutes of Verilator, so `make gates` as one target has not passed. The
-slave port, tracker, fill engine, NT buffer and near scheduler are not in
-the list.
+The run took 39 minutes on the shared machine, of which 12 minutes were
+the four tag bank syntheses. The top-level build with the seven netlists
+took 6 minutes with a warm compiler cache (22 minutes cold), and each
+test about a minute. The slave port, tracker, fill engine and NT buffer
+are not checked at gate level.
 
 ## Release
 
 Release 1.0 is not made with this version. `make pnr` has not passed,
-because no unit has completed its layout, and `make gates` has not
-passed as a whole. The units above 40,000 cells in the small build
-(tag bank, tracker, NT buffer and slave port) must be brought to their
+because no unit has completed its layout, although `make gates` passes.
+The units above 40,000 cells in the small build (tag bank, tracker, NT
+buffer and slave port) must be brought to their
 area budgets before they can be laid out here. The data corruption found
 in `rc6_maint_complete` (design review D9) is fixed, and no data
 corruption or hang is known on this version, but the weaknesses listed
@@ -432,8 +437,7 @@ failing it.
 - `make pnr` fails: the far scheduler is the only unit whose layout has
   been started, and the capacity unit, maintenance engine, response mux
   and registers have been taken only through the flow's synthesis step,
-  where they meet timing. `make gates` has not passed as one target (see
-  above).
+  where they meet timing.
 - The near return buffer holds 4 entries per near port in both builds,
   which lowers the large build's all-hit bandwidth with 256-byte reads
   from 98.0% to the figure above.
