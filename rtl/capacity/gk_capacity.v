@@ -48,6 +48,14 @@ module gk_capacity #(
     input wire [BANKS*`GK_PART_W-1:0] drop_part,
 
     // ------------------------------------------------------------------------
+    // Drops decided at T5, landing on drop_valid a cycle later or, for any
+    // partition, while announce_any is held
+    // ------------------------------------------------------------------------
+    input wire [           BANKS-1:0] announce_valid,
+    input wire [BANKS*`GK_PART_W-1:0] announce_part,
+    input wire [           BANKS-1:0] announce_any,
+
+    // ------------------------------------------------------------------------
     // Occupancy
     // ------------------------------------------------------------------------
     output wire [NUM_PART*OCC_W-1:0] occupancy

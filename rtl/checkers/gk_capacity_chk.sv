@@ -27,6 +27,9 @@ module gk_capacity_chk #(
     input logic [BANKS*`GK_PART_W-1:0] charge_victim_part,
     input logic [           BANKS-1:0] drop_valid,
     input logic [BANKS*`GK_PART_W-1:0] drop_part,
+    input logic [           BANKS-1:0] announce_valid,
+    input logic [BANKS*`GK_PART_W-1:0] announce_part,
+    input logic [           BANKS-1:0] announce_any,
     input logic [  NUM_PART*OCC_W-1:0] occupancy,
     input logic [NUM_PART*DELTA_W-1:0] delta_next
 );
@@ -144,6 +147,9 @@ bind gk_capacity gk_capacity_chk #(
     .charge_victim_part (charge_victim_part),
     .drop_valid         (drop_valid),
     .drop_part          (drop_part),
+    .announce_valid     (announce_valid),
+    .announce_part      (announce_part),
+    .announce_any       (announce_any),
     .occupancy          (occupancy),
     .delta_next         (delta_next)
 );

@@ -47,7 +47,14 @@ module gk_tag_bank_chk #(
     input logic queue_push,
     input logic queue_room,
     input logic err_load,
-    input logic err_busy
+    input logic err_busy,
+
+    input logic                  cap_asked,
+    input logic                  drop_valid,
+    input logic [`GK_PART_W-1:0] drop_part,
+    input logic                  notice_valid,
+    input logic [`GK_PART_W-1:0] notice_part,
+    input logic                  notice_any
 );
 
   default clocking cb @(posedge clk);
@@ -131,6 +138,26 @@ module gk_tag_bank_chk #(
   a_err_drain_free :
   assert property (err_load |-> !err_busy);
 
+  // ==========================================================================
+  // Drop announcements
+  // ==========================================================================
+  // A drop lands one cycle after its announcement, or for an ECC drop while
+  // the announcement of any partition has been held since the cycle before
+  logic                  notice_reg;
+  logic [`GK_PART_W-1:0] notice_part_reg;
+  logic                  notice_any_reg;
+  always_ff @(posedge clk) begin
+    notice_reg      <= notice_valid;
+    notice_part_reg <= notice_part;
+    notice_any_reg  <= notice_any;
+  end
+
+  a_drop_announced :
+  assert property (drop_valid |-> (notice_reg && (notice_part_reg == drop_part)) ||
+                   (notice_any && notice_any_reg));
+  a_announce_alone :
+  assert property (!(notice_valid && cap_asked));
+
 endmodule
 
 bind gk_tag_bank gk_tag_bank_chk #(
@@ -172,5 +199,11 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .queue_push   (u_front.queue_push),
     .queue_room   (u_front.u_queue.match_found || u_front.u_queue.free_found),
     .err_load     (t6_valid_reg && t6_err_load_reg),
-    .err_busy     (err_busy)
+    .err_busy     (err_busy),
+    .cap_asked    (cap_req_valid),
+    .drop_valid   (cap_drop_valid),
+    .drop_part    (cap_drop_part),
+    .notice_valid (cap_announce_valid),
+    .notice_part  (cap_announce_part),
+    .notice_any   (cap_announce_any)
 );

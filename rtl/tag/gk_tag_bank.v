@@ -76,6 +76,9 @@ module gk_tag_bank #(
     output wire [     `GK_PART_W-1:0] cap_charge_victim_part,
     output wire                       cap_drop_valid,
     output wire [     `GK_PART_W-1:0] cap_drop_part,
+    output wire                       cap_announce_valid,
+    output wire [     `GK_PART_W-1:0] cap_announce_part,
+    output wire                       cap_announce_any,
 
     // ------------------------------------------------------------------------
     // Decision to the tracker (T6)
@@ -613,6 +616,9 @@ module gk_tag_bank #(
       .cap_charge_part        (cap_charge_part),
       .cap_charge_victim_valid(cap_charge_victim_valid),
       .cap_charge_victim_part (cap_charge_victim_part),
+      .cap_announce_valid     (cap_announce_valid),
+      .cap_announce_part      (cap_announce_part),
+      .cap_announce_any       (cap_announce_any),
       .t5_plru_touch          (t5_plru_touch),
       .t5_plru_next           (t5_plru_next),
       .nr_credit              (nr_credit),

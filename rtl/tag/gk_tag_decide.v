@@ -110,6 +110,7 @@ module gk_tag_decide #(
     output wire                    maint_retry,
     output wire                    maint_drop,
     output wire [  `GK_PART_W-1:0] maint_drop_part,
+    output wire                    maint_announce,
     output wire                    clear_done,
     output wire                    fix_done,
     output wire                    fix_retry,
@@ -209,6 +210,10 @@ module gk_tag_decide #(
   assign maint_retry     = (maint_act && maint_block) || (nt_m_act && nt_m_block);
   assign maint_drop      = maint_do && maint_gone;
   assign maint_drop_part = maint_owner;
+
+  // The announcement leaves out the blocking terms to stay early in T5. A
+  // blocked visit then only narrows its partition's approvals for two cycles.
+  assign maint_announce  = maint_act && maint_gone;
 
   reg [WAY_BITS-1:0] maint_new_bits;
   always @(*) begin

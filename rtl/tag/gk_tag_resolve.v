@@ -75,6 +75,9 @@ module gk_tag_resolve #(
     output wire [`GK_PART_W-1:0] cap_charge_part,
     output wire                  cap_charge_victim_valid,
     output wire [`GK_PART_W-1:0] cap_charge_victim_part,
+    output wire                  cap_announce_valid,
+    output wire [`GK_PART_W-1:0] cap_announce_part,
+    output wire                  cap_announce_any,
     input  wire                  nr_credit,
     input  wire                  fe_credit,
     input  wire                  err_busy,
@@ -308,6 +311,7 @@ module gk_tag_resolve #(
   wire decide_maint_retry;
   wire decide_maint_drop;
   wire [`GK_PART_W-1:0] decide_maint_drop_part;
+  wire decide_maint_announce;
   wire [DROW_W-1:0] decide_row;
   wire decide_row_write;
   wire decide_way_change;
@@ -414,6 +418,7 @@ module gk_tag_resolve #(
       .maint_retry         (decide_maint_retry),
       .maint_drop          (decide_maint_drop),
       .maint_drop_part     (decide_maint_drop_part),
+      .maint_announce      (decide_maint_announce),
       .clear_done          (decide_clear_done),
       .fix_done            (decide_fix_done),
       .fix_retry           (decide_fix_retry),
@@ -468,6 +473,14 @@ module gk_tag_resolve #(
 
   assign t5_plru_touch           = t5_valid_reg && decide_plru_touch;
   assign t5_plru_next            = decide_plru;
+
+  // Drops announced at T5. An ECC drop is reported by the drain some cycles
+  // later and its partition is not known here, so every take is held from
+  // the decision until the drain is empty.
+  wire t6_err_loading = t6_valid_reg && t6_err_load_reg;
+  assign cap_announce_valid = t5_valid_reg && decide_maint_announce;
+  assign cap_announce_part  = decide_maint_drop_part;
+  assign cap_announce_any   = (t5_valid_reg && t5_has_lost) || t6_err_loading || err_busy;
 
   // ==========================================================================
   // Credits

@@ -380,6 +380,9 @@ module gk_slc (
   wire [                BANKS-1:0] cap_grant;
   wire [                BANKS-1:0] cap_drop_valid;
   wire [     BANKS*`GK_PART_W-1:0] cap_drop_part;
+  wire [                BANKS-1:0] cap_announce_valid;
+  wire [     BANKS*`GK_PART_W-1:0] cap_announce_part;
+  wire [                BANKS-1:0] cap_announce_any;
   wire [       NUM_PART*OCC_W-1:0] occupancy;
 
   // ------------------------------------------------------------------------
@@ -819,6 +822,9 @@ module gk_slc (
           .cap_charge_victim_part (cap_charge_victim_part[bank*`GK_PART_W+:`GK_PART_W]),
           .cap_drop_valid         (cap_drop_valid[bank]),
           .cap_drop_part          (cap_drop_part[bank*`GK_PART_W+:`GK_PART_W]),
+          .cap_announce_valid     (cap_announce_valid[bank]),
+          .cap_announce_part      (cap_announce_part[bank*`GK_PART_W+:`GK_PART_W]),
+          .cap_announce_any       (cap_announce_any[bank]),
           .dec_valid              (dec_valid[bank]),
           .dec_entry              (dec_entry[bank*ENTRY_W+:ENTRY_W]),
           .dec_kind               (dec_kind[bank*`GK_DEC_W+:`GK_DEC_W]),
@@ -955,6 +961,9 @@ module gk_slc (
       .charge_victim_part (cap_charge_victim_part),
       .drop_valid         (cap_drop_valid),
       .drop_part          (cap_drop_part),
+      .announce_valid     (cap_announce_valid),
+      .announce_part      (cap_announce_part),
+      .announce_any       (cap_announce_any),
       .occupancy          (occupancy)
   );
 

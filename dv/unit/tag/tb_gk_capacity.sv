@@ -39,6 +39,9 @@ module tb_gk_capacity;
   logic [BANKS*`GK_PART_W-1:0] charge_victim_part = '0;
   logic [BANKS-1:0]            drop_valid = '0;
   logic [BANKS*`GK_PART_W-1:0] drop_part = '0;
+  logic [BANKS-1:0]            announce_valid = '0;
+  logic [BANKS*`GK_PART_W-1:0] announce_part = '0;
+  logic [BANKS-1:0]            announce_any = '0;
   logic [NUM_PART*OCC_W-1:0]   occupancy;
 
   gk_capacity #(
@@ -64,6 +67,9 @@ module tb_gk_capacity;
       .charge_victim_part (charge_victim_part),
       .drop_valid         (drop_valid),
       .drop_part          (drop_part),
+      .announce_valid     (announce_valid),
+      .announce_part      (announce_part),
+      .announce_any       (announce_any),
       .occupancy          (occupancy)
   );
 

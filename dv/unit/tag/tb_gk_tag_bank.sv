@@ -92,6 +92,9 @@ module tb_gk_tag_bank;
   logic                          cap_grant;
   logic                          cap_drop_valid;
   logic [`GK_PART_W-1:0]         cap_drop_part;
+  logic                          cap_announce_valid;
+  logic [`GK_PART_W-1:0]         cap_announce_part;
+  logic                          cap_announce_any;
   logic                          dec_valid;
   logic [ENTRY_W-1:0]            dec_entry;
   logic [`GK_DEC_W-1:0]          dec_kind;
@@ -199,6 +202,9 @@ module tb_gk_tag_bank;
       .cap_charge_victim_part(cap_charge_victim_part),
       .cap_drop_valid      (cap_drop_valid),
       .cap_drop_part       (cap_drop_part),
+      .cap_announce_valid  (cap_announce_valid),
+      .cap_announce_part   (cap_announce_part),
+      .cap_announce_any    (cap_announce_any),
       .dec_valid           (dec_valid),
       .dec_entry           (dec_entry),
       .dec_kind            (dec_kind),
