@@ -69,10 +69,17 @@ module gk_capacity #(
   // it is granted when the requester's room below its maximum exceeds the
   // number of earlier banks in the order that ask to gain for the same
   // requester, and its victim's room above its minimum exceeds the number
-  // of earlier banks that ask to take from the same partition. Requests are
-  // counted whether or not they are granted, so no grant depends on another
-  // grant of its cycle. The rooms are registered and already count every
-  // grant of the last cycle as used, because those are charged only now.
+  // of earlier banks that ask to take from the same partition plus the
+  // drops of that partition announced by any bank. Requests are counted
+  // whether or not they are granted, so no grant depends on another grant
+  // of its cycle. The rooms are registered and already count every grant
+  // and every announced drop of the last cycle as used, because those land
+  // only now. While any bank holds announce_any no take is granted, because
+  // an ECC drop of a partition not known to the bank may land.
+  //
+  // A bank never announces a drop and asks for approval in the same cycle,
+  // so the counts stay below BANKS for a request and at most BANKS for the
+  // next rooms.
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam COUNT_W = BANK_W + 1;
   localparam DELTA_W = BANK_W + 3;
@@ -90,7 +97,8 @@ module gk_capacity #(
   // ==========================================================================
   // The held margins are registered from the occupancy one cycle early and
   // clipped to 6 * BANKS. The change of the last cycle, this cycle's charges
-  // and drops and this cycle's grants correct them by at most 5 * BANKS.
+  // and drops and this cycle's grants and announced drops correct them by at
+  // most 5 * BANKS.
   // Each grant room is kept as a thermometer, bit k set when the room
   // exceeds k.
   reg [NUM_PART*OCC_W-1:0] occupancy_reg;
@@ -149,6 +157,8 @@ module gk_capacity #(
   reg max_ok;
   reg min_ok;
 
+  wire held = |announce_any;
+
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
       gains[b] = req_valid[b] &&
@@ -172,6 +182,9 @@ module gk_capacity #(
             (req_victim_part[c*`GK_PART_W+:`GK_PART_W] == victim)) begin
           take_ahead = take_ahead + 1'b1;
         end
+        if (announce_valid[c] && (announce_part[c*`GK_PART_W+:`GK_PART_W] == victim)) begin
+          take_ahead = take_ahead + 1'b1;
+        end
       end
 
       gain_room = {BANKS{1'b0}};
@@ -181,7 +194,7 @@ module gk_capacity #(
           gain_room = gain_room_reg[p*BANKS+:BANKS];
         end
         if (victim == p[`GK_PART_W-1:0]) begin
-          loss_room = loss_room_reg[p*BANKS+:BANKS];
+          loss_room = loss_room_reg[p*BANKS+:BANKS] & {BANKS{!held}};
         end
       end
 
@@ -268,6 +281,10 @@ module gk_capacity #(
         end
         if (grant_all[b] && takes[b] &&
             (req_victim_part[b*`GK_PART_W+:`GK_PART_W] == p[`GK_PART_W-1:0])) begin
+          lost = lost + 1'b1;
+        end
+        if (announce_valid[b] && (announce_part[b*`GK_PART_W+:`GK_PART_W] == p[`GK_PART_W-1:0]))
+        begin
           lost = lost + 1'b1;
         end
       end

@@ -56,6 +56,64 @@ module gk_capacity_chk #(
                       req_part[b*`GK_PART_W+:`GK_PART_W]) |-> grant[b]);
   end
 
+  // Drops land one cycle after their announcement, or for an ECC drop while
+  // announce_any has been held since the cycle before
+  logic [           BANKS-1:0] announce_reg;
+  logic [BANKS*`GK_PART_W-1:0] announce_part_reg;
+  logic [           BANKS-1:0] announce_any_reg;
+  always_ff @(posedge clk) begin
+    announce_reg      <= announce_valid;
+    announce_part_reg <= announce_part;
+    announce_any_reg  <= announce_any;
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_announce
+    a_announce_alone :
+    assert property (!(announce_valid[b] && req_valid[b]));
+    a_drop_announced :
+    assert property (drop_valid[b] |->
+                     (announce_reg[b] && (announce_part_reg[b*`GK_PART_W+:`GK_PART_W] ==
+                                          drop_part[b*`GK_PART_W+:`GK_PART_W])) ||
+                     (announce_any[b] && announce_any_reg[b]));
+  end
+
+  // Minimum quotas unchanged since the rooms of this cycle were registered
+  logic [NUM_PART*OCC_W-1:0] cfg_min_reg;
+  logic [NUM_PART*OCC_W-1:0] cfg_min_reg2;
+  always_ff @(posedge clk) begin
+    cfg_min_reg  <= cfg_min;
+    cfg_min_reg2 <= cfg_min_reg;
+  end
+  wire min_held = (settle == 2'd3) && (cfg_min == cfg_min_reg) && (cfg_min_reg == cfg_min_reg2);
+
+  // Grants that take from another partition
+  logic [BANKS-1:0] taking;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      taking[b] = grant[b] && req_victim_valid[b] &&
+          (req_victim_part[b*`GK_PART_W+:`GK_PART_W] != req_part[b*`GK_PART_W+:`GK_PART_W]);
+    end
+  end
+
+  a_take_held :
+  assert property (announce_any != '0 |-> taking == '0);
+
+  function automatic longint taken_from(int part);
+    longint count = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (taking[b] && int'(req_victim_part[b*`GK_PART_W+:`GK_PART_W]) == part) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic longint announced_for(int part);
+    longint count = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (announce_valid[b] && int'(announce_part[b*`GK_PART_W+:`GK_PART_W]) == part) count++;
+    end
+    return count;
+  endfunction
+
   // Without charges or drops nothing moves
   a_occupancy_still :
   assert property ((charge_valid == '0) && (drop_valid == '0) |-> delta_next == '0);
@@ -102,6 +160,18 @@ module gk_capacity_chk #(
     always_ff @(posedge clk)
       after_reg <= longint'(occupancy[p*OCC_W+:OCC_W]) +
           longint'(signed'(delta_next[p*DELTA_W+:DELTA_W]));
+
+    // A partition keeps its minimum after every take of this cycle, every
+    // drop landing now and every drop announced now
+    longint taken;
+    longint left;
+    always_comb begin
+      taken = taken_from(p);
+      left  = longint'(occupancy[p*OCC_W+:OCC_W]) + change_of(p) - announced_for(p) - taken;
+    end
+
+    a_take_floor :
+    assert property (min_held && (taken != 0) |-> left >= longint'(cfg_min[p*OCC_W+:OCC_W]));
 
     a_room_min :
     assert property ((settle == 2'd3) && $stable(

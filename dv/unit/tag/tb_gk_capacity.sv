@@ -76,9 +76,11 @@ module tb_gk_capacity;
   // ==========================================================================
   // Model: full-width counters, banks in rotating order from bank 0 after
   // reset. A request is checked against the occupancy after every earlier
-  // cycle's charges and drops, less the last cycle's grants where they
-  // narrow its room, and against the requests ahead of it in this cycle's
-  // order, granted or not.
+  // cycle's charges and drops, less the last cycle's grants and announced
+  // drops where they narrow its room, and against the requests ahead of it
+  // in this cycle's order, granted or not, and every drop announced in this
+  // cycle. No request takes from another partition while any bank holds
+  // announce_any.
   // ==========================================================================
   int m_occ[NUM_PART];
   int m_min[NUM_PART];
@@ -91,11 +93,14 @@ module tb_gk_capacity;
   int m_gained_prev[NUM_PART];
   int m_lost_prev[NUM_PART];
   int m_drops_prev[NUM_PART];
+  int m_announced_prev[NUM_PART];
   int quiet_cycles = 0;
   int start = 0;
   int first_cycle = 0;
   int min_checks = 0;
   int max_checks = 0;
+  int held_refusals = 0;
+  int announce_refusals = 0;
 
   // Grants as sampled at the clock edge; the banks charge these a cycle later
   logic [BANKS-1:0] granted = '0;
@@ -123,6 +128,9 @@ module tb_gk_capacity;
       automatic int charged[NUM_PART];
       automatic int gained[NUM_PART];
       automatic int lost[NUM_PART];
+      automatic int taken[NUM_PART];
+      automatic int announced[NUM_PART];
+      automatic logic held;
       automatic logic [BANKS-1:0] expect_grant = '0;
 
       // Occupancy before this cycle's charges, margins of the cycle before
@@ -139,9 +147,8 @@ module tb_gk_capacity;
                          m_max[p]));
       end
 
-      // This cycle's charges and drops. A drop is not counted by the
-      // approvals of its own cycle, so the minimum check adds back the last
-      // cycle's drops.
+      // This cycle's charges and drops. The maximum check adds back the last
+      // cycle's drops, which gave no room to the approvals charged now.
       after = m_occ;
       foreach (charged[p]) charged[p] = m_occ[p] + m_drops_prev[p];
       for (int b = 0; b < BANKS; b++) begin
@@ -156,8 +163,17 @@ module tb_gk_capacity;
         if (drop_valid[b]) after[int'(drop_part[b*4+:4])]--;
       end
 
-      // No charge takes a partition below its minimum or another above its
-      // maximum, counted over charges alone with quotas held for four cycles
+      // No charge takes a partition above its maximum, counted over charges
+      // alone, or leaves another below its minimum once this cycle's drops
+      // have landed, with quotas held for four cycles. Gains of this cycle
+      // are left out of the minimum side because no approval counts them.
+      taken = m_occ;
+      for (int b = 0; b < BANKS; b++) begin
+        if (charge_valid[b] && charge_victim_valid[b] &&
+            charge_victim_part[b*4+:4] != charge_part[b*4+:4])
+          taken[int'(charge_victim_part[b*4+:4])]--;
+        if (drop_valid[b]) taken[int'(drop_part[b*4+:4])]--;
+      end
       if (quiet_cycles >= 4)
         for (int b = 0; b < BANKS; b++)
           if (charge_valid[b] && !(charge_victim_valid[b] &&
@@ -170,11 +186,16 @@ module tb_gk_capacity;
                              m_max[r]));
             if (charge_victim_valid[b]) begin
               min_checks++;
-              if (charged[v] < m_min[v] && charged[v] < m_occ[v] + m_drops_prev[v])
-                fail($sformatf("partition %0d charged to %0d below its minimum %0d", v,
-                               charged[v], m_min[v]));
+              if (taken[v] < m_min[v])
+                fail($sformatf("partition %0d left at %0d below its minimum %0d by a fill", v,
+                               taken[v], m_min[v]));
             end
           end
+
+      foreach (announced[p]) announced[p] = 0;
+      held = |announce_any;
+      for (int b = 0; b < BANKS; b++)
+        if (announce_valid[b]) announced[int'(announce_part[b*4+:4])]++;
 
       foreach (gained[p]) begin
         gained[p] = 0;
@@ -185,11 +206,18 @@ module tb_gk_capacity;
         automatic int req = int'(req_part[b*4+:4]);
         automatic int vic = int'(req_victim_part[b*4+:4]);
         automatic logic own = req_victim_valid[b] && vic == req;
-        automatic logic ok = req_valid[b] &&
-            (own || gained[req] + 1 <= m_max_prev2[req] - m_occ[req] - m_gained_prev[req]) &&
-            (!req_victim_valid[b] || own ||
-             lost[vic] + 1 <= m_occ[vic] - m_lost_prev[vic] - m_min_prev2[vic]);
+        automatic logic max_ok =
+            own || gained[req] + 1 <= m_max_prev2[req] - m_occ[req] - m_gained_prev[req];
+        automatic logic min_ok = !req_victim_valid[b] || own ||
+            (!held && lost[vic] + announced[vic] + 1 <=
+             m_occ[vic] - m_lost_prev[vic] - m_announced_prev[vic] - m_min_prev2[vic]);
+        automatic logic ok = req_valid[b] && max_ok && min_ok;
         expect_grant[b] = ok;
+        if (req_valid[b] && max_ok && !min_ok &&
+            lost[vic] + 1 <= m_occ[vic] - m_lost_prev[vic] - m_min_prev2[vic]) begin
+          if (held) held_refusals++;
+          else announce_refusals++;
+        end
         if (req_valid[b] && !own) begin
           gained[req]++;
           if (req_victim_valid[b]) lost[vic]++;
@@ -209,6 +237,7 @@ module tb_gk_capacity;
         end
         if (drop_valid[b]) m_drops_prev[int'(drop_part[b*4+:4])]++;
       end
+      m_announced_prev = announced;
       if (grant != expect_grant) begin
         fail($sformatf("grant %b, expected %b, start %0d", grant, expect_grant, start));
         for (int b = 0; b < BANKS; b++)
@@ -236,6 +265,175 @@ module tb_gk_capacity;
   end
 
   // ==========================================================================
+  // Directed: drops that meet an approval
+  // ==========================================================================
+  // Called at the falling edge. Every grant of the last cycle is charged.
+  task automatic idle();
+    for (int b = 0; b < BANKS; b++) begin
+      charge_valid[b]            <= granted[b];
+      charge_part[b*4+:4]        <= req_part[b*4+:4];
+      charge_victim_valid[b]     <= req_victim_valid[b];
+      charge_victim_part[b*4+:4] <= req_victim_part[b*4+:4];
+      req_valid[b]               <= 1'b0;
+      announce_valid[b]          <= 1'b0;
+      drop_valid[b]              <= 1'b0;
+      announce_any[b]            <= 1'b0;
+    end
+  endtask
+
+  task automatic quiet(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      idle();
+    end
+  endtask
+
+  task automatic request(int bank, int part, logic victim_valid, int victim);
+    req_valid[bank]               <= 1'b1;
+    req_part[bank*4+:4]           <= 4'(part);
+    req_victim_valid[bank]        <= victim_valid;
+    req_victim_part[bank*4+:4]    <= 4'(victim);
+  endtask
+
+  task automatic expect_result(int bank, logic expected, string what);
+    #1;
+    if (grant[bank] !== expected)
+      fail($sformatf("%s: bank %0d grant %0d, expected %0d", what, bank, grant[bank], expected));
+  endtask
+
+  task automatic expect_occupancy(int part, int expected, string what);
+    if (int'(occupancy[part*OCC_W+:OCC_W]) != expected)
+      fail($sformatf("%s: partition %0d holds %0d, expected %0d", what, part,
+                     occupancy[part*OCC_W+:OCC_W], expected));
+  endtask
+
+  // Sectors added one at a time from invalid ways
+  task automatic fill(int part, int count);
+    repeat (count) begin
+      @(negedge clk);
+      idle();
+      request(0, part, 1'b0, 0);
+      @(negedge clk);
+      idle();
+    end
+    quiet(2);
+  endtask
+
+  localparam int SHORT = 2;
+  localparam int OTHER = 5;
+  localparam int SHORT_MIN = 6;
+
+  task automatic drop_cases();
+    quiet(4);
+
+    // Two invalidations land in the cycle of the approval
+    fill(SHORT, SHORT_MIN + 1);
+    expect_occupancy(SHORT, SHORT_MIN + 1, "before landing case");
+    @(negedge clk);
+    idle();
+    announce_valid[0]     <= 1'b1;
+    announce_part[0+:4]   <= 4'(SHORT);
+    announce_valid[1]     <= 1'b1;
+    announce_part[4+:4]   <= 4'(SHORT);
+    @(negedge clk);
+    idle();
+    drop_valid[0]         <= 1'b1;
+    drop_part[0+:4]       <= 4'(SHORT);
+    drop_valid[1]         <= 1'b1;
+    drop_part[4+:4]       <= 4'(SHORT);
+    request(2, OTHER, 1'b1, SHORT);
+    expect_result(2, 1'b0, "fill approved as two drops land");
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN - 1, "after landing case");
+
+    // Two invalidations decided in the cycle of the approval
+    fill(SHORT, 2);
+    @(negedge clk);
+    idle();
+    announce_valid[0]     <= 1'b1;
+    announce_part[0+:4]   <= 4'(SHORT);
+    announce_valid[1]     <= 1'b1;
+    announce_part[4+:4]   <= 4'(SHORT);
+    request(2, OTHER, 1'b1, SHORT);
+    expect_result(2, 1'b0, "fill approved as two drops are decided");
+    @(negedge clk);
+    idle();
+    drop_valid[0]         <= 1'b1;
+    drop_part[0+:4]       <= 4'(SHORT);
+    drop_valid[1]         <= 1'b1;
+    drop_part[4+:4]       <= 4'(SHORT);
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN - 1, "after decision case");
+
+    // One invalidation leaves room for exactly one fill
+    fill(SHORT, 3);
+    @(negedge clk);
+    idle();
+    announce_valid[3]     <= 1'b1;
+    announce_part[12+:4]  <= 4'(SHORT);
+    @(negedge clk);
+    idle();
+    drop_valid[3]         <= 1'b1;
+    drop_part[12+:4]      <= 4'(SHORT);
+    request(1, OTHER, 1'b1, SHORT);
+    expect_result(1, 1'b1, "fill with one sector of room");
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN, "after one fill");
+    @(negedge clk);
+    idle();
+    request(1, OTHER, 1'b1, SHORT);
+    expect_result(1, 1'b0, "fill from a partition at its minimum");
+    quiet(3);
+
+    // A cancelled invalidation costs one cycle of approvals only
+    fill(SHORT, 2);
+    @(negedge clk);
+    idle();
+    announce_valid[0]     <= 1'b1;
+    announce_part[0+:4]   <= 4'(SHORT);
+    announce_valid[1]     <= 1'b1;
+    announce_part[4+:4]   <= 4'(SHORT);
+    @(negedge clk);
+    idle();
+    request(2, OTHER, 1'b1, SHORT);
+    expect_result(2, 1'b0, "fill in the cycle after a cancelled drop");
+    @(negedge clk);
+    idle();
+    request(2, OTHER, 1'b1, SHORT);
+    expect_result(2, 1'b1, "fill two cycles after a cancelled drop");
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN + 1, "after cancelled case");
+
+    // An ECC drop of a partition not yet known holds every take
+    fill(SHORT, 3);
+    @(negedge clk);
+    idle();
+    announce_any[3]       <= 1'b1;
+    request(0, OTHER, 1'b1, SHORT);
+    expect_result(0, 1'b0, "fill while an ECC drop is decided");
+    @(negedge clk);
+    idle();
+    announce_any[3]       <= 1'b1;
+    request(0, OTHER, 1'b1, SHORT);
+    request(1, SHORT, 1'b1, SHORT);
+    request(2, OTHER, 1'b0, 0);
+    expect_result(0, 1'b0, "fill while an ECC drop is pending");
+    expect_result(1, 1'b1, "own-way fill while an ECC drop is pending");
+    expect_result(2, 1'b1, "invalid-way fill while an ECC drop is pending");
+    @(negedge clk);
+    idle();
+    announce_any[3]       <= 1'b1;
+    drop_valid[3]         <= 1'b1;
+    drop_part[12+:4]      <= 4'(SHORT);
+    @(negedge clk);
+    idle();
+    request(0, OTHER, 1'b1, SHORT);
+    expect_result(0, 1'b1, "fill after the ECC drop landed");
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN + 2, "after ECC case");
+  endtask
+
+  // ==========================================================================
   // Stimulus: random requests near the quota edges, three in four grants used
   // ==========================================================================
   task automatic random_quotas();
@@ -247,7 +445,11 @@ module tb_gk_capacity;
 
   initial begin
     automatic int seed = 1;
-    automatic int drop;
+    automatic int hold_left[BANKS];
+    automatic int pending[NUM_PART];
+    automatic int victims[BANKS];
+    automatic int part;
+    automatic logic ask;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     for (int p = 0; p < NUM_PART; p++) begin
@@ -256,15 +458,24 @@ module tb_gk_capacity;
       m_gained_prev[p] = 0;
       m_lost_prev[p] = 0;
       m_drops_prev[p] = 0;
+      m_announced_prev[p] = 0;
+      m_min[p] = 0;
+      m_max[p] = 20;
     end
-    random_quotas();
+    foreach (hold_left[b]) hold_left[b] = 0;
+    m_min[SHORT] = SHORT_MIN;
     m_min_prev = m_min;
     m_max_prev = m_max;
     m_min_prev2 = m_min;
     m_max_prev2 = m_max;
+    quiet_cycles = 1000;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     first_cycle = cyc + 1;
+    drop_cases();
+
+    random_quotas();
+    quiet_cycles = 0;
     for (int n = 0; n < 40000; n++) begin
       @(negedge clk);
       if (n % 2000 == 1999) begin
@@ -273,25 +484,57 @@ module tb_gk_capacity;
       end else begin
         quiet_cycles++;
       end
+
+      // A partition gets a drop only while it keeps a sector after every drop
+      // still to land and every take charged now. Later takes see the drop.
+      foreach (pending[p]) pending[p] = 0;
+      for (int b = 0; b < BANKS; b++)
+        if (announce_valid[b]) pending[int'(announce_part[b*4+:4])]++;
+      foreach (victims[b]) victims[b] = $urandom_range(NUM_PART - 1);
+
       for (int b = 0; b < BANKS; b++) begin
         charge_valid[b]         <= granted[b] && $urandom_range(3) != 0;
         charge_part[b*4+:4]     <= req_part[b*4+:4];
         charge_victim_valid[b]  <= req_victim_valid[b];
         charge_victim_part[b*4+:4] <= req_victim_part[b*4+:4];
-        req_valid[b]            <= $urandom_range(3) != 0 && n > 2;
+        ask = $urandom_range(3) != 0;
+        req_valid[b]            <= ask;
         req_part[b*4+:4]        <= 4'($urandom_range(NUM_PART - 1));
         req_victim_valid[b]     <= 1'($urandom_range(1));
-        req_victim_part[b*4+:4] <= 4'($urandom_range(NUM_PART - 1));
-        // Drops only from partitions that cannot run empty this cycle
-        drop = $urandom_range(NUM_PART - 1);
-        drop_valid[b]           <= $urandom_range(7) == 0 && n > 2 && m_occ[drop] > 3 * BANKS;
-        drop_part[b*4+:4]       <= 4'(drop);
+        req_victim_part[b*4+:4] <= 4'(victims[b]);
+
+        // Announced invalidations land a cycle later, one in eight is
+        // cancelled. Half of them hit a victim of this cycle. An ECC drop
+        // lands only while announce_any has been held since the cycle before.
+        drop_valid[b]           <= announce_valid[b] && $urandom_range(7) != 0;
+        drop_part[b*4+:4]       <= announce_part[b*4+:4];
+        part = $urandom_range(1) == 1 ? victims[$urandom_range(BANKS - 1)] :
+            $urandom_range(NUM_PART - 1);
+        announce_valid[b]       <= 1'b0;
+        if (!ask && $urandom_range(1) == 0 && m_occ[part] - pending[part] - m_lost_prev[part] > 0)
+        begin
+          announce_valid[b]     <= 1'b1;
+          announce_part[b*4+:4] <= 4'(part);
+          pending[part]++;
+        end
+        if (hold_left[b] == 0 && $urandom_range(499) == 0) hold_left[b] = 2 + $urandom_range(8);
+        announce_any[b] <= hold_left[b] > 0;
+        if (hold_left[b] > 0 && announce_any[b] && !announce_valid[b] &&
+            $urandom_range(2) == 0 && m_occ[part] - pending[part] - m_lost_prev[part] > 0) begin
+          drop_valid[b]         <= 1'b1;
+          drop_part[b*4+:4]     <= 4'(part);
+          pending[part]++;
+        end
+        if (hold_left[b] > 0) hold_left[b]--;
       end
     end
     @(posedge clk);
     $display("grants %0d refusals %0d minimum checks %0d maximum checks %0d", grants, refusals,
              min_checks, max_checks);
-    if (grants < 1000 || refusals < 1000 || min_checks < 1000)
+    $display("refusals for announced drops %0d, for held ECC drops %0d", announce_refusals,
+             held_refusals);
+    if (grants < 1000 || refusals < 1000 || min_checks < 1000 || announce_refusals < 100 ||
+        held_refusals < 100)
       fail("too few grants, refusals or checks to be a test");
     if (errors == 0) $display("PASS tb_gk_capacity");
     else $display("FAIL tb_gk_capacity: %0d errors", errors);
