@@ -369,9 +369,25 @@ from it. Requests ahead are counted whether or not they are granted, so
 the grants of one cycle do not depend on each other. A request can
 therefore be refused behind one that was itself refused, and it then
 replays. A grant that goes unused can refuse another request for one
-cycle and never admits one wrongly. Maintenance and error drops are
-charged in the cycle they are presented and are not counted by approvals
-given in that cycle.
+cycle and never admits one wrongly.
+
+A bank announces every occupancy drop at T5, in the cycle its decision is
+made. A maintenance visit that will remove a present way in scope raises
+cap_announce_valid with the way's partition, and the drop lands on
+cap_drop_valid one cycle later. The unit counts an announced drop as a
+request ahead of every bank that takes from the same partition, and
+subtracts it from the next cycle's loss margins like a grant. The
+announcement leaves out the terms that can block the visit (busy sector,
+stale view, ECC errors, credits, a busy error drain), so a blocked visit
+narrows its partition's margin in two cycles without dropping a sector.
+An ECC drop is reported by the error drain some cycles after its
+decision, and only the drain knows its partition. The bank therefore
+holds cap_announce_any from the T5 decision of a lookup with an
+uncorrectable word until the drain is empty, and the unit grants no take
+from another partition while any bank holds it. Because a maintenance
+visit never asks for approval, a bank announces a drop and asks for
+approval in different cycles, and the counts fit the four-bit
+thermometers.
 
 The margins for victim choice are registered every cycle, clipped to plus
 or minus 3, from the same sums. The table below lists the signals between
@@ -386,12 +402,17 @@ cap_req_victim_valid     T5 reg    Victim way valid, and its partition
 cap_grant                T5        Approval from registers, by the parallel rule
 cap_charge_valid, _part  T6 reg    Installation made, requester and victim
 cap_drop_valid, _part    T6 reg    Sector released by maintenance or an error
+cap_announce_valid       T5        Maintenance drop decided
+cap_announce_part        T5        Partition of that drop
+cap_announce_any         T5        ECC drop decided or pending in the drain
 ======================== ========= ==============================================
 
-The grant is the only combinational path between the two units. It starts
-at the banks' T5 registers and the unit's margin registers and ends at the
-bank's T6 registers. The charges and drops of a cycle reach only the
-unit's registers.
+The grant is the only combinational path from the unit to the banks. It
+starts at the banks' T5 registers, the unit's margin registers and the
+announcements, and ends at the bank's T6 registers. A maintenance
+announcement is decoded from the maintenance way of the forwarded T5 row,
+so the T6 row register that forwards into T5 also starts a grant path. The
+charges and drops of a cycle reach only the unit's registers.
 
 3. Near memory
 ==============

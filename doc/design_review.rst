@@ -500,10 +500,16 @@ run of the restructured NT buffer.
        registered before them, so the fill takes a sector of a partition
        that is then below its minimum.
      - Capacity rule
-     - Banks announce every occupancy drop at T5 and the unit registers
-       it into the next cycle's rooms, so no input reaches a grant in its
-       own cycle. Not made in this version.
-     - Listed as a known issue
+     - Banks announce every occupancy drop at T5, in the cycle of its
+       decision. The unit counts a maintenance drop as a take ahead of
+       every request of that cycle and as a grant in the next cycle's
+       rooms. An ECC drop is reported later by the error drain, so no take
+       from another partition is granted from its decision until the drain
+       is empty. An announced visit that is then blocked refuses takes
+       from its partition for two cycles without dropping a sector.
+     - Capacity unit test drop cases (fail before the fix, pass) and its
+       take floor assertion, corner_quota_cut, maint_traffic, share_commit,
+       random_traffic
    * - D7
      - A probe hit on an NT buffer entry in T3 or T4 while another bank's
        fill is given the same entry as its replacement, so the probe's
