@@ -507,9 +507,9 @@ run of the restructured NT buffer.
        from another partition is granted from its decision until the drain
        is empty. An announced visit that is then blocked refuses takes
        from its partition for two cycles without dropping a sector.
-     - Capacity unit test drop cases (fail before the fix, pass) and its
-       take floor assertion, corner_quota_cut, maint_traffic, share_commit,
-       random_traffic
+     - Capacity unit test drop cases and take floor assertion (fail
+       before the fix, pass), corner_quota_cut, maint_traffic,
+       share_commit, random_traffic (pass)
    * - D7
      - A probe hit on an NT buffer entry in T3 or T4 while another bank's
        fill is given the same entry as its replacement, so the probe's
