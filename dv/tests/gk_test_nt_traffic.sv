@@ -19,12 +19,18 @@
 //   - a far write of it is the write-back of a dirty displaced entry;
 //   - a displaced entry was dirty only through one of the round's writes,
 //     so displacements beyond the writes were clean.
+// Bypass reads of sweep sectors, which no other request touches and each
+// round reads once, are mixed into the traffic until they alone give more
+// fills than the 64 entries and the round's bypass writes together. Every
+// round must therefore show clean displacements.
 class gk_test_nt_traffic extends gk_test;
 
   localparam int REGION_SET = 600;
   localparam int REGION_TAGS = 12;
   localparam int STREAM_SET = 800;
   localparam int NT_ENTRIES = 64;
+  localparam int SWEEP_TAG = REGION_TAGS + 1;
+  localparam int SWEEP_MARGIN = 16;
 
   int              rounds          = 3;
   int              count           = 300;
@@ -46,6 +52,8 @@ class gk_test_nt_traffic extends gk_test;
   int              rd_mark;
   int              wr_mark;
   longint          round_start;
+  int              round_writes;
+  int              sweep_sent;
 
   // Counts over all rounds
   int              nt_fills;
@@ -134,11 +142,40 @@ class gk_test_nt_traffic extends gk_test;
       txn = env.make_write(port, part, sub_addr | 48'(32 * beat), len, 5, 1,
                            $urandom_range(env.gen[port].id_count - 1), gk_tb::chance(50));
       if (beat == 0 && len == 7) txn.wstrb[0][0] = 1'b0;
+      round_writes++;
     end else
       txn = env.make_read(port, part, sub_addr | 48'(32 * beat), len, 5, 1,
                           $urandom_range(env.gen[port].id_count - 1));
     region_txns.push_back(txn);
     return txn;
+  endfunction
+
+  // Read of a sweep subsector not yet read in this round
+  function gk_axi_txn sweep_txn(int port);
+    int        index = sweep_sent++;
+    int        part  = 1 + index % bypass_parts;
+    int        slot  = index / bypass_parts;
+    int        set   = REGION_SET + 4 * (part - 1) + slot % 4;
+    int        sub   = (slot / 4) % 16;
+    int        tag   = SWEEP_TAG + slot / 64;
+    gk_axi_txn txn;
+    txn = env.make_read(port, part, env.addr(set, tag, sub, 32 * $urandom_range(7)), 0, 5, 1,
+                        $urandom_range(env.gen[port].id_count - 1));
+    region_txns.push_back(txn);
+    return txn;
+  endfunction
+
+  // Sweep reads the round still needs, against the bypass writes sent
+  function int sweep_deficit();
+    return NT_ENTRIES + SWEEP_MARGIN + round_writes - sweep_sent;
+  endfunction
+
+  // Clean-displacement bound of the round so far, from handshaken requests
+  function int live_bound();
+    int fills = 0;
+    for (int index = rd_mark; index < env.far.rd_log.size(); index++)
+      if (in_region(env.far.rd_log[index].addr)) fills++;
+    return fills - NT_ENTRIES - round_writes;
   endfunction
 
   // Each stream partition walks its sectors in order, one subsector each
@@ -160,10 +197,17 @@ class gk_test_nt_traffic extends gk_test;
     for (int index = 0; index < limit && !stop_traffic; index++) begin
       int        roll = $urandom_range(99);
       gk_axi_txn txn;
-      if (roll < bypass_pct) txn = region_txn(port);
+      if (sweep_deficit() > 0 && gk_tb::chance(40)) txn = sweep_txn(port);
+      else if (roll < bypass_pct) txn = region_txn(port);
       else if (roll < bypass_pct + stream_pct) txn = stream_txn(port);
       else txn = env.gen[port].random(env.switcher[port].next());
       env.master[port].send(txn);
+      sent++;
+    end
+
+    // Sweep reads beyond the port's count, until the round has enough
+    while (!stop_traffic && sweep_deficit() > 0) begin
+      env.master[port].send(sweep_txn(port));
       sent++;
     end
     traffic_threads--;
@@ -225,6 +269,9 @@ class gk_test_nt_traffic extends gk_test;
     end
     gk_tb::info($sformatf("round %0d: %0d NT fills, %0d NT hits, %0d bypass writes, %0d dirty write-backs of bypass sectors",
                           round, fills, hits, writes, dirty));
+    if (fills <= NT_ENTRIES + writes)
+      gk_tb::error($sformatf("round %0d: %0d NT fills for %0d entries and %0d bypass writes leave no clean displacement to derive",
+                             round, fills, NT_ENTRIES, writes));
     nt_fills        += fills;
     nt_hits         += hits;
     displaced_dirty += dirty;
@@ -264,6 +311,8 @@ class gk_test_nt_traffic extends gk_test;
       stop_traffic = 1'b0;
       stop_maint   = 1'b0;
       sent         = 0;
+      round_writes = 0;
+      sweep_sent   = 0;
 
       // Counted here, because forked threads start only when this one waits
       traffic_threads = env.num_sp;
@@ -292,6 +341,9 @@ class gk_test_nt_traffic extends gk_test;
         stop_maint = 1'b1;
         wait (!maint_running);
         check_bypass_occupancy($sformatf("round %0d", round));
+
+        // Hold the reset until the fills already seen give the bound
+        while (live_bound() < SWEEP_MARGIN) env.wait_cycles(16);
         stop_traffic = 1'b1;
         round_counts(round);
         env.reset(8 + $urandom_range(8));

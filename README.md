@@ -85,8 +85,9 @@ processor-minutes) on the 8-core, 23 GiB machine, with a layout job
 running beside it at the lowest priority. It ran lint, elab, every unit
 test, the proofs, the 35 mutant rows and 125 top-level runs. Of those, 120
 passed, 4 failed as listed known issues, and `nt_traffic` small seed 82
-failed on its clean-displacement bound and has since been listed (see
-Known issues). Because make stopped at that failure, the coverage report
+failed on its clean-displacement bound. Its stimulus has since been
+strengthened so that every round of every seed gives a positive bound.
+Because make stopped at that failure, the coverage report
 was then run by hand on that run's data (`python3 dv/coverage/report.py
 --build build`), where it passed once the list of cover points not hit
 was brought up to date. The longest run took 407 seconds of wall clock
@@ -401,14 +402,6 @@ failing it.
 - With 64-byte reads one sector read by all four ports is bounded at 50%
   in the large build, because every read of a sector goes to one bank and
   one near port (`perf_bandwidth`).
-- `nt_traffic` small seed 82 reports no clean NT displacement, because in
-  every round its bypass writes (67, 74 and 81) outnumber the NT fills
-  above the 64 entries (55, 48 and 76), so the lower bound that the test
-  derives from what it sees at the ports is zero, and the run fails on
-  that zero count. It counts at least 179 displacements and 124 dirty
-  write-backs, and data, final image and counters are correct. The seed
-  passed on the previous version, and seed 301 failed there the same way
-  and passes now. The stimulus has not been strengthened yet.
 - Timing is not measured for the whole block, because `make synth` has
   not completed (see above). At the unit level the slave port fails by
   77.1 ps from `s_arsize` through the burst split's size and WRAP
