@@ -313,6 +313,47 @@ rule of the specification that it checks, and the builds it runs in.
        bursts of lengths 2 to 16, to absent, clean, dirty and mixed
        subsectors, racing a range clean, a clean-invalidate and a read from
        another port, with the data and the final image checked
+   * - NT buffer displacement under full concurrency
+     - nt_traffic
+     - large, small
+     - Bypass partitions with a maximum of 0 beside stream and random
+       partitions, cleans and resets under traffic. Bypass reads of sectors
+       read once per round are added until the round's NT fills exceed the
+       64 entries and its bypass writes together, so every round shows
+       clean displacements, which are derived from the far port and must be
+       positive in each round
+   * - A partition below its minimum never loses a sector to another
+       partition's fill
+     - cap_drop_race
+     - large, small
+     - In each round, started from reset, partition A one or two sectors
+       above its minimum, with dirty sectors in every way of eight sets,
+       while a clean-invalidate of A (by range or by partition) runs beside
+       a stream of partition B's read misses into those sets. B's far write
+       bytes count the A sectors that its fills evicted, which must not
+       exceed the margin, A's count the maintenance drops, and the
+       occupancy must equal the sectors less both. Counter snapshots taken
+       throughout must never show A below its minimum before the command,
+       below its minimum less the drops during the walk, or falling below
+       its minimum after completion. A drop and an approval in one cycle
+       cannot be told apart from a drop just after the approval at the
+       ports or in the snapshots, so that race is not observed. The small
+       build runs four rounds, and each large-build seed runs one (range
+       scope with a margin of 1, partition scope with a margin of 2)
+   * - Progress of misses waiting for busy victim ways, and of maintenance
+       on a pinned NT entry
+     - wait_bounds
+     - large, small
+     - Misses from every port to one set, a third of them partial writes,
+       each complete within T_p + N x (2 far + 2 near latencies + 48)
+       cycles, where N is the number of requests outstanding at the block.
+       A clean or clean-invalidate of a dirty NT entry that every port reads
+       back to back completes within 2 x (SETS x WAYS / 4 + 640) + 32 N +
+       the near read and far write latencies + 32 cycles, writes the entry
+       back exactly once, and no read waits longer than that bound. The
+       reads stop at the bound, so a late walk is reported with the cycles
+       it took once they stopped. The large build runs the two parts as
+       separate seeds
 
 Coverage
 ========

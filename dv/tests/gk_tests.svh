@@ -57,6 +57,8 @@
 `include "gk_test_reserve_commit.sv"
 `include "gk_test_narrow_bursts.sv"
 `include "gk_test_nt_clean_hit_race.sv"
+`include "gk_test_cap_drop_race.sv"
+`include "gk_test_wait_bounds.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -121,6 +123,8 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("reserve_commit", gk_test_reserve_commit)
     `GK_TEST_CASE("narrow_bursts", gk_test_narrow_bursts)
     `GK_TEST_CASE("nt_clean_hit_race", gk_test_nt_clean_hit_race)
+    `GK_TEST_CASE("cap_drop_race", gk_test_cap_drop_race)
+    `GK_TEST_CASE("wait_bounds", gk_test_wait_bounds)
     default: return null;
   endcase
 endfunction

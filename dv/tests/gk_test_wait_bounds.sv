@@ -1,0 +1,267 @@
+// ============================================================================
+// gk_test_wait_bounds.sv : request and maintenance completion bounds
+// ============================================================================
+// Memories answer after fixed latencies and never stall, so that the bounds
+// follow from the specification's figures and the latencies set here.
+//
+// Part a: every port sends misses of new sectors to one set, a third of
+// them writes, so each miss waits for victim ways that are busy with fills
+// and write-backs. A request may wait for every other outstanding request,
+// each served alone, after the reserved-tracker bound T_p:
+//   age <= T_p + OUTSTANDING * (LF + LN + LN_WR + LF_WR + 4 * 4 + PIPELINE)
+//
+// Part b: a dirty subsector is held in the NT buffer, and every port reads
+// it back to back while a clean or clean-invalidate of its sector runs.
+// The walk must end within twice the specification's walk times, plus the
+// read hits that can be ahead of the visit in the sector chain and the
+// write-back of the entry:
+//   time <= 2 * (SETS * WAYS / 4 + 64 * 10) + OUTSTANDING * HIT + LN + LF_WR + PIPELINE
+class gk_test_wait_bounds extends gk_test;
+
+  localparam int LF          = 120;
+  localparam int LF_WR       = 120;
+  localparam int LN          = 40;
+  localparam int LN_WR       = 40;
+  localparam int PIPELINE    = 32;
+  localparam int HIT         = 32;
+  localparam int PER_PORT    = 8;
+  localparam int MISS_SET    = 1500;
+  localparam int NT_SET      = 1700;
+  localparam int NT_PART     = 7;
+
+  int        count          = 120;
+  string     parts          = "ab";
+  bit        hammer;
+  int        hammer_threads;
+  bit        watching;
+  int        watch_threads;
+  gk_axi_txn txns           [$];
+
+  virtual function void configure();
+    void'($value$plusargs("GK_COUNT=%d", count));
+    void'($value$plusargs("GK_PARTS=%s", parts));
+    env.near.latency     = LN;
+    env.near.wr_latency  = LN_WR;
+    env.far.latency      = LF;
+    env.far.wr_latency   = LF_WR;
+    env.near.never_stall = 1'b1;
+    env.far.never_stall  = 1'b1;
+    env.maint_limit      = 100000;
+    for (int port = 0; port < env.num_sp; port++) begin
+      env.master[port].set_quiet_backpressure();
+      env.master[port].max_outstanding = PER_PORT;
+    end
+  endfunction
+
+  // Reserved-tracker bound for the reset weights, in the specification's
+  // table of that bound
+  function int tracker_bound();
+    return env.small_build ? 128 : 444;
+  endfunction
+
+  function int outstanding();
+    return env.num_sp * PER_PORT;
+  endfunction
+
+  function longint miss_bound();
+    return tracker_bound() + outstanding() * (LF + LN + LN_WR + LF_WR + 16 + PIPELINE);
+  endfunction
+
+  function longint maint_bound();
+    return 2 * (env.sets * env.ways / 4 + 64 * 10) + outstanding() * HIT + LN + LF_WR + PIPELINE;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Age of every request, from its address handshake to its last response
+  // --------------------------------------------------------------------------
+  // Outstanding requests are checked while they wait, so that a request
+  // that never completes is reported against its bound.
+  task automatic age_watch(longint bound, string what);
+    int first = 0;
+    bit late  = 1'b0;
+    while (watching && !late) begin
+      env.wait_cycles(64);
+      while (first < txns.size() && txns[first].done) first++;
+      for (int index = first; index < txns.size() && !late; index++)
+        if (!txns[index].done && txns[index].t_addr != 0 &&
+            gk_tb::cycle - txns[index].t_addr > bound) begin
+          gk_tb::error($sformatf("%s: %s still waiting %0d cycles after its handshake, bound %0d",
+                                 what, txns[index].sprint(), gk_tb::cycle - txns[index].t_addr,
+                                 bound));
+          late = 1'b1;
+        end
+    end
+    watch_threads--;
+  endtask
+
+  task automatic start_watch(longint bound, string what);
+    txns.delete();
+    watching      = 1'b1;
+    watch_threads = 1;
+    fork
+      age_watch(bound, what);
+    join_none
+  endtask
+
+  task automatic stop_watch();
+    watching = 1'b0;
+    wait (watch_threads == 0);
+  endtask
+
+  function void check_ages(longint bound, string what);
+    longint worst = 0;
+    foreach (txns[index]) begin
+      longint age = txns[index].t_done - txns[index].t_addr;
+      if (!txns[index].done) begin
+        gk_tb::error($sformatf("%s: %s never completed", what, txns[index].sprint()));
+        continue;
+      end
+      if (age > worst) worst = age;
+      if (age > bound)
+        gk_tb::error($sformatf("%s: %s took %0d cycles, bound %0d", what, txns[index].sprint(), age,
+                               bound));
+    end
+    gk_tb::info($sformatf("%s: %0d requests, longest %0d cycles, bound %0d", what, txns.size(),
+                          worst, bound));
+    $display("GK_FIGURE %-38s %8d cycles, bound %0d", {what, " longest wait"}, worst, bound);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Part a: misses to one set from every port
+  // --------------------------------------------------------------------------
+  task automatic miss_port(int port);
+    for (int index = 0; index < count; index++) begin
+      int        tag  = 100 + index * env.num_sp + port;
+      bit [47:0] addr = env.addr(MISS_SET, tag, $urandom_range(15), 32 * $urandom_range(7));
+      int        id   = $urandom_range(3);
+      gk_axi_txn txn;
+      if (gk_tb::chance(33))
+        txn = env.make_write(port, port % env.num_parts, addr, 0, 5, 1, id, gk_tb::chance(50));
+      else txn = env.make_read(port, port % env.num_parts, addr, 0, 5, 1, id);
+      txns.push_back(txn);
+      env.master[port].send(txn);
+    end
+  endtask
+
+  task automatic same_set_misses();
+    start_watch(miss_bound(), "misses to one set");
+    fork
+      begin
+        for (int port = 0; port < env.num_sp; port++) begin
+          automatic int p = port;
+          fork
+            miss_port(p);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    env.wait_idle();
+    stop_watch();
+    check_ages(miss_bound(), "misses to one set");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Part b: maintenance of an NT entry under read hits
+  // --------------------------------------------------------------------------
+  task automatic hammer_port(int port, bit [47:0] addr);
+    int index = 0;
+    while (hammer) begin
+      gk_axi_txn txn = env.make_read(port, NT_PART, addr | 48'(32 * (index % 8)), 0, 5, 1,
+                                     index % 4);
+      txns.push_back(txn);
+      env.master[port].send(txn);
+      index++;
+    end
+    hammer_threads--;
+  endtask
+
+  // The reads stop once the operation completes or its bound has passed,
+  // so a walk starved by them is reported and still completes afterwards
+  task automatic nt_maintenance(int op, bit by_part);
+    bit [47:0] addr      = env.addr(NT_SET, 1 + op, 5, 0);
+    int        rd_mark;
+    int        wr_mark;
+    int        written   = 0;
+    longint    start;
+    longint    finish    = 0;
+    longint    stopped   = 0;
+    bit        completed = 1'b0;
+    string     op_name   = "clean";
+    string     scope     = "range";
+    string     what;
+    if (op != gk_model_pkg::GK_MAINT_CLEAN) op_name = "clean-invalidate";
+    if (by_part) scope = "partition";
+    what = $sformatf("%s by %s of an NT entry under read hits", op_name, scope);
+
+    // Dirty NT entry: a full write of an absent subsector needs no fetch
+    rd_mark = env.far.rd_log.size();
+    env.master[0].execute(env.make_write(0, NT_PART, addr, 7, 5, 1, 0, 1'b1));
+    env.master[0].execute(env.make_read(0, NT_PART, addr, 7, 5, 1, 0));
+    for (int index = rd_mark; index < env.far.rd_log.size(); index++)
+      if (env.far.rd_log[index].addr[47:8] == addr[47:8])
+        gk_tb::error($sformatf("%s: the full write of %012h was fetched", what, addr));
+
+    start_watch(maint_bound(), what);
+    hammer         = 1'b1;
+    hammer_threads = env.num_sp;
+    for (int port = 0; port < env.num_sp; port++) begin
+      automatic int p = port;
+      fork
+        hammer_port(p, addr);
+      join_none
+    end
+    env.wait_cycles(200);
+
+    wr_mark = env.far.wr_log.size();
+    start   = gk_tb::cycle;
+    fork
+      begin
+        if (by_part)
+          env.maint_status(op, gk_model_pkg::GK_SCOPE_PART, NT_PART, '0, '0, completed);
+        else env.maint_status(op, gk_model_pkg::GK_SCOPE_RANGE, 0, addr, addr, completed);
+        finish = gk_tb::cycle;
+      end
+    join_none
+    while (finish == 0 && gk_tb::cycle - start <= maint_bound()) env.wait_cycles(1);
+    if (finish != 0) env.wait_cycles(200);
+    stopped = gk_tb::cycle;
+    hammer  = 1'b0;
+    wait (hammer_threads == 0);
+    env.wait_idle();
+    stop_watch();
+    wait (finish != 0);
+
+    // The dirty subsector must have been written back by the operation
+    for (int index = wr_mark; index < env.far.wr_log.size(); index++)
+      if (env.far.wr_log[index].addr[47:8] == addr[47:8] && env.far.wr_log[index].t_accept <= finish)
+        written++;
+    if (!completed) gk_tb::error($sformatf("%s: not completed", what));
+    else if (written != 1)
+      gk_tb::error($sformatf("%s: %0d far writes of %012h before completion, expected 1", what,
+                             written, addr));
+    if (finish - start > maint_bound())
+      gk_tb::error($sformatf("%s: completed after %0d cycles, %0d cycles after the reads stopped at the bound of %0d",
+                             what, finish - start, finish - stopped, maint_bound()));
+    gk_tb::info($sformatf("%s: completed after %0d cycles, bound %0d, with %0d read hits", what,
+                          finish - start, maint_bound(), txns.size()));
+    $display("GK_FIGURE %-38s %8d cycles, bound %0d", "NT maintenance under hits", finish - start,
+             maint_bound());
+    check_ages(maint_bound(), {what, ", reads"});
+  endtask
+
+  virtual task run();
+    bring_up();
+    part_config(NT_PART, 0, 0, all_ways());
+    env.commit();
+
+    // The large build runs the two parts as separate seeds to keep each run
+    // short
+    if (parts != "b") same_set_misses();
+    if (parts != "a")
+      nt_maintenance(gk_tb::chance(50) ? gk_model_pkg::GK_MAINT_CLEAN :
+                     gk_model_pkg::GK_MAINT_CLEAN_INV, gk_tb::chance(50));
+    env.clean_and_check_image();
+  endtask
+
+endclass
