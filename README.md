@@ -402,6 +402,12 @@ failing it.
 - With 64-byte reads one sector read by all four ports is bounded at 50%
   in the large build, because every read of a sector goes to one bank and
   one near port (`perf_bandwidth`).
+- A clean or clean-invalidate whose scope holds a dirty NT entry does not
+  complete while other ports read that entry back to back, because the NT
+  walk retries its visit to the pinned entry and each new hit pins it
+  again (`wait_bounds`). It completes a few hundred cycles after the reads
+  stop. Misses that wait for busy victim ways in one set complete well
+  within their bound.
 - Timing is not measured for the whole block, because `make synth` has
   not completed (see above). At the unit level the slave port fails by
   77.1 ps from `s_arsize` through the burst split's size and WRAP
