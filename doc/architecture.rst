@@ -971,77 +971,78 @@ parasitics.
 ----------------
 
 A unit is laid out only at 40,000 cells or fewer after synthesis. About
-30,000 cells route in an hour, and about 60,000 cells take 18 GB of
-memory in the flow, which the build machine cannot give. The table below
-gives each unit's standard cells after the flow's synthesis step
-(``GK_TOP=<unit> bash syn/pnr.sh synth``, small build, 256 sets) against
-its budget of Section 9.1 Area. Macros are not counted.
+30,000 cells route in an hour on an idle machine, and about 60,000 cells
+take 18 GB of memory in the flow, which the build machine cannot give.
+The table below gives each unit's standard cells after the flow's
+synthesis step (``GK_TOP=<unit> bash syn/pnr.sh synth``, small build,
+256 sets) against its budget of Section 9.1 Area. Macros are not
+counted. A unit whose layout cannot finish here is over its budget, and
+its area is the first thing to cut before it is laid out.
 
 ========================== ========== ========= ============ ===============================
 Unit                       Cells      Macros    Budget       Result
 ========================== ========== ========= ============ ===============================
-gk_far_sched and regulator 18,399     0         20,000       Within budget, listed
-gk_capacity                6,733      0         15,000 (1)   Listed
-gk_maint                   3,405      0         15,000 (1)   Listed
-gk_rsp_mux (per port)      2,417      0         15,000 (1)   Listed, SOURCES=3, SRC_W=2
+gk_far_sched and regulator 18,399     0         20,000       Laid out
+gk_capacity                8,192      0         15,000 (1)   Laid out
+gk_maint                   3,405      0         15,000 (1)   Laid out
+gk_rsp_mux (per port)      2,480      0         15,000 (1)   Laid out, SOURCES=3, SRC_W=2
 gk_regs                    33,763     0         30,000       Over budget, listed
-gk_near_sched              29,826     2         30,000       Within budget, not listed
-gk_nt_route                2,543      0         60,000 (2)   Not listed
-gk_tag_bank (one bank)     52,718     37        40,000       Over budget, not laid out
+gk_near_sched              28,705     2         30,000       Listed
+gk_nt_route                2,543      0         60,000 (2)   Listed
+gk_tag_bank (one bank)     49,410     37        40,000       Over budget, not laid out
 gk_tracker                 74,263     0         40,000       Over budget, not laid out
 gk_nt_buffer               81,155     16        60,000 (2)   Over budget, not laid out
 gk_slave_port (one port)   119,240    18        60,000       Over budget, not laid out
-gk_fill_engine             not known  not known 100,000      Synthesis stopped at 30 minutes
+gk_fill_engine             not known  not known 100,000      Synthesis stopped in ABC
 ========================== ========== ========= ============ ===============================
 
 (1) The capacity unit, the maintenance engine and the two response muxes
-share one budget. Together they hold 14,972 cells.
+share one budget. Together they hold 16,557 cells.
 
 (2) The NT buffer budget covers gk_nt_buffer and gk_nt_route.
 
-The near scheduler and the NT route unit fit but are not listed, because
-other units were laid out first in the time available. The fill engine's
-synthesis was stopped after 30 minutes in the Yosys optimization passes,
-so its cell count is not known.
+The tracker, NT buffer and slave port counts are from the RTL before the
+latest changes to those units (59,614 cells for the tracker by
+``syn/synth.sh``). The fill engine's synthesis was stopped after two
+hours in ABC.
 
 10.2 Results
 ------------
 
-``make pnr`` has not yet been run to the end on this version. The build
-machine was shared while these figures were taken, and the layout of the
-far scheduler reached the second pass of the detailed router in the two
-hours available, so no unit has a final database yet. The table below
-gives the last stage that was reported for each listed unit by
-``syn/pnr.sh``, the script that ``make pnr`` runs for each unit, as
-printed by ``syn/pnr_summary.py``, the summary that ends ``make pnr``.
-Slack is in ps. Total negative slack is 0 at both corners in every row.
-At synthesis the cells are unplaced and the clock is ideal, so those rows
-only screen for long paths.
+The table below gives the last stage reached by each listed unit, as
+printed by ``syn/pnr_summary.py`` at the end of ``make pnr``. Each unit
+was run by ``syn/pnr.sh`` on the current RTL. Slack is in ps, and total
+negative slack is 0 in every row. The response mux and the NT route unit
+are placed at 10% and 2% core utilization, because their 2,106 and
+3,486 pins need a longer die edge than their cells give at 30%.
 
-============== ===================== ====== =========== ======== ======== ======== ========
-Unit           Stage reported        Cells  Utilization WC setup WC hold  BC setup BC hold
-============== ===================== ====== =========== ======== ======== ======== ========
-gk_far_sched   Clock tree            18,291 30.7 %      434.4    7.4      827.9    0.5
-gk_capacity    Synthesis             6,733  n/a         495.9    75.6     865.1    26.9
-gk_maint       Synthesis             3,405  n/a         1,722.5  62.7     1,917.6  27.2
-gk_rsp_mux     Synthesis             2,417  n/a         896.3    43.9     1,052.6  38.8
-gk_regs        Synthesis             33,763 n/a         624.2    55.7     1,120.9  26.9
-============== ===================== ====== =========== ======== ======== ======== ========
+============== =========== ====== =========== ======== ======== ======== ======== ======
+Unit           Stage       Cells  Utilization WC setup WC hold  BC setup BC hold  Result
+============== =========== ====== =========== ======== ======== ======== ======== ======
+gk_far_sched   Final       18,291 30.7 %      442.1    32.5     799.3    21.7     Pass
+gk_capacity    Final       8,571  31.5 %      306.7    12.8     789.2    13.8     Pass
+gk_maint       Final       3,970  33.4 %      1,537.7  9.2      1,835.0  19.2     Pass
+gk_rsp_mux     Final       4,354  13.9 %      530.1    27.4     861.3    30.6     Pass
+gk_nt_route    Final       2,813  2.2 %       573.7    32.5     870.3    26.0     Pass
+gk_regs        Clock tree  36,636 32.4 %      456.5    71.2     972.7    0.1      Fail
+gk_near_sched  Placement   29,350 30.3 %      383.7    32.5     817.0    26.0     Fail
+============== =========== ====== =========== ======== ======== ======== ======== ======
 
-The far scheduler's clock-tree figures are on parasitics estimated from
-placement, after 1,239 hold buffers were inserted at clock tree
-synthesis. Its global route needed no further setup or hold repair. Its
-worst setup path runs from ``fq_wr_work`` to ``fq_grant_part`` through
-the grant logic, combinational from input to output. The detailed router
-ended its first pass with 2,336 violations and was stopped as its second
-pass began, after 73 minutes and at a peak of 5.2 GB of memory.
-Synthesis to global routing took 59 minutes and peaked at 0.8 GB.
+Every finished unit has all signal nets routed and no violation left by
+the detailed router. The far scheduler's worst setup path runs from
+``fq_wr_work`` to ``fq_grant_part``, combinational from input to output.
 
-Two units that are not laid out already fail setup after synthesis at
-the slow corner. In the slave port, ``s_arid`` runs through the intake,
-the same-ID compare of the read order unit and the partition queues to
-the ``load_part`` output, 37 cells and -161.7 ps (a path from ``s_arid``
-into ``u_rd/u_queues/q_head_reg`` fails by 4.0 ps). In the NT buffer,
-``maint_slot`` runs through the slot compare of ``u_tags`` and the
-replacement choice of ``u_tags/u_lru`` into ``u_tags/grant_slot``, 61
-cells and -137.7 ps (WC TNS -3,406.9 ps).
+The registers passed clock tree synthesis and global routing. Their
+detailed routing was stopped by the memory limit after 49 minutes in its
+first pass at 10.6 GB, while other jobs shared the machine, so their
+routed figures are not known.
+
+The near scheduler stops at clock tree synthesis. Its 5,147 hold
+endpoints are mostly return buffer and read order flops loaded directly
+from ``m_near_rdata`` and the other near inputs, whose 40 ps minimum
+input delay falls inside the clock insertion delay. The resizer left
+them at -243 ps after its limit of 6,403 hold buffers. An input register
+on those buses would remove them at the cost of one cycle of read
+latency, and minimum input delays that include the launching register's
+insertion delay would be a timing exception with that reason. Neither is
+made in this version.

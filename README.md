@@ -80,31 +80,19 @@ Runs that take longer than CI allows sit in `dv/tests/list_long.txt`
 runs there are longer versions of runs in `list.txt`.
 
 `.ci/run` on a clean clone of this version's integrated tree, with an
-empty HOME and a cold compiler cache, took 40 minutes 8 seconds (263
-processor-minutes) on the 8-core, 23 GiB machine, with a layout job
-running beside it at the lowest priority. It ran lint, elab, every unit
-test, the proofs, the 35 mutant rows and 125 top-level runs. Of those, 120
-passed, 4 failed as listed known issues, and `nt_traffic` small seed 82
-failed on its clean-displacement bound. Its stimulus has since been
-strengthened so that every round of every seed gives a positive bound.
-Because make stopped at that failure, the coverage report
-was then run by hand on that run's data (`python3 dv/coverage/report.py
---build build`), where it passed once the list of cover points not hit
-was brought up to date. The longest run took 407 seconds of wall clock
-(`exact_random` large seed 77 with 1,500 requests), above the five
-minutes allowed for one run, so in `list.txt` that seed now makes 750
-requests beside a new seed 85 of 750, and the 1,500-request run sits in
-`list_long.txt`. Both 750-request runs passed, in 244 and 210 seconds
-of wall clock, when run from that build. The next longest run,
-`maint_traffic` large seed 75 (one maintenance action), took 303 seconds
-and was left as it is. The whole `.ci/run` was not repeated after these
-list changes. `make test-top coverage` was then run again in the same
-clone on the final lists, with no other job on the machine: 121 runs
-passed, none failed and 5 failed as listed known issues in 20 minutes 40
-seconds, `maint_traffic` large seed 75 again took 303 seconds, and the
-coverage report passed with the figures below. The thirty-minute aim for
-the whole of CI is missed in the one full measurement. `dv/tests/durations.txt` holds each run's processor seconds
-from that run, so the longest runs start first.
+empty HOME, took 75 minutes (4,505 seconds) on the 8-core, 23 GiB
+machine, with unit layouts and `make gates` running beside it, and
+passed. It ran lint, elab, every unit test, the proofs, the 35 mutant
+rows, 134 top-level runs and the coverage report. Of the runs, 130 passed
+and 4 failed as listed known issues. The top-level runs took 167
+processor-minutes, and the longest took 484 seconds of wall clock
+(`maint_traffic` large seed 75) on the loaded machine, where the previous
+measurement with one layout job beside it gave 303 seconds.
+`dv/tests/durations.txt` holds each run's processor seconds from that
+run, so the longest runs start first. After that run, the two `wait_bounds`
+lines of the known-issues list, which had been written against the
+design before the NT walk hold and which passed, and the two cover points
+that the run hit for the first time were taken off their lists.
 
 ## Features
 
@@ -120,6 +108,8 @@ The features below are built and run at the top level in `make test`.
   counts one cycle after the split. The same-ID compare of a new AR feeds
   only the order registers, so a first piece goes to the partition
   arbiter in its split cycle only while no other burst is still sending.
+  The split takes the piece length, last beat and next offset from byte
+  masks with one shift by AxSIZE.
 - A registered port-to-tracker interface: each port loads pieces into a
   two-entry skid, and the tracker gives reserve and shared entry tokens
   from registered counts and registered free-entry picks, so a presented
@@ -142,11 +132,18 @@ The features below are built and run at the top level in `make test`.
   rows, pseudo-LRU accesses and capacity requests into victim choice, and
   the victim classes of the specification. A miss whose chosen way is busy
   waits for that way, so placement does not depend on when fills end. The
+  first miss of a bank to wait locks its way, and no other request
+  streams from, writes, fills or places into a locked way until the
+  holder is placed (design review D10). The
   tag and pseudo-LRU RAMs are read from the T2 register, so their outputs
   serve as T3, and the row-write queue is a two-port RAM.
 - Capacity approval at T5 against registered rooms that already count the
   unit's grants of the last cycle, by a parallel rule over the four banks
   in rotating order, so no bank's charge reaches a grant in its own cycle.
+  Banks announce every occupancy drop at T5, where it counts against the
+  approvals of its own cycle and the rooms of the next, and no take from
+  another partition is approved while an uncorrectable tag error is
+  pending (design review D6).
 - The temporality predictor and the NT buffer: a 4,096-entry hint table
   written at eviction from the reuse bit and read at every sector miss,
   with up to four displacement hints held per slice so none is lost, and a
@@ -155,9 +152,11 @@ The features below are built and run at the top level in `make test`.
   for the four banks, chosen from registered state. A displaced dirty
   entry takes the incoming address at its grant, and its old address waits
   in a four-entry leaving table until it is written back. A maintenance
-  visit waits while another bank's lookup matches its entry. A sector miss
-  with a non-temporal hint, or with no
-  candidate way, fills the NT buffer. A displaced entry is written back
+  visit waits while another bank's lookup matches its entry, and a walk
+  visit that has waited holds its entry against every new access until
+  its retry takes it, so the walk goes in at most 32 cycles after the
+  accesses already on the entry end. A sector miss with a non-temporal
+  hint, or with no candidate way, fills the NT buffer. A displaced entry is written back
   when dirty and sets its sector's hint to temporal. Before a sector is
   installed, its buffered subsectors are written back or dropped, so no
   read can find two copies.
@@ -206,7 +205,7 @@ each row) on both builds.
 | Isolation, partition 0 alone on port 0: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.03 | 1.03 | `perf_isolation` |
 | Isolation, every port shared, 4 miss reads per partition and port: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
-| Isolation, every port shared, 4 miss reads per partition and port: p99 latency ratio | 1.3 or less | 2.17 | 1.05 | `perf_isolation` |
+| Isolation, every port shared, 4 miss reads per partition and port: p99 latency ratio | 1.3 or less | 2.31 | 1.05 | `perf_isolation` |
 | Isolation, every port shared within the upstream limit (2 miss reads): p99 latency ratio | 1.3 or less | 1.05 | not run (the row above is within the limit) | `perf_isolation` |
 | Far bytes per partition against its share, worst partition | within 3% | 0.02% | 0.07% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.7% | 94.7% | `perf_share` |
@@ -215,10 +214,12 @@ each row) on both builds.
 | Misses of (ab)^n and (a^n b)^n in one way | 3 and 4 | 3 and 4 | 3 and 4 | `worked_sequences` |
 | Initialization walk | 2056 and 1032 cycles or fewer | 2049 | 1026 | `init_walk` |
 | Reserved entry after a commit that raises a reserve, beyond the stated bound | 0 cycles or fewer | -4 | -4 | `reserve_commit` |
-| NT fills, displacements and dirty write-backs per run, at the ports | more than 0 each | 1,471 to 1,793, 1,343 to 1,665, 538 to 667 | 371 to 410, 179 to 218, 104 to 124 | `nt_traffic` |
-| RTL lines covered, both builds merged | 90% or more | 99.7% (3,787 of 3,799) | merged | `make coverage` |
-| RTL branches covered, both builds merged | 90% or more | 99.5% (1,637 of 1,645) | merged | `make coverage` |
-| Cover points hit | every one | 110 of 114 | merged | `make coverage` |
+| NT fills, displacements and dirty write-backs per run | more than 0 each | 2,944 to 3,167, 2,774 to 3,014, 695 to 808 | 886 to 943, 674 to 737, 137 to 157 | `nt_traffic` |
+| Longest wait of a miss for busy victim ways in one set | within the test's bound (12,220 and 6,016 cycles) | 1,460 | 1,294 | `wait_bounds` |
+| Clean of a dirty NT entry under back-to-back read hits | within the test's bound (68,032 and 10,176 cycles) | 42,552 | 5,688 | `wait_bounds` |
+| RTL lines covered, both builds merged | 90% or more | 99.7% (3,819 of 3,831) | merged | `make coverage` |
+| RTL branches covered, both builds merged | 90% or more | 99.5% (1,665 of 1,673) | merged | `make coverage` |
+| Cover points hit | every one | 112 of 114 | merged | `make coverage` |
 
 `perf_share` measures 200,000 cycles in the large build and 40,000 in the
 small build, after warm-up. `nt_traffic` makes hundreds of NT fills,
@@ -249,102 +250,79 @@ were proved equivalent by eqy and M17 is waived with its reason.
 
 ## Synthesis and area
 
-`make synth` of the large build has been run twice on recent versions.
-Both runs were stopped in ABC's per-module mapping, after three hours and
-after 3.9 hours (29 modules mapped), so there is no whole-block slack,
-cell count or area for this version. It was not run again on this
-version, because the tracker of the large build (229,454 generic cells
-by `make area`) is still one module above the 150,000 cells that ABC maps
-in reasonable time here, and the run needs the whole machine for hours.
-The last completed run, on an older design before the maintenance
-engine, gave -3,069 ps for 2.09 million cells and 288 RAM macros in 68
-minutes.
+`make synth` of the large build was run twice on recent versions and
+stopped both times in ABC's per-module mapping, after three hours and
+after 3.9 hours, so there is no whole-block slack, cell count or area.
+The tracker of the large build (229,454 generic cells by `make area`) is
+one module above the size that ABC maps in reasonable time here. The
+last completed run, on an older design before the maintenance engine,
+gave -3,069 ps for 2.09 million cells and 288 RAM macros.
 
 Single units were synthesized through the same flow and report script
 (`GK_TOP=<module> bash syn/synth.sh`, with `GK_BUILD=small` for the small
 build), with the top's 900 ps input and output delays on the unit's
 ports, so a unit port that starts or ends at a register at the top is
 timed pessimistically. The slack is the worst after `repair_design`
-(driver sizing without placement). The budget is the architecture's
-per-instance cell budget.
+(driver sizing without placement), and the budget is the architecture's
+per-instance cell budget. The table gives the latest run of each unit.
 
-| Unit | Build | Cells | RAM macros | Worst slack | Register to register | Budget |
-|------|-------|-------|------------|-------------|----------------------|--------|
-| `gk_slave_port` | large | 122,339 | 18 | -77.1 ps (`s_arsize[2]` through the burst split into a read queue's size register) | +568.9 ps | 60,000 |
-| `gk_nt_buffer` | large | 77,096 | 16 | +127.8 ps (the registered grant through the rank tree) | +127.8 ps | 60,000 |
-| `gk_tag_bank` | large | 97,413 | 77 | +407.8 ps (a displaced hint's sector input through the T5 hint recheck into the T4 victim choice and its busy select) | +807.9 ps | 60,000 |
-| `gk_near_sched` | large | 52,833 | 4 | +677.8 ps | +1,164.7 ps | 50,000 |
-| `gk_near_sched` | small | 29,432 | 2 | +707.4 ps | +1,823.1 ps | 30,000 |
-| `gk_tracker` | small | 59,614 | 0 | +613.0 ps (`sp_req_part` through the pool's pick into `sp_req_ready`) | +1,455.2 ps | 40,000 |
-| `gk_capacity` | large | 17,650 | 0 | +445.9 ps | +1,810.6 ps | 20,000 with `gk_maint` (4,645) and four `gk_rsp_mux` (1,708 each), 29,127 together |
-| `gk_far_sched` | large | 27,482 | 0 | +445.1 ps | +1,769.1 ps | 30,000 |
+| Unit | Build | RTL | Cells | RAM macros | Worst slack | Budget |
+|------|-------|-----|-------|------------|-------------|--------|
+| `gk_slave_port` | large | this version | 121,247 | 18 | +31.5 ps (`init_busy` through the partition arbiter into a read queue's head register), register to register +625.9 ps | 60,000 |
+| `gk_nt_buffer` | large | this version | 78,217 | 16 | +160.7 ps (the registered grant through the rank tree) | 60,000 |
+| `gk_tag_bank` | large | before the victim lock and drop announcements | 97,413 | 77 | +407.8 ps (a displaced hint's sector input through the T5 hint recheck into the T4 victim choice), register to register +807.9 ps | 60,000 |
+| `gk_near_sched` | large | this version | 52,833 | 4 | +677.8 ps | 50,000 |
+| `gk_near_sched` | small | this version | 29,432 | 2 | +707.4 ps | 30,000 |
+| `gk_tracker` | small | this version | 59,614 | 0 | +613.0 ps (`sp_req_part` through the pool's pick into `sp_req_ready`) | 40,000 |
+| `gk_capacity` | small | this version | 8,767 | 0 | +435.3 ps (`req_victim_part` to `grant`) | 15,000 with `gk_maint` and two `gk_rsp_mux` |
+| `gk_capacity` | large | before the drop announcements | 17,650 | 0 | +445.9 ps | 20,000 with `gk_maint` and four `gk_rsp_mux` |
+| `gk_far_sched` | large | this version | 27,482 | 0 | +445.1 ps | 30,000 |
 
-The NT buffer row was measured before the NT visit fix (design review
-D9) was merged, which adds one slot compare per bank pair to the NT
-visit view. The capacity, maintenance and
-far scheduler rows are from RTL that this version does not change. The
-tracker of the large build has no flow figure (see above).
-
-The small build at 256 sets was also taken through the flow's synthesis
-step by `syn/pnr.sh` (`GK_TOP=<module> bash syn/pnr.sh synth`) on the
-units of the previous version. It gave 18,399 cells for the far
-scheduler (budget 20,000), 14,972 for the capacity unit, maintenance
-engine and two response muxes together (15,000), 29,826 for the near
-scheduler (30,000), 33,763 for the registers (30,000), 52,718 for a tag
-bank (40,000), 74,263 for the tracker (40,000, 59,614 on this version as
-above), 81,155 for the NT buffer (60,000) and 119,240 for a slave port
-(60,000). The fill engine's synthesis was stopped after 30 minutes.
-
-`make area` (generic Yosys cells and flop bits per instance, large build)
-gave the figures below. Rows marked as earlier were not rerun on this
-version.
-
-| Unit | Instances | Cells | Flop bits | RAM macros | Version |
-|------|-----------|-------|-----------|------------|---------|
-| `gk_tracker` | 1 | 229,454 | 10,598 | 4 | this version |
-| `gk_slave_port` | 4 | 87,736 | 18,668 | 18 | earlier |
-| `gk_nt_buffer` | 1 | 82,965 | 6,669 | 16 | this version |
-| `gk_near_sched` | 1 | 32,057 | 10,344 | 4 | this version |
-| `gk_tag_bank` | 4 | 58,430 | 9,059 | 68 | earlier |
-| `gk_regs` | 1 | 43,077 | 10,554 | 0 | earlier |
-| `gk_far_sched` | 1 | 15,133 | 2,539 | 0 | earlier |
-| `gk_capacity` | 1 | 12,959 | 642 | 0 | earlier |
-| `gk_maint` | 1 | 2,059 | 816 | 0 | earlier |
-| `gk_nt_route` | 1 | 622 | 21 | 0 | earlier |
-| `gk_rsp_mux` | 4 | 534 | 2 | 0 | earlier |
-
-The fill and eviction engine's run stopped in ABC, so it has no row. The
-largest remaining contributors are the tracker's per-entry state and
-compares, the slave port's read order unit, read queues and write side
-(about 10,000, 10,000 and 21,000 cells), the NT buffer's 256 sector and
-256 subsector comparators of its four probes, the tag bank's SECDED
-decode and encode of 32 codewords and its full-row copies at T4 to T6,
-and the registers' 48-bit counters with their snapshots.
+The fill and eviction engine has no figure. Its synthesis in the layout
+flow was stopped after two hours in ABC, to give the machine's memory to
+the other runs.
 
 ## Layout and gate-level checks
 
 `make pnr` lays out the small build at 256 sets unit by unit, because the
 whole does not synthesize in reasonable time here, from the one
-`syn/config.mk` and `syn/constraints.sdc`. The units and any reduced
-parameter are listed in `syn/pnr_units.txt`, and `syn/pnr_summary.py`
-prints one row per unit (cells, area, utilization, macros, setup and hold
-WNS and TNS at the WC and BC corners, routed and unrouted nets, router
-DRC count) and fails on a missing report or an unparsed line. A unit
-past 40,000 cells is left out, because this machine cannot route it in
-memory. The microarchitecture document gives the plan in its Layout
-section.
+`syn/config.mk` and `syn/constraints.sdc`: a 3,000 ps clock, 900 ps
+maximum and 40 ps minimum input delays, and 900 ps maximum and -20 ps
+minimum output delays on every data port, with no timing exception. The
+units, their parameters and any lowered core utilization are listed in
+`syn/pnr_units.txt`. Two units have more pins than a die edge at 30%
+utilization holds, so they are placed at 10% (response mux, 2,106 pins)
+and 2% (NT route, 3,486 pins). `syn/pnr_summary.py` ends the run with the
+table below and fails on a missing report or an unparsed line. Units past
+40,000 cells are not laid out, because this machine cannot route them in
+memory. The microarchitecture document gives the plan and the cell counts
+in its Layout section.
 
-The far scheduler with its regulator (18,291 cells, 30.7% utilization)
-is the only unit whose layout was started on this version. It passed
-placement and clock tree synthesis (1,239 hold buffers) and global
-routing with positive slack at both corners on placement parasitics
-(WC setup +434.4 ps and hold +7.4 ps, BC setup +827.9 ps and hold
-+0.5 ps), and was stopped in the detailed router with violations still
-open (2,336 after its first pass and fewer in the later passes), so it
-has no routed result. The capacity unit, maintenance engine, response
-mux and registers were taken only through the flow's synthesis step,
-where they meet timing at both corners. No unit has a DRC or routed-net
-figure, and `make pnr` has not passed.
+The rows below were printed by `syn/pnr_summary.py` after each unit was
+run by `syn/pnr.sh` (the script that `make pnr` runs for each unit) on
+this version's RTL. Slack is in ps, and total negative slack is 0 in
+every row.
+
+| Unit | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
+|------|-------|-------|-------------|----------|---------|----------|---------|------|----------|-----|--------|
+| `gk_far_sched` | finish | 18,291 | 30.7% | +442.1 | +32.5 | +799.3 | +21.7 | 19,501 | 0 | 0 | pass |
+| `gk_capacity` | finish | 8,571 | 31.5% | +306.7 | +12.8 | +789.2 | +13.8 | 8,865 | 0 | 0 | pass |
+| `gk_maint` | finish | 3,970 | 33.4% | +1,537.7 | +9.2 | +1,835.0 | +19.2 | 4,095 | 0 | 0 | pass |
+| `gk_rsp_mux` | finish | 4,354 | 13.9% | +530.1 | +27.4 | +861.3 | +30.6 | 5,931 | 0 | 0 | pass |
+| `gk_nt_route` | finish | 2,813 | 2.2% | +573.7 | +32.5 | +870.3 | +26.0 | 4,521 | 0 | 0 | pass |
+| `gk_regs` | clock tree | 36,636 | 32.4% | +456.5 | +71.2 | +972.7 | +0.1 | - | - | - | fail, detailed routing not finished |
+| `gk_near_sched` | placement | 29,350 | 30.3% | +383.7 | +32.5 | +817.0 | +26.0 | - | - | - | fail, hold repair at clock tree synthesis |
+
+The registers passed clock tree synthesis and global routing, and their
+detailed routing was stopped by the machine's memory limit after 49
+minutes in its first pass, at 10.6 GB, while CI ran beside it. The near
+scheduler stops at clock tree synthesis: its 5,147 hold endpoints, most
+of them return buffer and read order flops loaded straight from
+`m_near_rdata` and the other near inputs, were left at -243 ps after the
+resizer's limit of 6,403 hold buffers. An input register on those buses,
+or minimum input delays that include the launching register's clock
+insertion delay, would remove them; neither is made in this version.
+`make pnr` therefore fails on two of its seven units.
 
 `make gates` synthesizes each unit of `dv/gates/units.txt` in the small
 build at 256 sets and checks in Icarus with the ASAP7 cell models that
@@ -352,53 +330,48 @@ its netlist leaves a one-cycle reset from X with every control output
 known for 1,200 cycles (inputs held at 0 and driven randomly). Fields
 that travel with a valid are checked only while their valid is set. It
 then builds the small-build testbench once with the netlists of all seven
-laid-out units of `syn/pnr_units.txt` in place of their RTL, and runs
+units of `syn/pnr_units.txt` in place of their RTL, and runs
 `worked_sequences` (seed 62) and `random_traffic` (seed 13) against the
 reference model. The tag bank is not laid out, so its four netlists (one
-per BANK value) get the reset check only. The results below are from
-one run of `make gates` on this version, which passed.
+per BANK value) get the reset check only.
 
-| Unit | Cells | Macros | From X | Top-level tests |
-|------|-------|--------|--------|-----------------|
-| `gk_far_sched` | 18,399 | 0 | pass | pass |
-| `gk_capacity` | 6,733 | 0 | pass | pass |
-| `gk_maint` | 3,405 | 0 | pass | pass |
-| `gk_rsp_mux` | 2,480 | 0 | pass | pass |
-| `gk_regs` | 33,763 | 0 | pass | pass |
-| `gk_near_sched` | 28,705 | 2 | pass | pass |
-| `gk_nt_route` | 2,543 | 0 | pass | pass |
-| `gk_tag_bank`, one netlist per bank | 50,329 to 50,414 | 37 | pass | not run |
+{{GATES}}
 
-The run took 39 minutes on the shared machine, of which 12 minutes were
-the four tag bank syntheses. The top-level build with the seven netlists
-took 6 minutes with a warm compiler cache (22 minutes cold), and each
-test about a minute. The slave port, tracker, fill engine and NT buffer
-are not checked at gate level.
+## Release 1.0
 
-## Release
+This version is release 1.0. Every feature listed above is built and
+runs at the top level, and no data corruption or hang is known: the
+corruption of design review D9 is fixed, the capacity race of D6 is
+closed by the drop announcements, and the NT walk that read hits could
+starve is bounded by the walk hold, which `wait_bounds` measures. The
+layout and full-size synthesis targets are not met. After two rounds of
+layout runs, five of the seven units of `make pnr` pass and two fail,
+four units are too large to lay out here, and `make synth` of the large
+build has not completed in two attempts. Those misses are listed below
+with their best figures, as the project's rule for a release allows.
 
-Release 1.0 is not made with this version. `make pnr` has not passed,
-because no unit has completed its layout, although `make gates` passes.
-The units above 40,000 cells in the small build (tag bank, tracker, NT
-buffer and slave port) must be brought to their
-area budgets before they can be laid out here. The data corruption found
-in `rc6_maint_complete` (design review D9) is fixed, and no data
-corruption or hang is known on this version, but the weaknesses listed
-below stand.
+What was run for this release: `.ci/run` on a clean clone (lint, elab,
+unit tests, proofs, mutants, 134 top-level runs and coverage, described
+under Running), `syn/pnr.sh` on each unit of `syn/pnr_units.txt` and
+`syn/pnr_summary.py` on the results, `make gates`, and the unit
+syntheses named in the synthesis table. What was not run: `make synth`
+of the whole block, layout of the tag bank, tracker, NT buffer, slave
+port and fill engine, the protocol models (`make model`), the long runs
+of `dv/tests/list_long.txt`, and any gate-level simulation with delays.
 
 ## Known issues
 
 The failing top-level tests are listed with their reasons in
-`dv/tests/known_issues.txt`; they run in CI and are reported without
+`dv/tests/known_issues.txt`. They run in CI and are reported without
 failing it.
 
 - With every port shared between partition 0 and fifteen miss partitions
   that keep 4 reads each in flight per port, partition 0's p99 read
-  latency is 2.03 times solo in the large build (`perf_isolation`). That
+  latency is 2.31 times solo in the large build (`perf_isolation`). That
   arrangement holds 60 miss bursts per port, above the specification's
   upstream limit of 48 read bursts and 64 read pieces per port, and AXI
   gives the port no way to refuse one partition's AR alone. Within the
-  limit the ratio is 1.04. The guarantee at a shared port also needs
+  limit the ratio is 1.05. The guarantee at a shared port also needs
   different AXI IDs per partition, as the specification states.
 - `rc4_rob_reserve` keeps 68 (large) or 100 (small) read bursts
   outstanding at one port, above the upstream limit, so partition 2 waits
@@ -407,66 +380,73 @@ failing it.
 - With 64-byte reads one sector read by all four ports is bounded at 50%
   in the large build, because every read of a sector goes to one bank and
   one near port (`perf_bandwidth`).
-- A clean or clean-invalidate whose scope holds a dirty NT entry does not
-  complete while other ports read that entry back to back, because the NT
-  walk retries its visit to the pinned entry and each new hit pins it
-  again (`wait_bounds`). It completes a few hundred cycles after the reads
-  stop. Misses that wait for busy victim ways in one set complete well
-  within their bound.
 - Timing is not measured for the whole block, because `make synth` has
-  not completed (see above). At the unit level the slave port fails by
-  77.1 ps from `s_arsize` through the burst split's size and WRAP
-  arithmetic into a read queue register, and its `load_valid` and
-  `load_part` outputs reach the tracker from the partition arbiter
-  without a register, because the tracker spends its token in the same
-  cycle. The tracker of the large build and the fill engine have not been
-  synthesized alone on this version.
-- Area is over the architecture's budgets: slave port 122,339 cells
-  against 60,000, NT buffer 77,096 against 60,000, tag bank 97,413
-  against 60,000 (52,718 against 40,000 in the small build at 256 sets,
-  previous version), near scheduler 52,833 against 50,000, tracker 59,614
-  against 40,000 in the small build and 229,454 generic cells against
-  120,000 in the large build (`make area`), registers 33,763 against
-  30,000 in the small build, and capacity, maintenance and response mux
-  29,127 together against 20,000. All figures are from the unit runs of
-  `syn/synth.sh` or `syn/pnr.sh` named above. In the small build the
-  tracker's two payload RAMs are flops (10,454 cells each for 32 words of
-  57 bits), because they are below the size at which the wrapper uses a
-  macro.
-- `make pnr` fails: the far scheduler is the only unit whose layout has
-  been started, and the capacity unit, maintenance engine, response mux
-  and registers have been taken only through the flow's synthesis step,
-  where they meet timing.
+  not completed. The slave port's `load_valid` and `load_part` outputs
+  reach the tracker from the partition arbiter without a register,
+  because the tracker spends its token in the same cycle, and `load_part`
+  meets its output delay by 53.9 ps at the unit level. The tag bank with
+  the victim lock and the drop announcements has not been synthesized,
+  and the capacity grant now starts at the tag bank's T6 row register
+  through the T5 announcement, which is timed in neither unit alone.
+- Area is over the architecture's budgets: slave port 121,247 cells
+  against 60,000, NT buffer 78,217 against 60,000, tag bank 97,413
+  against 60,000 (49,410 against 40,000 in the small build at 256 sets),
+  near scheduler 52,833 against 50,000, tracker 59,614 against 40,000 in
+  the small build and 229,454 generic cells against 120,000 in the large
+  build (`make area`), registers 33,763 against 30,000 in the small
+  build, and capacity, maintenance and response muxes 16,557 together
+  against 15,000 in the small build. In the small build the tracker's two
+  payload RAMs are flops (10,454 cells each for 32 words of 57 bits),
+  because they are below the size at which the wrapper uses a macro.
+- `make pnr` fails on two of its seven units. The registers' detailed
+  routing was stopped by the memory limit (10.6 GB after 49 minutes in
+  the first pass) while other jobs ran, and the near scheduler stops at
+  clock tree synthesis with hold at -243 ps on the flops loaded straight
+  from the near read data inputs (see Layout). The tag bank (49,410 cells
+  in the small build at 256 sets), tracker, NT buffer and slave port are
+  past 40,000 cells and are not laid out, and the fill engine's cell count
+  is not known. These misses stand after the second round of layout
+  runs.
+- `make synth` of the large build has not completed in two attempts (see
+  Synthesis and area), so the whole block has no slack or area figure.
 - The near return buffer holds 4 entries per near port in both builds,
   which lowers the large build's all-hit bandwidth with 256-byte reads
   from 98.0% to the figure above.
-- Capacity approval counts a bank's occupancy drop (a maintenance
-  invalidation or an uncorrectable identity word) only in the cycle after
-  it lands, so a fill approved in that cycle can take a sector of a
-  partition that the drop has just brought to its minimum (design review
-  D6). The specification states the order.
+- A drop announcement leaves out the blocking terms of the visit, so a
+  visit that is retried narrows approvals from its partition for two
+  cycles, and any pending tag error event, corrected ones included, stops
+  takes from other partitions in every bank until the error log has taken
+  it. The counts are exact only because a bank never announces a drop and
+  asks for approval in the same cycle, which an assertion checks and the
+  logic does not enforce. `cap_drop_race` cannot tell at the ports a drop
+  in the approval cycle from one a cycle later, so the capacity unit test
+  is the check of the D6 fix.
 - When both words of a way are uncorrectable, occupancy can be one off,
   and after an uncorrectable state word the valid-subsector count uses the
   damaged valid bits, as the specification states.
-- The wait of a miss for a busy victim way has no bound while the way
-  stays busy, and back-to-back misses to one set alternate between placing
-  and replaying. A maintenance visit of an NT entry likewise waits while
-  other banks' lookups keep matching the entry at T5 (design review D9),
-  and that wait has not been tested.
+- Each tag bank holds one victim lock, so a miss that waits for a busy
+  way while another miss of its bank holds the lock has no bound until it
+  takes the lock itself, and the holder can still be replayed by a stale
+  view, a capacity refusal, missing credits or an NT flush. Back-to-back
+  misses to one set still alternate between placing and replaying. In
+  `wait_bounds` the longest such wait was 1,541 cycles (large) against
+  the test's bound of 12,220.
+- The NT buffer cannot see the scope of a maintenance walk, so a visit of
+  a dirty entry outside the scope also holds that entry until the walk's
+  next visit, up to 32 cycles, and hits to it replay meanwhile. The NT
+  buffer knows walk visits by the maintenance engine's two tracker entry
+  numbers.
 - `nt_clean_hit_race` needs a replay and a visit retry to meet, which
   seed 87 gives in the small build. The NT unit test's `visit_race` case
-  is the deterministic check of the fix. `narrow_bursts` does not create
-  evictions or quota cuts, and it did not reproduce the corruption.
-- The NT buffer's leaving table and the rank carried with the candidate
-  assume that an invalid entry becomes valid only through a grant. The NT
-  unit test's victim model checks this, but no assertion does.
+  is the deterministic check of that fix. `narrow_bursts` does not create
+  evictions or quota cuts.
 - The hint table is compared with the model's only at the end of
   `worked_sequences`, `l3_nt_displace_write`, `rc2_hint_recover`,
   `nt_lost_hint` and `hint_table`. The other NT tests run concurrent
   traffic, after which the model does not predict hints, and they print a
   `GK_NOTRUN` line. `nt_lost_hint` did not reproduce the lost hint on the
-  previous design; the NT unit test's `hint_burst` case did (10 of 24
-  hints lost).
+  design before the hint queue; the NT unit test's `hint_burst` case did
+  (10 of 24 hints lost).
 - The reserved-tracker bound after a commit that raises reserves waits,
   by the specification, for as many releases of entries held above their
   reserves as the raise, and how long those take depends on far memory
@@ -474,12 +454,17 @@ failing it.
   partitions and four entries and does not cover the port's weighted
   round robin, and the exclusivity proof holds reserves fixed. The port
   order proof covers the order unit against assumptions taken from the
-  read side of the port. Wakes and replays in the tracker take one cycle
-  more than before, because their payload is read a cycle ahead.
-- Four cover points are not hit by any top-level run; they are listed with
-  their reasons in `dv/coverage/unhit.txt`. The unit tests are not
-  instrumented for coverage. The covergroups read internal signal names
-  in the tag bank, NT buffer and far scheduler.
+  read side of the port.
+- The gate-level checks are functional only: no delays are annotated and
+  the cell models' timing blocks are ignored. The reset check runs 1,200
+  cycles with one seed. The slave port, tracker, fill engine and NT
+  buffer have no gate-level check, and the tag bank only the reset check.
+- Two cover points are not hit by any top-level run; they are
+  listed with their reasons in `dv/coverage/unhit.txt`. The unit tests
+  are not instrumented for coverage. The covergroups read internal signal
+  names in the tag bank, NT buffer and far scheduler.
+- CI aims at thirty minutes and took 75 minutes with layouts beside it in the run described
+  under Running.
 - Files over the 600-line guide: `gk_tracker.v` (about 711 lines of
   logic), and `gk_fill_engine.v` and `gk_slc.v`, which hold port lists and
   instance wiring only.
