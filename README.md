@@ -234,9 +234,9 @@ arms of every if, else, case item and conditional operator. The unit tests
 are not instrumented, so the figures come from the top-level runs alone.
 
 `make formal` proves, by k-induction with SymbiYosys: tracker exclusivity
-and that no entry is lost or duplicated in a sector chain (depth 4, 65 s),
+and that no entry is lost or duplicated in a sector chain (depth 4, 121 s in the loaded CI run),
 the reserved-tracker bound with reserves that change in any cycle (depth
-7, 79 s), both at two ports, two partitions and four entries, and the
+7, 161 s), both at two ports, two partitions and four entries, and the
 slave port's per-ID send and return order at four bursts (depth 6). Each
 property is also a concurrent assertion in the bound checkers
 (`gk_tracker_chk`, `gk_port_rd_order_chk`) that runs in every top-level
