@@ -479,7 +479,7 @@ Top-level tests
 ---------------
 
 The top-level testbench is built once with Verilator in the small build
-with 256 sets (GK_PNR_SETS), with the netlists of every laid-out unit, the
+with 256 sets (GK_PNR_SETS), with the netlists of every unit listed for layout, the
 cell models and the macro models in place of those units' RTL files. The
 units' bound checkers and the cover points are left out because they read
 signals inside the units, and under GK_GATES the testbench top also drops
@@ -510,26 +510,24 @@ The results of one run of make gates on this version, which passed, are
 listed below. Cells are the ASAP7 standard cells of the synthesis netlist,
 and macros are counted apart. Reset is the check from X with inputs at 0
 and with random inputs. The two top-level tests ran in one build with the
-seven laid-out netlists together.
+seven netlists of the units listed for layout together.
 
 =================== ======= ====== ============ ================ ==============
 Netlist             Cells   Macros Reset        worked_sequences random_traffic
 =================== ======= ====== ============ ================ ==============
 gk_far_sched        18,399  0      pass, pass   pass             pass
-gk_capacity         6,733   0      pass, pass   pass             pass
+gk_capacity         8,192   0      pass, pass   pass             pass
 gk_maint            3,405   0      pass, pass   pass             pass
 gk_rsp_mux          2,480   0      pass, pass   pass             pass
 gk_regs             33,763  0      pass, pass   pass             pass
 gk_near_sched       28,705  2      pass, pass   pass             pass
 gk_nt_route         2,543   0      pass, pass   pass             pass
-gk_tag_bank, BANK 0 50,329  37     pass, pass   not run          not run
-gk_tag_bank, BANK 1 50,379  37     pass, pass   not run          not run
-gk_tag_bank, BANK 2 50,379  37     pass, pass   not run          not run
-gk_tag_bank, BANK 3 50,414  37     pass, pass   not run          not run
+gk_tag_bank, BANK 0 49,410  37     pass, pass   not run          not run
+gk_tag_bank, BANK 1 49,373  37     pass, pass   not run          not run
+gk_tag_bank, BANK 2 49,373  37     pass, pass   not run          not run
+gk_tag_bank, BANK 3 49,459  37     pass, pass   not run          not run
 =================== ======= ====== ============ ================ ==============
 
-The run took 39 minutes on the shared machine. The syntheses took between
-43 s and 117 s per laid-out unit and 733 s for the four tag bank netlists.
-The top-level build took 347 s with a warm compiler cache (1,326 s cold),
-and each top-level test about a minute. Both checks are functional. The specify
+The run took 45 minutes on the shared machine. The syntheses took between
+46 s and 165 s per listed unit and 499 s for the four tag bank netlists. Both checks are functional. The specify
 blocks of the cell models are not used and no delays are annotated.

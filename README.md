@@ -73,7 +73,7 @@ the mutant copies reuse the object files of the unchanged modules.
 | `make model` | Murphi models of the sector protocol (outside CI, needs the `rumur` package) |
 | `make area` | Cells and flop bits per unit from a generic Yosys synthesis of each unit, both builds (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis of the large build, and layout of the small build at 256 sets unit by unit from `syn/pnr_units.txt` with one summary row per unit (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top, and `GK_TOP=<module> bash syn/pnr.sh <stage>` runs one unit of the small build to one stage |
-| `make gates` | Synthesizes each unit of `dv/gates/units.txt` in the small build with 256 sets, checks in Icarus that its netlist leaves a one-cycle reset from X with every control output known, and runs two top-level tests with the netlists of the laid-out units in place of their RTL (outside CI) |
+| `make gates` | Synthesizes each unit of `dv/gates/units.txt` in the small build with 256 sets, checks in Icarus that its netlist leaves a one-cycle reset from X with every control output known, and runs two top-level tests with the netlists of the units listed for layout in place of their RTL (outside CI) |
 
 Runs that take longer than CI allows sit in `dv/tests/list_long.txt`
 (`bash dv/run_tests.sh -l dv/tests/list_long.txt`), outside CI. The
@@ -335,7 +335,22 @@ units of `syn/pnr_units.txt` in place of their RTL, and runs
 reference model. The tag bank is not laid out, so its four netlists (one
 per BANK value) get the reset check only.
 
-{{GATES}}
+The results below are from one run of `make gates` on this version,
+which passed in 45 minutes on the shared machine.
+
+| Unit | Cells | Macros | From X | Top-level tests |
+|------|-------|--------|--------|-----------------|
+| `gk_far_sched` | 18,399 | 0 | pass | pass |
+| `gk_capacity` | 8,192 | 0 | pass | pass |
+| `gk_maint` | 3,405 | 0 | pass | pass |
+| `gk_rsp_mux` | 2,480 | 0 | pass | pass |
+| `gk_regs` | 33,763 | 0 | pass | pass |
+| `gk_near_sched` | 28,705 | 2 | pass | pass |
+| `gk_nt_route` | 2,543 | 0 | pass | pass |
+| `gk_tag_bank`, one netlist per bank | 49,373 to 49,459 | 37 | pass | not run |
+
+The slave port, tracker, fill engine and NT buffer are not checked at
+gate level.
 
 ## Release 1.0
 
