@@ -75,10 +75,11 @@ module gk_capacity #(
   // of its cycle. The rooms are registered and already count every grant
   // and every announced drop of the last cycle as used, because those land
   // only now. While any bank holds announce_any no take is granted, because
-  // an ECC drop of a partition not known to the bank may land.
+  // an ECC drop may land for a partition that the unit cannot know yet.
   //
-  // A bank never announces a drop and asks for approval in the same cycle,
-  // so the counts stay below BANKS for a request and at most BANKS for the
+  // A request from a bank that announces a drop in the same cycle is
+  // refused and not counted. Each bank then adds at most one to a count, so
+  // the counts stay below BANKS for a request and at most BANKS for the
   // next rooms.
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam COUNT_W = BANK_W + 1;
@@ -158,10 +159,11 @@ module gk_capacity #(
   reg min_ok;
 
   wire held = |announce_any;
+  wire [BANKS-1:0] asking = req_valid & ~announce_valid;
 
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      gains[b] = req_valid[b] &&
+      gains[b] = asking[b] &&
           !(req_victim_valid[b] &&
             (req_victim_part[b*`GK_PART_W+:`GK_PART_W] == req_part[b*`GK_PART_W+:`GK_PART_W]));
       takes[b] = gains[b] && req_victim_valid[b];
@@ -200,7 +202,7 @@ module gk_capacity #(
 
       max_ok       = !gains[b] || gain_room[gain_ahead];
       min_ok       = !takes[b] || loss_room[take_ahead];
-      grant_all[b] = req_valid[b] && max_ok && min_ok;
+      grant_all[b] = asking[b] && max_ok && min_ok;
     end
   end
 

@@ -48,10 +48,11 @@ module gk_capacity_chk #(
   a_grant_requested :
   assert property ((grant & ~req_valid) == '0);
 
-  // A request that replaces its own partition's way changes no count
+  // A request that replaces its own partition's way changes no count, and
+  // only a drop announced by its own bank refuses it
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     a_grant_own :
-    assert property (req_valid[b] && req_victim_valid[b] &&
+    assert property (req_valid[b] && !announce_valid[b] && req_victim_valid[b] &&
                      (req_victim_part[b*`GK_PART_W+:`GK_PART_W] ==
                       req_part[b*`GK_PART_W+:`GK_PART_W]) |-> grant[b]);
   end
@@ -68,8 +69,8 @@ module gk_capacity_chk #(
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_announce
-    a_announce_alone :
-    assert property (!(announce_valid[b] && req_valid[b]));
+    a_announce_refused :
+    assert property (announce_valid[b] |-> !grant[b]);
     a_drop_announced :
     assert property (drop_valid[b] |->
                      (announce_reg[b] && (announce_part_reg[b*`GK_PART_W+:`GK_PART_W] ==

@@ -563,6 +563,8 @@ module gk_tag_bank #(
   wire err_busy;
   wire err_drop_valid;
   wire [`GK_PART_W-1:0] err_drop_part;
+  wire resolve_hold;
+  wire drain_hold;
 
   gk_tag_resolve #(
       .SET_W  (SET_W),
@@ -626,7 +628,7 @@ module gk_tag_bank #(
       .cap_charge_victim_part (cap_charge_victim_part),
       .cap_announce_valid     (cap_announce_valid),
       .cap_announce_part      (cap_announce_part),
-      .cap_announce_any       (cap_announce_any),
+      .cap_announce_any       (resolve_hold),
       .t5_plru_touch          (t5_plru_touch),
       .t5_plru_next           (t5_plru_next),
       .nr_credit              (nr_credit),
@@ -711,10 +713,14 @@ module gk_tag_bank #(
   ) u_err (
       .clk            (clk),
       .rst_n          (rst_n),
+      .early_valid    (t5_valid_reg),
+      .early_id_lost  (t5_err_reg[2*WAYS+:WAYS]),
+      .early_counted  (t5_err_reg[5*WAYS+2+:WAYS]),
       .load_valid     (t6_valid_reg && t6_err_load_reg),
       .load_set       (t6_sector[SET_W-1:0]),
       .load_errors    (t6_err_reg),
       .busy           (err_busy),
+      .drop_ahead     (drain_hold),
       .err_valid      (err_valid),
       .err_kind       (err_kind),
       .err_set        (err_set),
@@ -727,6 +733,11 @@ module gk_tag_bank #(
   );
 
   assign cap_drop_valid = err_drop_valid || t6_mdrop;
-  assign cap_drop_part  = t6_mdrop ? t6_mdrop_part_reg : err_drop_part;
+  assign cap_drop_part = t6_mdrop ? t6_mdrop_part_reg : err_drop_part;
+
+  // Takes are held only while a sector drop of this bank's ECC repair is
+  // still to land. The decision's hold is kept as a bound, because the
+  // drain sees the T5 errors before a newer forwarded row masks them.
+  assign cap_announce_any = resolve_hold && drain_hold;
 
 endmodule

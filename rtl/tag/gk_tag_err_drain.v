@@ -11,10 +11,14 @@ module gk_tag_err_drain #(
     input wire clk,
     input wire rst_n,
 
+    input  wire               early_valid,
+    input  wire [   WAYS-1:0] early_id_lost,
+    input  wire [   WAYS-1:0] early_counted,
     input  wire               load_valid,
     input  wire [  SET_W-1:0] load_set,
     input  wire [15*WAYS+1:0] load_errors,
     output wire               busy,
+    output wire               drop_ahead,
 
     output wire                      err_valid,
     output reg  [`GK_ERR_KIND_W-1:0] err_kind,
@@ -147,5 +151,18 @@ module gk_tag_err_drain #(
   assign vsub_loss       = lost_way && (count_reg[event_way*(`GK_SUB_W+1)+:`GK_SUB_W+1] != 0);
   assign vsub_loss_part  = owner_reg[event_way*`GK_PART_W+:`GK_PART_W];
   assign vsub_loss_count = count_reg[event_way*(`GK_SUB_W+1)+:`GK_SUB_W+1];
+
+  // ==========================================================================
+  // Drops still to land
+  // ==========================================================================
+  // Only a counted way with a lost identity word drops a sector. The flag
+  // covers the T5 decision, the load and every pending drop, including the
+  // cycle in which the last one is reported.
+  wire [WAYS-1:0] early_drops = early_id_lost & early_counted;
+  wire [WAYS-1:0] load_drops = load_id_double & load_errors[5*WAYS+2+:WAYS];
+  wire [WAYS-1:0] pending_drops = pending_reg[2*WAYS+:WAYS] & id_double_reg & counted_reg;
+
+  assign drop_ahead = (early_valid && (|early_drops)) || (load_valid && (|load_drops)) ||
+      (|pending_drops);
 
 endmodule

@@ -37,12 +37,78 @@ module tb_gk_capacity;
   logic [BANKS*`GK_PART_W-1:0] charge_part = '0;
   logic [BANKS-1:0]            charge_victim_valid = '0;
   logic [BANKS*`GK_PART_W-1:0] charge_victim_part = '0;
-  logic [BANKS-1:0]            drop_valid = '0;
-  logic [BANKS*`GK_PART_W-1:0] drop_part = '0;
+  logic [BANKS-1:0]            drop_valid;
+  logic [BANKS*`GK_PART_W-1:0] drop_part;
   logic [BANKS-1:0]            announce_valid = '0;
   logic [BANKS*`GK_PART_W-1:0] announce_part = '0;
-  logic [BANKS-1:0]            announce_any = '0;
+  logic [BANKS-1:0]            announce_any;
   logic [NUM_PART*OCC_W-1:0]   occupancy;
+
+  logic [BANKS-1:0]            drive_drop_valid = '0;
+  logic [BANKS*`GK_PART_W-1:0] drive_drop_part = '0;
+  logic [BANKS-1:0]            drive_announce_any = '0;
+
+  // ==========================================================================
+  // Error drain of the last bank
+  // ==========================================================================
+  // Its drops and hold join the driven ones, as the tag bank joins them.
+  localparam int WAYS = `GK_WAYS;
+  localparam int ERR_W = 15 * WAYS + 2;
+  localparam int DRAIN_BANK = BANKS - 1;
+
+  logic                      early_valid = 1'b0;
+  logic [WAYS-1:0]           early_id_lost = '0;
+  logic [WAYS-1:0]           early_counted = '0;
+  logic                      load_valid = 1'b0;
+  logic [ERR_W-1:0]          load_errors = '0;
+  logic                      drain_busy;
+  logic                      drain_hold;
+  logic                      drain_event;
+  logic [`GK_ERR_KIND_W-1:0] drain_kind;
+  logic [`GK_SET_W-1:0]      drain_set;
+  logic [`GK_WAY_W-1:0]      drain_way;
+  logic                      drain_drop;
+  logic [`GK_PART_W-1:0]     drain_drop_part;
+  logic                      drain_loss;
+  logic [`GK_PART_W-1:0]     drain_loss_part;
+  logic [`GK_SUB_W:0]        drain_loss_count;
+
+  gk_tag_err_drain #(
+      .SET_W(`GK_SET_W),
+      .WAYS (WAYS),
+      .WAY_W(`GK_WAY_W)
+  ) u_drain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .early_valid    (early_valid),
+      .early_id_lost  (early_id_lost),
+      .early_counted  (early_counted),
+      .load_valid     (load_valid),
+      .load_set       ('0),
+      .load_errors    (load_errors),
+      .busy           (drain_busy),
+      .drop_ahead     (drain_hold),
+      .err_valid      (drain_event),
+      .err_kind       (drain_kind),
+      .err_set        (drain_set),
+      .err_way        (drain_way),
+      .drop_valid     (drain_drop),
+      .drop_part      (drain_drop_part),
+      .vsub_loss      (drain_loss),
+      .vsub_loss_part (drain_loss_part),
+      .vsub_loss_count(drain_loss_count)
+  );
+
+  always_comb begin
+    drop_valid   = drive_drop_valid;
+    drop_part    = drive_drop_part;
+    announce_any = drive_announce_any;
+    if (drain_drop) begin
+      drop_valid[DRAIN_BANK] = 1'b1;
+      drop_part[DRAIN_BANK*4+:4] = drain_drop_part;
+    end
+    if (drain_hold) announce_any[DRAIN_BANK] = 1'b1;
+  end
 
   gk_capacity #(
       .NUM_PART(NUM_PART),
@@ -80,7 +146,8 @@ module tb_gk_capacity;
   // drops where they narrow its room, and against the requests ahead of it
   // in this cycle's order, granted or not, and every drop announced in this
   // cycle. No request takes from another partition while any bank holds
-  // announce_any.
+  // announce_any. A bank that announces a drop is refused in that cycle and
+  // counts as no request.
   // ==========================================================================
   int m_occ[NUM_PART];
   int m_min[NUM_PART];
@@ -101,6 +168,7 @@ module tb_gk_capacity;
   int max_checks = 0;
   int held_refusals = 0;
   int announce_refusals = 0;
+  int same_bank_refusals = 0;
 
   // Grants as sampled at the clock edge; the banks charge these a cycle later
   logic [BANKS-1:0] granted = '0;
@@ -206,19 +274,21 @@ module tb_gk_capacity;
         automatic int req = int'(req_part[b*4+:4]);
         automatic int vic = int'(req_victim_part[b*4+:4]);
         automatic logic own = req_victim_valid[b] && vic == req;
+        automatic logic asked = req_valid[b] && !announce_valid[b];
         automatic logic max_ok =
             own || gained[req] + 1 <= m_max_prev2[req] - m_occ[req] - m_gained_prev[req];
         automatic logic min_ok = !req_victim_valid[b] || own ||
             (!held && lost[vic] + announced[vic] + 1 <=
              m_occ[vic] - m_lost_prev[vic] - m_announced_prev[vic] - m_min_prev2[vic]);
-        automatic logic ok = req_valid[b] && max_ok && min_ok;
+        automatic logic ok = asked && max_ok && min_ok;
         expect_grant[b] = ok;
-        if (req_valid[b] && max_ok && !min_ok &&
+        if (req_valid[b] && announce_valid[b]) same_bank_refusals++;
+        if (asked && max_ok && !min_ok &&
             lost[vic] + 1 <= m_occ[vic] - m_lost_prev[vic] - m_min_prev2[vic]) begin
           if (held) held_refusals++;
           else announce_refusals++;
         end
-        if (req_valid[b] && !own) begin
+        if (asked && !own) begin
           gained[req]++;
           if (req_victim_valid[b]) lost[vic]++;
         end
@@ -276,9 +346,11 @@ module tb_gk_capacity;
       charge_victim_part[b*4+:4] <= req_victim_part[b*4+:4];
       req_valid[b]               <= 1'b0;
       announce_valid[b]          <= 1'b0;
-      drop_valid[b]              <= 1'b0;
-      announce_any[b]            <= 1'b0;
+      drive_drop_valid[b]        <= 1'b0;
+      drive_announce_any[b]      <= 1'b0;
     end
+    early_valid <= 1'b0;
+    load_valid  <= 1'b0;
   endtask
 
   task automatic quiet(int cycles);
@@ -337,10 +409,10 @@ module tb_gk_capacity;
     announce_part[4+:4]   <= 4'(SHORT);
     @(negedge clk);
     idle();
-    drop_valid[0]         <= 1'b1;
-    drop_part[0+:4]       <= 4'(SHORT);
-    drop_valid[1]         <= 1'b1;
-    drop_part[4+:4]       <= 4'(SHORT);
+    drive_drop_valid[0]   <= 1'b1;
+    drive_drop_part[0+:4] <= 4'(SHORT);
+    drive_drop_valid[1]   <= 1'b1;
+    drive_drop_part[4+:4] <= 4'(SHORT);
     request(2, OTHER, 1'b1, SHORT);
     expect_result(2, 1'b0, "fill approved as two drops land");
     quiet(3);
@@ -358,10 +430,10 @@ module tb_gk_capacity;
     expect_result(2, 1'b0, "fill approved as two drops are decided");
     @(negedge clk);
     idle();
-    drop_valid[0]         <= 1'b1;
-    drop_part[0+:4]       <= 4'(SHORT);
-    drop_valid[1]         <= 1'b1;
-    drop_part[4+:4]       <= 4'(SHORT);
+    drive_drop_valid[0]   <= 1'b1;
+    drive_drop_part[0+:4] <= 4'(SHORT);
+    drive_drop_valid[1]   <= 1'b1;
+    drive_drop_part[4+:4] <= 4'(SHORT);
     quiet(3);
     expect_occupancy(SHORT, SHORT_MIN - 1, "after decision case");
 
@@ -373,8 +445,8 @@ module tb_gk_capacity;
     announce_part[12+:4]  <= 4'(SHORT);
     @(negedge clk);
     idle();
-    drop_valid[3]         <= 1'b1;
-    drop_part[12+:4]      <= 4'(SHORT);
+    drive_drop_valid[3]   <= 1'b1;
+    drive_drop_part[12+:4] <= 4'(SHORT);
     request(1, OTHER, 1'b1, SHORT);
     expect_result(1, 1'b1, "fill with one sector of room");
     quiet(3);
@@ -408,12 +480,12 @@ module tb_gk_capacity;
     fill(SHORT, 3);
     @(negedge clk);
     idle();
-    announce_any[3]       <= 1'b1;
+    drive_announce_any[3] <= 1'b1;
     request(0, OTHER, 1'b1, SHORT);
     expect_result(0, 1'b0, "fill while an ECC drop is decided");
     @(negedge clk);
     idle();
-    announce_any[3]       <= 1'b1;
+    drive_announce_any[3] <= 1'b1;
     request(0, OTHER, 1'b1, SHORT);
     request(1, SHORT, 1'b1, SHORT);
     request(2, OTHER, 1'b0, 0);
@@ -422,15 +494,170 @@ module tb_gk_capacity;
     expect_result(2, 1'b1, "invalid-way fill while an ECC drop is pending");
     @(negedge clk);
     idle();
-    announce_any[3]       <= 1'b1;
-    drop_valid[3]         <= 1'b1;
-    drop_part[12+:4]      <= 4'(SHORT);
+    drive_announce_any[3] <= 1'b1;
+    drive_drop_valid[3]   <= 1'b1;
+    drive_drop_part[12+:4] <= 4'(SHORT);
     @(negedge clk);
     idle();
     request(0, OTHER, 1'b1, SHORT);
     expect_result(0, 1'b1, "fill after the ECC drop landed");
     quiet(3);
     expect_occupancy(SHORT, SHORT_MIN + 2, "after ECC case");
+
+    // A bank that announces a drop gets no approval in that cycle
+    @(negedge clk);
+    idle();
+    announce_valid[1]     <= 1'b1;
+    announce_part[4+:4]   <= 4'(SHORT);
+    request(1, OTHER, 1'b1, SHORT);
+    request(2, OTHER, 1'b1, SHORT);
+    expect_result(1, 1'b0, "fill from the bank that announces a drop");
+    expect_result(2, 1'b1, "fill beside a bank that announces and asks");
+    @(negedge clk);
+    idle();
+    drive_drop_valid[1]   <= 1'b1;
+    drive_drop_part[4+:4] <= 4'(SHORT);
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN, "after the same-bank case");
+
+    // Two banks announce and ask, two more ask, three sectors of room
+    fill(SHORT, 3);
+    @(negedge clk);
+    idle();
+    for (int b = 0; b < 2; b++) begin
+      announce_valid[b]     <= 1'b1;
+      announce_part[b*4+:4] <= 4'(SHORT);
+    end
+    for (int b = 0; b < BANKS; b++) request(b, OTHER, 1'b1, SHORT);
+    expect_result(0, 1'b0, "fill from bank 0 as it announces a drop");
+    expect_result(1, 1'b0, "fill from bank 1 as it announces a drop");
+    if (grant[3:2] != 2'b01 && grant[3:2] != 2'b10)
+      fail($sformatf("grants %b for two fills with one sector of room left", grant[3:2]));
+    @(negedge clk);
+    idle();
+    for (int b = 0; b < 2; b++) begin
+      drive_drop_valid[b]     <= 1'b1;
+      drive_drop_part[b*4+:4] <= 4'(SHORT);
+    end
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN, "after the two-bank case");
+
+    // Every bank announces and asks
+    fill(SHORT, BANKS);
+    @(negedge clk);
+    idle();
+    for (int b = 0; b < BANKS; b++) begin
+      announce_valid[b]     <= 1'b1;
+      announce_part[b*4+:4] <= 4'(SHORT);
+      request(b, OTHER, 1'b1, SHORT);
+    end
+    #1;
+    if (grant != '0) fail($sformatf("grants %b while every bank announces a drop", grant));
+    @(negedge clk);
+    idle();
+    for (int b = 0; b < BANKS; b++) begin
+      drive_drop_valid[b]     <= 1'b1;
+      drive_drop_part[b*4+:4] <= 4'(SHORT);
+    end
+    @(negedge clk);
+    idle();
+    request(2, OTHER, 1'b1, SHORT);
+    expect_result(2, 1'b0, "fill from a partition at its minimum after four drops");
+    quiet(3);
+    expect_occupancy(SHORT, SHORT_MIN, "after the four-bank case");
+  endtask
+
+  // ==========================================================================
+  // Directed: error drain of the last bank
+  // ==========================================================================
+  localparam int THIRD = 3;
+  localparam int LENDER = 7;
+  localparam int STATE_WAY = 6;
+  localparam int DROP_WAY = 5;
+  localparam int EMPTY_WAY = 7;
+
+  int ce_grants = 0;
+
+  function automatic logic [ERR_W-1:0] error_record(
+      logic [WAYS-1:0] id_single, logic [WAYS-1:0] st_single, logic [WAYS-1:0] id_double,
+      logic [WAYS-1:0] st_double, logic [WAYS-1:0] counted, int owner);
+    logic [ERR_W-1:0] record = '0;
+    record[0+:WAYS]          = id_single;
+    record[WAYS+:WAYS]       = st_single;
+    record[2*WAYS+:WAYS]     = id_double;
+    record[3*WAYS+:WAYS]     = st_double;
+    record[5*WAYS+2+:WAYS]   = counted;
+    for (int w = 0; w < WAYS; w++) record[6*WAYS+2+w*4+:4] = 4'(owner);
+    return record;
+  endfunction
+
+  task automatic take_from_lender(logic expected, string what);
+    request(0, THIRD, 1'b1, LENDER);
+    expect_result(0, expected, what);
+  endtask
+
+  task automatic drain_cases();
+    automatic logic [WAYS-1:0] counted = ~(WAYS'(1) << EMPTY_WAY);
+    automatic logic [WAYS-1:0] id_lost = (WAYS'(1) << DROP_WAY) | (WAYS'(1) << EMPTY_WAY);
+    fill(LENDER, 12);
+
+    // Corrected words in three ways, takes go on
+    @(negedge clk);
+    idle();
+    early_valid   <= 1'b1;
+    early_id_lost <= '0;
+    early_counted <= '1;
+    take_from_lender(1'b1, "fill at T5 of a corrected error");
+    @(negedge clk);
+    idle();
+    load_valid  <= 1'b1;
+    load_errors <= error_record(WAYS'(3), WAYS'(4), '0, '0, '1, LENDER);
+    take_from_lender(1'b1, "fill as corrected errors load");
+    repeat (3) begin
+      @(negedge clk);
+      idle();
+      take_from_lender(1'b1, "fill while corrected errors are pending");
+      if (!drain_busy || drain_hold) fail("drain not busy with corrected errors, or holding");
+      else if (grant[0]) ce_grants++;
+    end
+    @(negedge clk);
+    idle();
+    if (drain_busy) fail("drain busy after three corrected errors");
+    quiet(3);
+    expect_occupancy(LENDER, 7, "after corrected errors");
+
+    // A lost identity word of a counted way holds takes until its drop has
+    // landed. A lost state word and a lost identity of an empty way do not.
+    @(negedge clk);
+    idle();
+    early_valid   <= 1'b1;
+    early_id_lost <= id_lost;
+    early_counted <= counted;
+    take_from_lender(1'b0, "fill at T5 of a lost identity word");
+    @(negedge clk);
+    idle();
+    load_valid  <= 1'b1;
+    load_errors <= error_record(WAYS'(1), '0, id_lost, WAYS'(1) << STATE_WAY, counted, LENDER);
+    take_from_lender(1'b0, "fill as a lost identity word loads");
+    @(negedge clk);
+    idle();
+    take_from_lender(1'b0, "fill while a drop is pending");
+    @(negedge clk);
+    idle();
+    take_from_lender(1'b0, "fill as the drop lands");
+    if (!drain_drop || drain_drop_part != 4'(LENDER) || drain_way != `GK_WAY_W'(DROP_WAY))
+      fail("no drop of the lender's way from the drain");
+    repeat (2) begin
+      @(negedge clk);
+      idle();
+      take_from_lender(1'b1, "fill while errors without a drop are pending");
+      if (!drain_busy || drain_hold) fail("drain not busy with errors, or holding");
+    end
+    @(negedge clk);
+    idle();
+    if (drain_busy) fail("drain busy after its last event");
+    quiet(3);
+    expect_occupancy(LENDER, 4, "after the lost identity word");
   endtask
 
   // ==========================================================================
@@ -473,6 +700,7 @@ module tb_gk_capacity;
     rst_n <= 1'b1;
     first_cycle = cyc + 1;
     drop_cases();
+    drain_cases();
 
     random_quotas();
     quiet_cycles = 0;
@@ -504,25 +732,26 @@ module tb_gk_capacity;
         req_victim_part[b*4+:4] <= 4'(victims[b]);
 
         // Announced invalidations land a cycle later, one in eight is
-        // cancelled. Half of them hit a victim of this cycle. An ECC drop
-        // lands only while announce_any has been held since the cycle before.
-        drop_valid[b]           <= announce_valid[b] && $urandom_range(7) != 0;
-        drop_part[b*4+:4]       <= announce_part[b*4+:4];
+        // cancelled. Half of them hit a victim of this cycle, and one in four
+        // comes from a bank that also asks for approval. An ECC drop lands
+        // only while announce_any has been held since the cycle before.
+        drive_drop_valid[b]     <= announce_valid[b] && $urandom_range(7) != 0;
+        drive_drop_part[b*4+:4] <= announce_part[b*4+:4];
         part = $urandom_range(1) == 1 ? victims[$urandom_range(BANKS - 1)] :
             $urandom_range(NUM_PART - 1);
         announce_valid[b]       <= 1'b0;
-        if (!ask && $urandom_range(1) == 0 && m_occ[part] - pending[part] - m_lost_prev[part] > 0)
-        begin
+        if ((!ask || $urandom_range(3) == 0) && $urandom_range(1) == 0 &&
+            m_occ[part] - pending[part] - m_lost_prev[part] > 0) begin
           announce_valid[b]     <= 1'b1;
           announce_part[b*4+:4] <= 4'(part);
           pending[part]++;
         end
         if (hold_left[b] == 0 && $urandom_range(499) == 0) hold_left[b] = 2 + $urandom_range(8);
-        announce_any[b] <= hold_left[b] > 0;
-        if (hold_left[b] > 0 && announce_any[b] && !announce_valid[b] &&
+        drive_announce_any[b] <= hold_left[b] > 0;
+        if (hold_left[b] > 0 && drive_announce_any[b] && !announce_valid[b] &&
             $urandom_range(2) == 0 && m_occ[part] - pending[part] - m_lost_prev[part] > 0) begin
-          drop_valid[b]         <= 1'b1;
-          drop_part[b*4+:4]     <= 4'(part);
+          drive_drop_valid[b]     <= 1'b1;
+          drive_drop_part[b*4+:4] <= 4'(part);
           pending[part]++;
         end
         if (hold_left[b] > 0) hold_left[b]--;
@@ -531,10 +760,11 @@ module tb_gk_capacity;
     @(posedge clk);
     $display("grants %0d refusals %0d minimum checks %0d maximum checks %0d", grants, refusals,
              min_checks, max_checks);
-    $display("refusals for announced drops %0d, for held ECC drops %0d", announce_refusals,
-             held_refusals);
+    $display("refusals for announced drops %0d, for held ECC drops %0d, for a drop of the same bank %0d",
+             announce_refusals, held_refusals, same_bank_refusals);
+    $display("takes granted while corrected errors were pending %0d", ce_grants);
     if (grants < 1000 || refusals < 1000 || min_checks < 1000 || announce_refusals < 100 ||
-        held_refusals < 100)
+        held_refusals < 100 || same_bank_refusals < 100 || ce_grants != 3)
       fail("too few grants, refusals or checks to be a test");
     if (errors == 0) $display("PASS tb_gk_capacity");
     else $display("FAIL tb_gk_capacity: %0d errors", errors);
