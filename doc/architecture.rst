@@ -444,14 +444,25 @@ subtracts it from the next cycle's loss margins like a grant. The
 announcement leaves out the terms that can block the visit (busy sector,
 stale view, ECC errors, credits, a busy error drain), so a blocked visit
 narrows its partition's margin in two cycles without dropping a sector.
-An ECC drop is reported by the error drain some cycles after its
-decision, and only the drain knows its partition. The bank therefore
-holds cap_announce_any from the T5 decision of a lookup with an
-uncorrectable word until the drain is empty, and the unit grants no take
-from another partition while any bank holds it. Because a maintenance
-visit never asks for approval, a bank announces a drop and asks for
-approval in different cycles, and the counts fit the four-bit
-thermometers.
+An ECC repair drops a sector only for a counted way whose identity word is
+uncorrectable. The error drain reports that drop some cycles after the
+decision, one event per cycle, so the unit cannot know in advance the
+cycle or the partition in which it lands. The bank holds cap_announce_any
+from the T5 decision of a lookup that finds such a way, through the
+drain's load, until the cycle in which the drain reports the last such
+drop of the row. The unit grants no take from another partition while any
+bank holds it. Corrected words, an uncorrectable state word and an
+uncorrectable identity word of an uncounted way drop no sector and hold
+no approval. The hold is the AND of the decision's own bound (a T5
+lookup with an uncorrectable word, a load or a busy drain) and the
+drain's flag of drops still to land, which is taken from the T5 error
+record before a newer forwarded row can mask it.
+
+A request from a bank that announces a drop in the same cycle is refused
+by the unit and counted as no request. Each bank therefore adds at most
+one to any count, and the counts fit the four-bit thermometers. A
+maintenance visit never asks for approval, so the present banks never
+reach this refusal.
 
 The margins for victim choice are registered every cycle, clipped to plus
 or minus 3, from the same sums. The table below lists the signals between
@@ -468,7 +479,7 @@ cap_charge_valid, _part  T6 reg    Installation made, requester and victim
 cap_drop_valid, _part    T6 reg    Sector released by maintenance or an error
 cap_announce_valid       T5        Maintenance drop decided
 cap_announce_part        T5        Partition of that drop
-cap_announce_any         T5        ECC drop decided or pending in the drain
+cap_announce_any         T5        ECC drop decided and not yet reported
 ======================== ========= ==============================================
 
 The grant is the only combinational path from the unit to the banks. It

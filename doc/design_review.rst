@@ -504,13 +504,18 @@ victim way through the tag bank and the tracker's replay order.
      - Banks announce every occupancy drop at T5, in the cycle of its
        decision. The unit counts a maintenance drop as a take ahead of
        every request of that cycle and as a grant in the next cycle's
-       rooms. An ECC drop is reported later by the error drain, so no take
-       from another partition is granted from its decision until the drain
-       is empty. An announced visit that is then blocked refuses takes
-       from its partition for two cycles without dropping a sector.
+       rooms, and refuses without counting a request from a bank that
+       announces a drop in the same cycle. An ECC repair that drops a
+       sector is reported later by the error drain, so no take from
+       another partition is granted from its decision until the drain has
+       reported that drop. Corrected errors hold nothing. An announced
+       visit that is then blocked refuses takes from its partition for two
+       cycles without dropping a sector.
      - Capacity unit test drop cases and take floor assertion (fail
-       before the fix, pass), corner_quota_cut, maint_traffic,
-       share_commit, random_traffic (pass)
+       before the fix, pass), same-bank announcement cases (fail with the
+       unit before the refusal, pass), error drain cases (pass),
+       corner_quota_cut, maint_traffic, share_commit, random_traffic
+       (pass)
    * - D7
      - A probe hit on an NT buffer entry in T3 or T4 while another bank's
        fill is given the same entry as its replacement, so the probe's

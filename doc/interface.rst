@@ -623,7 +623,7 @@ choice is approved when both of the following hold:
 
 * MAX_r - OCC_r - G_r is greater than the number of banks ahead of it in
   this cycle's order whose choice would add a sector to r,
-* the victim is invalid, or no uncorrectable tag error is pending and
+* the victim is invalid, or no tag error drop is pending and
   OCC_q - MIN_q - L_q - D_q is greater than the number of banks ahead of it
   whose choice would take a sector from the victim's partition q plus the
   number of maintenance visits in this cycle that would remove a way of q.
@@ -633,9 +633,13 @@ earlier cycles, and G_r and L_q count the choices approved in the cycle
 before that add a sector to r or take one from q, as if each of them will
 be used. D_q counts the maintenance visits of the cycle before that would
 remove a way of q. A visit is counted whether it removes the way or is
-retried. An uncorrectable tag error is pending from the cycle in which its
-lookup is decided until the error log has taken the last event of its row.
-The quotas are those in force two cycles before. Choices ahead are counted
+retried. A tag error drop is pending from the cycle in which a lookup is
+decided that finds a way whose repair decreases OCC_p (see Tag ECC) until
+the cycle in which the error log takes the last such way of its row, that
+cycle included. A lookup that replays instead of repairing holds
+approvals in its decision cycle only. Corrected words and repairs that
+leave OCC_p unchanged hold no approval. The quotas are those in force two
+cycles before. Choices ahead are counted
 whether or not they are approved. A choice that is not approved is
 refused, and its lookup replays with its chain place kept. Approvals in one cycle can therefore refuse a choice that a
 sequential order would allow, but never allow one that it would refuse.
