@@ -559,7 +559,7 @@ Lookup refused for capacity, record, NT slot or credit    Replays and keeps its 
 Piece whose subsector is still being moved                Replays until that fill, write or read-out has ended
 Victim choice against a sector in use                     A busy way is never evicted. The miss waits until the way is no longer busy, then chooses again.
 Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way.
-Misses of one set waiting for one busy way                The first to wait in its bank locks the way and is placed in it first. Other misses that choose the way wait until the lock ends.
+Misses of one bank waiting for busy ways                  One at a time holds the bank's lock, which passes to the next waiter in rotating order of tracker entry. Each is placed within the bound of the section on busy victim ways.
 Hit to a way locked by a waiting miss                     Replays until the lock ends, and misses if the holder has evicted its sector
 Sector installed while one of its subsectors is buffered  The buffered subsector is written back (dirty or poisoned) or dropped (clean) before the install
 Eviction while another subsector of the sector is filling A miss that chooses the way waits until the fill has ended, and then evicts the sector with that subsector
@@ -676,30 +676,68 @@ whose chosen way is still busy with the fill of an earlier piece. A miss
 never moves to another way or to the NT buffer because its way is busy, so
 placement does not depend on when fills complete.
 
-Each tag bank holds one victim lock. A sector miss that waits for its
-busy victim way while its bank holds no lock locks that way, and holds the
-lock until it is decided as anything other than a replay, or until it
-replays as a hit, an NT buffer access or a miss in a poisoned set. While
-the lock is held, the rules below apply.
+Each tag bank holds one victim lock, which passes between the misses of
+the bank that wait. A sector miss waits when it is not placed because its
+chosen way is busy or because a lookup of its set one cycle ahead of it
+may install or drop a way. A waiting miss takes the lock when no miss of
+its bank holds it, and otherwise it becomes a waiter of the bank. When the
+holder is decided as anything other than a waiting miss (it is placed,
+hits, goes to the NT buffer or finds its set poisoned), the lock passes at
+once to the next waiter of the bank in rotating order of tracker entry,
+counted from the holder's entry. The lock is free only while no miss of
+the bank waits. The holder locks the way that it chose at its last pass,
+and while it holds the lock the rules below apply.
 
 * No other request streams from the locked way, writes or fills it, or
   places a sector in it. A hit or a sector miss of another request that
-  would act on the way replays as if the way were busy, and a hit that
+  would act on the way waits as if the way were busy, and a hit that
   waits in this way becomes a miss once the holder has evicted the sector.
 * The holder's victim is the locked way whenever that way is in the class
   that the victim order chooses, whatever the pseudo-LRU bits. Otherwise
-  the holder chooses by the rules above, and if it replays, the lock
+  the holder chooses by the rules above, and if it waits again the lock
   moves to the way that it chose.
+* A sector miss of another request in the holder's set that would be
+  decided one cycle ahead of a pass of the holder waits instead, so an
+  install into another way of the set never makes the holder wait.
 * Maintenance visits are not held by the lock.
 
-The locked way is therefore busy only for the records that covered it
-when it was locked and for at most one maintenance write-back of its
-sector per operation, and the holder is placed once they have ended,
-unless a capacity refusal, a resource or an install into another way of
-the set decided one cycle ahead of it replays it. A miss that waits
-while another miss of the same bank holds the lock has no such bound until
-it holds the lock itself, and a miss that arrives later can take the lock
-first.
+A turn is the time for which one miss holds the lock. For a miss M that
+waits, let n be the number of sector misses of its bank that wait at some
+time during M's wait, M included, N the number of port requests
+outstanding at the block, and B the longest time during M's wait that one
+transfer keeps a way of the bank busy. A fill or write keeps its way busy
+from the decision of its lookup until the near-memory B of its write, and
+a write-back read-out until its near-memory read data has returned, so B
+includes the time a fill waits for far-memory tokens and for the far port.
+No other miss holds the lock twice while M waits, so M holds it after at
+most n - 1 turns of other misses, and every turn ends within
+2 x (B + 64 + 8N) cycles. M is therefore decided as something other than
+a waiting miss within
+
+  W = n x 2 x (B + 64 + 8N) cycles
+
+of the decision of its first wait. Measured at the ports, the wait starts
+after the address handshake and the piece's first lookup, and the
+response follows the placement. The bound holds while the conditions
+below are met, and a test can arrange every one of them.
+
+* No maintenance operation runs and no tag ECC error is found in the
+  bank. A maintenance visit or an error repair of the holder's set can
+  make the holder wait again.
+* No capacity approval of a waiting miss is refused. A choice whose victim
+  belongs to the requester is always approved, one whose victim is
+  invalid is approved while MAX_r - OCC_r is at least 8, and any other
+  while OCC_q - MIN_q is at least 8 as well.
+* No subsector of the holder's sector is in the NT buffer. Each buffered
+  subsector is written back or dropped on a pass of its own before the
+  install.
+* The fill and eviction engine takes every dispatch of the bank at once,
+  so the holder never waits for a dispatch credit. The engine holds a
+  dispatch back only while it has no free entry or data slot.
+
+With one request outstanding no other lookup meets the lock, and the
+holder chooses its pseudo-LRU victim on every pass, so placement is
+unchanged.
 
 Tree pseudo-LRU
 ---------------
