@@ -348,9 +348,10 @@ free and places in it. Write hits and subsector fills of the sector held
 in the way can also keep a record on it at every pass of the waiting miss.
 In a partition confined to one way, traffic of either kind to one set
 starves the miss. Each bank therefore holds one victim lock register with
-the row, the way and the tracker entry of its holder. A port lookup that
-waits at T5 for a busy victim while the bank holds no lock locks its
-victim way. While the lock is held, the rules below apply.
+the row, the way and the tracker entry of its holder, and one waiting bit
+per tracker entry. A port lookup that waits at T5, for a busy victim or
+behind a stale view, takes the lock when it is free and otherwise sets its
+waiting bit. While the lock is held, the rules below apply.
 
 * A port lookup of the locked row from another entry that hits the locked
   way, or chooses it as its victim, replays instead of streaming,
@@ -361,14 +362,28 @@ victim way. While the lock is held, the rules below apply.
   minimum), the pseudo-LRU choice is used and the lock moves to that way.
 * The holder ignores the T5 claim of a lookup ahead of it on the locked
   way, because that lookup will replay at T5.
+* A port lookup at T4 with the holder at T3 in the same row treats its
+  view as stale. It asks for no approval and waits, so the holder's view
+  at T4 is never stale from a port install one cycle ahead.
 * Maintenance visits, fix-ups and poison clears are not held by the lock.
   A fix-up must not wait, because the fill record that it closes may be
   the one that the holder waits for.
 
-The lock ends when the holder decides anything other than a replay, or
-replays while it no longer wants a way of the main array (it hits, finds
-its subsector in the NT buffer or finds the set poisoned). Its replays
-for a stale view, credits, capacity or an NT flush keep the lock.
+The holder is known at T5 by its entry alone. Its decision ends its turn
+when it is anything other than a replay, or a replay while it no longer
+wants a way of the main array (it hits, finds its subsector in the NT
+buffer or finds the set poisoned). Its replays for a stale view, credits,
+capacity or an NT flush keep the lock, and a replay with a fresh victim
+moves the lock to the holder's row and victim way. Any other lookup's
+decision of that kind clears its waiting bit. At the end of a turn the
+lock passes to the first waiting entry after the holder's entry in
+rotating order, found by two priority encoders over the waiting bits
+(those above the holder's entry, then all of them), and that entry's bit
+is cleared. The row and way stay as they were until the new holder's next
+pass, which binds its own row and way. A handed-on lock therefore keeps
+protecting the old way for a few cycles, and in the usual case of misses
+of one set waiting for one way it protects the way for the next holder
+across the hand-off. The lock is free only when no waiting bit is set.
 
 Once way V is locked, no lookup of another entry streams from V,
 dispatches on V or places into V (checker assertion a_lock_exclusive).
@@ -376,21 +391,27 @@ V then stays busy only for the records that were live when it was locked,
 which end without waiting for any lookup, for at most one maintenance
 clean of its sector per operation, and for the few cycles in which a
 lookup already in the pipeline claims it. The holder is woken by a record
-release of its set or by the 255-cycle in-flight timeout. It places at
-its first pass after those records have ended, unless that pass is
-replayed for a stale view (an install into another way of the set one
-cycle ahead), a capacity refusal, a missing credit or an NT flush. None of
-these comes from the locked way. Note that a stream of installs into other
-ways of the set, each timed one cycle ahead of a pass of the holder, can
-still replay it, so the bound covers the locked way and not those
-replays. With one request outstanding no other lookup meets the lock, and
-the holder chooses its pseudo-LRU victim on every pass, so placement is
-unchanged.
+release of its set, by the 7-cycle retry of a resource replay or by the
+255-cycle in-flight timeout. A holder handed the lock in another row, or
+for another way, is not protected until its first pass, so a turn covers
+at most two record lifetimes and two wake-ups, which gives the turn limit
+of the specification. Because the hand-off searches forward from the
+holder's entry, no entry holds the lock twice while another entry waits,
+and a waiter holds it after at most one turn of every other miss that
+waits meanwhile. The checker keeps its own copy of the waiting entries
+from the T5 decisions and asserts the hand-off order (a_handoff_order),
+that the lock is held while any miss waits (a_waiter_has_holder), the
+turn limit (a_turn_bound) and each waiter's bound at every turn change
+(a_wait_bound). The record lifetime B is not visible in the bank, so the
+checker takes it from +GK_WAIT_BUSY (4,096 cycles unless a test sets it)
+and counts every tracker entry for N. Turns with a maintenance lookup, a
+tag error or a holder replay for capacity, credits or an NT flush fall
+outside the specification's conditions and are not timed.
 
-One lock is held per bank. A miss that waits while another miss of the
-bank holds the lock, in any set, waits as before, and a new miss can take
-the freed lock ahead of it. Its wait is bounded only from the moment it
-holds the lock.
+With one request outstanding no other lookup meets the lock, and the
+holder chooses its pseudo-LRU victim on every pass, so placement is
+unchanged. The waiting bits are the only flops added for the hand-off:
+128 per bank in the large build and 32 in the small build.
 
 2.6 Dispatch credits
 --------------------

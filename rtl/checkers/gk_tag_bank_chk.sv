@@ -47,8 +47,11 @@ module gk_tag_bank_chk #(
 
     input logic               t5_is_holder,
     input logic [  ROW_W-1:0] t5_set_row,
+    input logic [ENTRY_W-1:0] t5_entry,
     input logic               t5_touch,
-    input logic               t5_lock_take,
+    input logic               t5_waits,
+    input logic               t5_keeps,
+    input logic               t5_errors,
     input logic               lock_valid,
     input logic [  ROW_W-1:0] lock_row,
     input logic [  WAY_W-1:0] lock_way,
@@ -150,9 +153,9 @@ module gk_tag_bank_chk #(
       t5_valid && !t5_internal && t5_touch && lock_valid && (t5_set_row == lock_row) &&
       (t5_way == lock_way) |-> t5_is_holder);
 
-  // A miss that waits for a busy way always leaves a lock behind it
+  // A miss that waits always leaves a lock behind it
   a_wait_leaves_lock :
-  assert property (t5_valid && !t5_internal && t5_lock_take |=> lock_valid);
+  assert property (t5_valid && !t5_internal && t5_waits |=> lock_valid);
 
   // Only the holder's own decision ends the lock or moves it to another way
   logic [ENTRY_W+ROW_W+WAY_W-1:0] lock_state;
@@ -162,6 +165,142 @@ module gk_tag_bank_chk #(
 
   a_lock_held_until_decided :
   assert property (lock_valid && !lock_decided |=> lock_valid && $stable(lock_state));
+
+  // ==========================================================================
+  // Waiters and the wait bound
+  // ==========================================================================
+  // Waiters are kept here from the T5 decisions alone. The turn and wait
+  // limits use B from +GK_WAIT_BUSY (default 4096 cycles) and every tracker
+  // entry for N. Turns with a maintenance or fix-up lookup, a tag error, or
+  // a holder replay for capacity, credit, NT flush or ECC are outside the
+  // specification's conditions and are counted in excused_turns instead.
+  localparam int ENTRIES = 1 << ENTRY_W;
+
+  int                   wait_busy;
+  longint               turn_limit;
+  longint               cycle;
+  logic                 waiter        [ENTRIES];
+  longint               wait_start    [ENTRIES];
+  int                   turns_seen    [ENTRIES];
+  logic                 wait_excused  [ENTRIES];
+  longint               turn_start;
+  logic                 turn_excused;
+  int                   excused_turns;
+  logic   [ENTRY_W-1:0] expected_next;
+  logic                 expected_any;
+
+  initial begin
+    wait_busy = 4096;
+    void'($value$plusargs("GK_WAIT_BUSY=%d", wait_busy));
+    turn_limit = 2 * (longint'(wait_busy) + 64 + 8 * ENTRIES);
+  end
+
+  logic t5_port;
+  logic join_now;
+  logic leave_now;
+  logic release_now;
+  logic excuse_now;
+  assign t5_port = t5_valid && !t5_internal;
+  assign join_now = t5_port && t5_waits && lock_valid && !t5_is_holder;
+  assign leave_now = t5_port && !t5_keeps;
+  assign release_now = lock_decided && !t5_keeps;
+  assign excuse_now  = (t5_valid && t5_internal) || (t5_valid && t5_errors) ||
+      (lock_decided && t5_keeps && !t5_waits);
+
+  // Next waiter after the holder in rotating entry order
+  always_comb begin
+    expected_any  = 1'b0;
+    expected_next = '0;
+    for (int step = 1; step <= ENTRIES; step++) begin
+      int candidate;
+      candidate = (int'(lock_entry) + step) % ENTRIES;
+      if (!expected_any && waiter[candidate]) begin
+        expected_any  = 1'b1;
+        expected_next = candidate[ENTRY_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle         <= 0;
+      turn_start    <= 0;
+      turn_excused  <= 1'b0;
+      excused_turns <= 0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        waiter[entry]       <= 1'b0;
+        turns_seen[entry]   <= 0;
+        wait_excused[entry] <= 1'b0;
+      end
+    end else begin
+      cycle <= cycle + 1;
+
+      // First wait of a miss, as waiter or as the holder of a free lock
+      if (join_now && !waiter[t5_entry]) begin
+        waiter[t5_entry]       <= 1'b1;
+        wait_start[t5_entry]   <= cycle;
+        turns_seen[t5_entry]   <= 0;
+        wait_excused[t5_entry] <= turn_excused || excuse_now;
+      end
+      if (t5_port && t5_waits && !lock_valid) begin
+        turn_start   <= cycle;
+        turn_excused <= excuse_now;
+      end else if (excuse_now) begin
+        turn_excused <= 1'b1;
+      end
+
+      // Handed on or freed by the holder's last decision
+      if (release_now) begin
+        if (turn_excused || excuse_now) excused_turns <= excused_turns + 1;
+        turn_start   <= cycle;
+        turn_excused <= 1'b0;
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (waiter[entry]) begin
+            turns_seen[entry] <= turns_seen[entry] + 1;
+            if (turn_excused || excuse_now) wait_excused[entry] <= 1'b1;
+          end
+        end
+        if (expected_any) waiter[expected_next] <= 1'b0;
+      end
+      if (leave_now && !lock_decided) waiter[t5_entry] <= 1'b0;
+    end
+  end
+
+  // The lock passes to the next waiter in rotating order, and is free only
+  // when nobody waits
+  a_handoff_order :
+  assert property (release_now |=> lock_valid == $past(
+      expected_any
+  ) && (!lock_valid || (lock_entry == $past(
+      expected_next
+  ))));
+
+  a_waiter_has_holder :
+  assert property (expected_any |-> lock_valid);
+
+  // Every turn ends within its limit
+  a_turn_bound :
+  assert property (lock_valid && !turn_excused |-> cycle - turn_start <= turn_limit);
+
+  // A waiter holds the lock after the turns of the other waiters, one each,
+  // and its wait is checked at every turn change and when it leaves
+  always_ff @(posedge clk) begin
+    if (rst_n && release_now) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (waiter[entry] && !wait_excused[entry] && !turn_excused && !excuse_now)
+          a_wait_bound :
+          assert (cycle - wait_start[entry] <= (longint'(turns_seen[entry]) + 1) * turn_limit)
+          else
+            $error(
+                "entry %0d waited %0d cycles over %0d turns, limit %0d per turn",
+                entry,
+                cycle - wait_start[entry],
+                turns_seen[entry] + 1,
+                turn_limit
+            );
+      end
+    end
+  end
 
   // ==========================================================================
   // Row queue and error reports
@@ -232,8 +371,11 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .t6_flush     (t6_valid_reg && u_resolve.t6_flush_reg),
     .t5_is_holder (u_resolve.t5_holder),
     .t5_set_row   (t5_info_reg[I_ROW+:ROW_W]),
+    .t5_entry     (t5_info_reg[I_ENTRY+:ENTRY_W]),
     .t5_touch     (u_resolve.u_decide.touch),
-    .t5_lock_take (u_resolve.u_decide.lock_take),
+    .t5_waits     (u_resolve.t5_waits),
+    .t5_keeps     (u_resolve.t5_keeps),
+    .t5_errors    (u_resolve.t5_has_errors),
     .lock_valid   (u_resolve.lock_valid_reg),
     .lock_row     (u_resolve.lock_row_reg),
     .lock_way     (u_resolve.lock_way_reg),

@@ -335,8 +335,13 @@ module gk_tag_compare #(
 
   // The lookup in T5 is undecided, and victim choice assumes its install
   // and sees no row change. When it may install or drop a way, a sector
-  // miss behind it decides nothing and replays.
-  wire t4_view_stale = t4_ahead_t5 && ((!t5_internal && t5_cap_req_reg) || t5_maint);
+  // miss behind it decides nothing and replays. A miss with the lock holder
+  // right behind it in its set waits instead, so that the holder's view is
+  // never stale from a port install.
+  wire t3_holder = t3_valid && !t3_info[I_INTERNAL] && lock_valid &&
+      (lock_entry == t3_info[I_ENTRY+:ENTRY_W]);
+  wire t4_yield = t4_port && (lock_entry != t4_entry) && t3_holder && (t3_row == t4_row);
+  wire t4_view_stale = (t4_ahead_t5 && ((!t5_internal && t5_cap_req_reg) || t5_maint)) || t4_yield;
 
   // ==========================================================================
   // T4: capacity request for T5

@@ -38,7 +38,7 @@ module gk_tag_decide #(
     // Victim lock
     // ------------------------------------------------------------------------
     input  wire way_locked,
-    output wire lock_take,
+    output wire lock_wait,
     output wire lock_keep,
     output wire lock_aim,
 
@@ -281,9 +281,9 @@ module gk_tag_decide #(
   wire want_flush = want_place && nt_sector_held;
   wire want_nt_fill = sector_miss && (miss_hint_nt || (!victim_found && !view_stale));
 
-  // A waiting miss may lock its busy way, and the holder keeps the lock
-  // while it still waits for a way of the main array
-  assign lock_take = want_wait && !view_stale && victim_busy && !way_locked;
+  // Every waiting miss takes the lock or queues for it, and the holder
+  // keeps the lock while it still waits for a way of the main array
+  assign lock_wait = want_wait;
   assign lock_keep = !open_path || (main_miss && (victim_found || view_stale));
   assign lock_aim  = main_miss && victim_found && !view_stale;
 

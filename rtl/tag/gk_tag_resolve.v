@@ -293,10 +293,13 @@ module gk_tag_resolve #(
   // ==========================================================================
   // T5: locked way
   // ==========================================================================
+  // A lock handed on keeps its row and way until the new holder's next pass,
+  // so the holder is known by its entry alone.
   wire [ROW_W-1:0] t5_row = t5_info_reg[I_ROW+:ROW_W];
+  wire [ENTRY_W-1:0] t5_entry = t5_info_reg[I_ENTRY+:ENTRY_W];
   wire t5_port = t5_valid_reg && !t5_internal;
   wire t5_lock_set = t5_port && lock_valid_reg && (lock_row_reg == t5_row);
-  wire t5_holder = t5_lock_set && (lock_entry_reg == t5_info_reg[I_ENTRY+:ENTRY_W]);
+  wire t5_holder = t5_port && lock_valid_reg && (lock_entry_reg == t5_entry);
   wire t5_locked_set = t5_lock_set && !t5_holder;
   wire [WAY_W-1:0] t5_target_way = t5_hit ? t5_hit_way : t5_victim_way_reg;
   wire t5_way_locked = t5_locked_set && (t5_hit || t5_victim_found_reg) &&
@@ -362,7 +365,7 @@ module gk_tag_resolve #(
   wire decide_clear_done;
   wire decide_fix_done;
   wire decide_fix_retry;
-  wire decide_lock_take;
+  wire decide_lock_wait;
   wire decide_lock_keep;
   wire decide_lock_aim;
 
@@ -390,7 +393,7 @@ module gk_tag_resolve #(
       .victim_record       (t5_victim_record_reg),
       .view_stale          (t5_view_stale_reg),
       .way_locked          (t5_way_locked),
-      .lock_take           (decide_lock_take),
+      .lock_wait           (decide_lock_wait),
       .lock_keep           (decide_lock_keep),
       .lock_aim            (decide_lock_aim),
       .chain               (t5_chain),
@@ -510,31 +513,76 @@ module gk_tag_resolve #(
   assign cap_announce_any   = (t5_valid_reg && t5_has_lost) || t6_err_loading || err_busy;
 
   // ==========================================================================
-  // Victim lock
+  // Victim lock and waiters
   // ==========================================================================
-  // The first miss of the bank to wait for a busy way, while no lock is
-  // held, locks the way until it decides anything but a replay. The lock
-  // follows its victim if that way leaves the chosen class.
-  wire lock_release = t5_holder && ((decide_kind != `GK_DEC_REPLAY) || !decide_lock_keep);
-  wire lock_move = t5_holder && (decide_kind == `GK_DEC_REPLAY) && decide_lock_aim;
-  wire lock_take = t5_port && !lock_valid_reg && decide_lock_take;
+  // A waiting miss takes the free lock or is marked as a waiter. The holder's
+  // last decision hands the lock to the next waiter after it in entry order,
+  // and the new holder binds its own row and way at its next pass.
+  localparam integer ENTRIES = 1 << ENTRY_W;
+
+  reg [ENTRIES-1:0] waiting_reg;
+  wire [ENTRIES-1:0] entry_bit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << t5_entry;
+
+  wire t5_waits = t5_port && (decide_kind == `GK_DEC_REPLAY) && decide_lock_wait;
+  wire t5_keeps = (decide_kind == `GK_DEC_REPLAY) && decide_lock_keep;
+  wire lock_release = t5_holder && !t5_keeps;
+  wire lock_move = t5_holder && t5_keeps && decide_lock_aim;
+  wire lock_take = !lock_valid_reg && t5_waits;
+  wire waiter_join = lock_valid_reg && !t5_holder && t5_waits;
+  wire waiter_leave = t5_port && !t5_keeps;
+
+  // Next waiter in rotating order from the holder
+  wire [ENTRIES-1:0] later_waiting = waiting_reg & (({ENTRIES{1'b1}} << lock_entry_reg) << 1);
+  wire later_found;
+  wire [ENTRY_W-1:0] later_entry;
+  wire any_waiting;
+  wire [ENTRY_W-1:0] first_entry;
+
+  gk_prio_enc #(
+      .N    (ENTRIES),
+      .IDX_W(ENTRY_W)
+  ) u_later_waiter (
+      .in   (later_waiting),
+      .valid(later_found),
+      .idx  (later_entry)
+  );
+
+  gk_prio_enc #(
+      .N    (ENTRIES),
+      .IDX_W(ENTRY_W)
+  ) u_first_waiter (
+      .in   (waiting_reg),
+      .valid(any_waiting),
+      .idx  (first_entry)
+  );
+
+  wire [ENTRY_W-1:0] next_holder = later_found ? later_entry : first_entry;
+  wire handoff = lock_release && any_waiting;
+  wire [ENTRIES-1:0] handoff_bit = {{(ENTRIES - 1) {1'b0}}, handoff} << next_holder;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lock_valid_reg <= 1'b0;
-    end else if (lock_release) begin
-      lock_valid_reg <= 1'b0;
-    end else if (lock_take) begin
-      lock_valid_reg <= 1'b1;
+      waiting_reg    <= {ENTRIES{1'b0}};
+    end else begin
+      if (lock_release) begin
+        lock_valid_reg <= any_waiting;
+      end else if (lock_take) begin
+        lock_valid_reg <= 1'b1;
+      end
+      waiting_reg <= (waiting_reg | ({ENTRIES{waiter_join}} & entry_bit)) &
+          ~({ENTRIES{waiter_leave}} & entry_bit) & ~handoff_bit;
     end
   end
 
   always @(posedge clk) begin
     if (lock_take) begin
-      lock_row_reg   <= t5_row;
-      lock_entry_reg <= t5_info_reg[I_ENTRY+:ENTRY_W];
+      lock_entry_reg <= t5_entry;
+    end else if (handoff) begin
+      lock_entry_reg <= next_holder;
     end
     if (lock_take || lock_move) begin
+      lock_row_reg <= t5_row;
       lock_way_reg <= t5_victim_way_reg;
     end
   end

@@ -190,13 +190,8 @@
   endtask
 
   // ==========================================================================
-  // Misses of one set racing for a busy way
+  // Misses of one bank waiting for busy ways
   // ==========================================================================
-  // Partition 6 holds one way of the row. B waits for the way while the fill
-  // of A holds it and locks it. C and D, and a write hit to A, meet the lock
-  // and wait. When the records have ended, C and D look up again before B,
-  // and without the lock either would take the way. B then places in it,
-  // and D and C follow one at a time, each locking the way in turn.
   // First tag from n on whose hint for the partition is temporal, so that
   // its sector miss goes to the main array
   function automatic logic [TAG_W-1:0] temporal_tag(int row, int part, int n);
@@ -204,18 +199,59 @@
     return tag_of(n);
   endfunction
 
+  // Clears the per-entry wait records kept by the bench's replays
+  task automatic clear_waits();
+    for (int entry = 0; entry < (1 << ENTRY_W); entry++) begin
+      wait_seen[entry] = 1'b0;
+      wait_done[entry] = -1;
+    end
+  endtask
+
+  // Each waiter holds the lock after at most one turn of every other waiter,
+  // and is decided within the specification's bound, with B the longest
+  // record life and N the lookups of the case.
+  task automatic check_waits(string name, lookup_t misses[$], int outstanding);
+    int waiters = 0;
+    int limit;
+    int longest = 0;
+    foreach (misses[k]) if (wait_seen[misses[k].entry]) waiters++;
+    limit = waiters * 2 * (record_life_max + 1 + 64 + 8 * outstanding);
+    foreach (misses[k]) begin
+      int entry = misses[k].entry;
+      if (wait_done[entry] < 0) begin
+        fail($sformatf("%s: miss %0d never decided", name, k));
+        continue;
+      end
+      if (!wait_seen[entry]) continue;
+      if (wait_done[entry] - wait_first[entry] > longest)
+        longest = wait_done[entry] - wait_first[entry];
+      if (wait_done[entry] - wait_first[entry] > limit)
+        fail($sformatf("%s: miss %0d waited %0d cycles, bound %0d", name, k,
+                       wait_done[entry] - wait_first[entry], limit));
+      if (wait_turns_done[entry] - wait_turns[entry] > waiters)
+        fail($sformatf("%s: miss %0d saw %0d turns with %0d waiters", name, k,
+                       wait_turns_done[entry] - wait_turns[entry], waiters));
+    end
+    $display("%s: %0d waiters, longest wait %0d cycles, bound %0d", name, waiters, longest, limit);
+  endtask
+
+  // Partition 6 holds one way of row 14. The fill of A keeps it busy, and
+  // misses M1 to M4 and a write hit to A arrive behind it. M1 locks the way
+  // and the others wait. Three more misses arrive one by one while they
+  // wait. Every replay is looked up again after a few cycles, so without
+  // the hand-off any waiter could take the way as its fill ends. The way
+  // must take the misses in the order in which they first waited.
   task automatic test_victim_lock();
     int row = 14;
     int way = 5;
-    int taken_before = lock_taken_count;
-    int blocked_before = lock_block_count;
-    logic [TAG_W-1:0] a;
-    lookup_t b;
-    lookup_t c;
-    lookup_t d;
+    int taken_before;
+    int blocked_before;
+    int handoff_before;
+    lookup_t a;
+    lookup_t misses[$];
     lookup_t hit_a;
-    // Lookups that waited in earlier cases are never looked up again here, so
-    // one of them may still hold the bank's lock. Start from reset.
+    // Lookups that waited in earlier cases are never looked up again, so one
+    // of them may still hold the bank's lock. Start from reset.
     @(negedge clk);
     rst_n = 1'b0;
     model_reset();
@@ -224,76 +260,96 @@
     @(posedge clk);
     while (init_busy) @(posedge clk);
     repeat (2) @(posedge clk);
+    taken_before   = lock_taken_count;
+    blocked_before = lock_block_count;
+    handoff_before = lock_handoff_count;
 
     record_life_min = 50;
     record_life_max = 70;
     cfg_mask[6] = '0;
     cfg_mask[6][way] = 1'b1;
-    a = temporal_tag(row, 6, 1200);
-    issue(make(`GK_OP_READ, row, a, 3, 6, 40));
-    b = make(`GK_OP_READ, row, temporal_tag(row, 6, 1210), 0, 6, 4);
-    c = make(`GK_OP_WRITE, row, temporal_tag(row, 6, 1220), 1, 6, 1);
-    d = make(`GK_OP_READ, row, temporal_tag(row, 6, 1230), 2, 6, 1);
-    hit_a = make(`GK_OP_WRITE, row, a, 7, 2, 1);
-    issue(b);
-    issue(c);
+    clear_waits();
+    auto_replay = 1'b1;
+    a = make(`GK_OP_READ, row, temporal_tag(row, 6, 1200), 3, 6, 40);
+    issue(a);
+    for (int k = 0; k < 4; k++)
+      misses.push_back(make(k % 2 == 1 ? `GK_OP_WRITE : `GK_OP_READ, row,
+                            temporal_tag(row, 6, 1210 + 10 * k), k, 6, k == 0 ? 4 : 1));
+    hit_a = make(`GK_OP_WRITE, row, a.tag, 7, 2, 1);
+    issue(misses[0]);
     issue(hit_a);
-    issue(d);
+    for (int k = 1; k < 4; k++) issue(misses[k]);
+    for (int k = 0; k < 3; k++) begin
+      repeat (40) @(posedge clk);
+      misses.push_back(make(`GK_OP_READ, row, temporal_tag(row, 6, 1260 + 10 * k), 9, 6, 1));
+      issue(misses[$]);
+    end
     drain();
-    if (!m_lock.valid || m_lock.entry != b.entry || m_lock.way != way)
-      fail("the first miss to wait did not lock the way");
-
-    // The records have ended. The losers look up again first, and each would
-    // take the free way without the lock. B then places in it.
-    repeat (100) @(posedge clk);
-    c.gap = 1;
-    d.gap = 1;
-    b.gap = 1;
-    hit_a.gap = 1;
-    issue(c);
-    issue(d);
-    issue(hit_a);
-    issue(b);
-    // D meets the fill of B and locks the way, and C waits behind it
-    d.gap = 6;
-    c.gap = 1;
-    issue(d);
-    issue(c);
-    drain();
+    auto_replay = 1'b0;
     compare_arrays("victim lock placement");
-    if (m_ways[row][way].tag != b.tag) fail("the lock holder did not place in its way");
-    if (!m_lock.valid || m_lock.entry != d.entry) fail("the lock did not pass to the next miss");
 
-    // C, looking up first once the fill of B has ended, still loses to D
-    repeat (100) @(posedge clk);
-    c.gap = 1;
-    d.gap = 1;
-    issue(c);
-    issue(d);
-    c.gap = 6;
-    issue(c);
-    drain();
-    if (m_ways[row][way].tag != d.tag) fail("the second lock holder did not place in its way");
-    if (!m_lock.valid || m_lock.entry != c.entry) fail("the last miss did not lock the way");
-    repeat (100) @(posedge clk);
-    c.gap = 1;
-    issue(c);
-    drain();
-    if (m_ways[row][way].tag != c.tag) fail("the last lock holder did not place in its way");
+    // Placement order in the locked way
+    for (int k = 1; k < misses.size(); k++)
+      if (wait_done[misses[k].entry] <= wait_done[misses[k-1].entry])
+        fail($sformatf("miss %0d placed at %0d, before miss %0d at %0d", k,
+                       wait_done[misses[k].entry], k - 1, wait_done[misses[k-1].entry]));
+    if (m_ways[row][way].tag != misses[$].tag) fail("the last miss did not place in the way");
     if (m_lock.valid) fail("a lock is left after every miss has placed");
-    repeat (100) @(posedge clk);
-    compare_arrays("victim lock");
-    if (lock_taken_count - taken_before != 3)
-      fail($sformatf("%0d locks taken, expected 3", lock_taken_count - taken_before));
+    if (lock_handoff_count - handoff_before < misses.size() - 1)
+      fail($sformatf("%0d hand-offs, expected %0d or more", lock_handoff_count - handoff_before,
+                     misses.size() - 1));
     if (lock_block_count - blocked_before < 4)
       fail($sformatf("%0d lookups met the lock, expected 4 or more", lock_block_count - blocked_before));
-    $display("victim lock: %0d locks taken, %0d lookups met the lock, way %0d holds %0h",
-             lock_taken_count - taken_before, lock_block_count - blocked_before, way,
-             m_ways[row][way].tag);
+    check_waits("victim lock", misses, misses.size() + 2);
+    $display("victim lock: %0d locks taken, %0d hand-offs, %0d lookups met the lock",
+             lock_taken_count - taken_before, lock_handoff_count - handoff_before,
+             lock_block_count - blocked_before);
+    test_lock_rows();
     test_lock_keeps_way(lock_taken_count);
     record_life_min = 4;
     record_life_max = 30;
     open_quotas();
+  endtask
+
+  // Misses of three rows of the bank, partition 6 confined to one way, wait
+  // for the fills of their rows at once. The first locks its way and the
+  // other two become waiters of the bank. A newer miss of each row arrives
+  // while they wait. A waiter that does not hold the lock can lose its way
+  // to the newer miss of its row, so only the bound is checked here.
+  task automatic test_lock_rows();
+    int rows[3] = '{16, 18, 21};
+    int way = 5;
+    lookup_t misses[$];
+    lookup_t newer[$];
+    lookup_t all[$];
+    int passed = 0;
+    clear_waits();
+    auto_replay = 1'b1;
+    foreach (rows[r]) issue(make(`GK_OP_READ, rows[r], temporal_tag(rows[r], 6, 1400 + 10 * r), 0,
+                                 6, r == 0 ? 40 : 1));
+    foreach (rows[r]) begin
+      misses.push_back(make(`GK_OP_READ, rows[r], temporal_tag(rows[r], 6, 1440 + 10 * r), 1, 6,
+                            r == 0 ? 6 : 1));
+      issue(misses[$]);
+    end
+    repeat (30) @(posedge clk);
+    foreach (rows[r]) begin
+      newer.push_back(make(`GK_OP_WRITE, rows[r], temporal_tag(rows[r], 6, 1480 + 10 * r), 2, 6, 3));
+      issue(newer[$]);
+    end
+    drain();
+    auto_replay = 1'b0;
+    compare_arrays("lock rows");
+    foreach (rows[r]) begin
+      if (wait_done[newer[r].entry] <= wait_done[misses[r].entry]) passed++;
+      if (m_ways[rows[r]][way].tag != newer[r].tag && m_ways[rows[r]][way].tag != misses[r].tag)
+        fail($sformatf("row %0d: neither miss of the row is in the way", rows[r]));
+    end
+    if (m_lock.valid) fail("a lock is left after every miss of the rows has placed");
+    all = misses;
+    foreach (newer[r]) all.push_back(newer[r]);
+    check_waits("lock rows", all, all.size() + 3);
+    $display("lock rows: %0d of 3 newer misses placed ahead of the older miss of their row", passed);
   endtask
 
   // The holder keeps its locked way when an access to another way of the

@@ -362,7 +362,7 @@ module tb_gk_tag_bank;
     int              issue;
   } lookup_t;
 
-  // Lock of the first miss of the bank that waits for a busy way
+  // Lock of the bank, held by one waiting miss at a time
   typedef struct {
     logic valid;
     int   row;
@@ -416,8 +416,20 @@ module tb_gk_tag_bank;
   int       distance_count[9];
   int       queue_full_seen = 0;
   lock_t   m_lock = '{default: 0};
+  bit       m_waiter[1 << ENTRY_W];
   int       lock_taken_count = 0;
   int       lock_block_count = 0;
+  int       lock_handoff_count = 0;
+  int       yield_count = 0;
+
+  // Replays looked up again by the bench, as the tracker would
+  bit       auto_replay = 1'b0;
+  int       replay_gap = 8;
+  bit       wait_seen[1 << ENTRY_W];
+  int       wait_first[1 << ENTRY_W];
+  int       wait_turns[1 << ENTRY_W];
+  int       wait_done[1 << ENTRY_W];
+  int       wait_turns_done[1 << ENTRY_W];
 
   function automatic logic [`GK_SSADDR_W-1:0] ssaddr_of(lookup_t l);
     logic [SET_W-1:0] set;
@@ -694,8 +706,11 @@ module tb_gk_tag_bank;
     logic            way_locked;
     logic            main_miss;
     logic            waits;
+    logic            keeps;
+    logic            yield;
 
     e = '{default: 0};
+    waits = 1'b0;
     for (int w = 0; w < WAYS; w++) seq[w] = m_ways[row][w];
     view      = seq;
     view_plru = m_plru[row];
@@ -743,10 +758,20 @@ module tb_gk_tag_bank;
     victim_record = (victim >= 0) && searched_ways(row, t3)[victim];
 
     // A lookup one ahead in the set that asked for capacity leaves the view
-    // at T4 unsure, so a sector miss behind it waits
+    // at T4 unsure, so a sector miss behind it waits. So does a miss with
+    // the lock holder one cycle behind it in the set.
     stale = 1'b0;
     foreach (history[i])
       if (history[i].issue == l.issue - 1 && history[i].row == row && history[i].asked) stale = 1'b1;
+    yield = 1'b0;
+    foreach (in_flight[i])
+      if (in_flight[i].issue == l.issue + 1 && in_flight[i].row == row && lock4.valid &&
+          in_flight[i].entry == lock4.entry && l.entry != lock4.entry)
+        yield = 1'b1;
+    if (yield) begin
+      stale = 1'b1;
+      yield_count++;
+    end
 
     h = '{default: 0};
     h.lock_before = m_lock;
@@ -786,8 +811,10 @@ module tb_gk_tag_bank;
     nr_ok = NR_CREDITS - count_before(nr_spend, t5) + count_before(nr_return, t5) > 0;
     fe_ok = FE_CREDITS - count_before(fe_spend, t5) + count_before(fe_return, t5) > 0;
 
-    // At T5 no lookup but the holder acts on the locked way
-    holder5 = m_lock.valid && m_lock.row == row && m_lock.entry == l.entry;
+    // At T5 no lookup but the holder acts on the locked way. A lock handed
+    // on keeps its row until the new holder's pass, so the holder is known
+    // by its entry.
+    holder5 = m_lock.valid && m_lock.entry == l.entry;
     way_locked = m_lock.valid && m_lock.row == row && !holder5 &&
                   ((hit >= 0) ? (hit == m_lock.way) : (victim == m_lock.way));
 
@@ -844,6 +871,7 @@ module tb_gk_tag_bank;
     end else if (!hint_nt && (stale || victim_busy || way_locked)) begin
       // The sequential victim is busy, locked or unsure: wait, never place
       // elsewhere
+      waits = 1'b1;
       e.reason = (victim_record && !stale) ? `GK_RPL_INFLIGHT : `GK_RPL_RESOURCE;
       if (victim_busy) victim_wait_count++;
       if (way_locked) lock_block_count++;
@@ -871,17 +899,36 @@ module tb_gk_tag_bank;
     end
 
     // Lock update. The holder keeps the lock while it replays and still
-    // wants a way of the main array, and follows its victim.
+    // wants a way of the main array, and follows its victim. Its last
+    // decision hands the lock to the next waiter after it in entry order.
     main_miss = !chain && !nt_recent && hit < 0 && !m_flag[row] && !hint_nt;
-    waits = main_miss && victim >= 0 && e.kind == `GK_DEC_REPLAY && !stale && victim_busy &&
-            !way_locked;
+    keeps = (e.kind == `GK_DEC_REPLAY) && (chain || (main_miss && (victim >= 0 || stale)));
     if (holder5) begin
-      if (e.kind != `GK_DEC_REPLAY || !(chain || (main_miss && (victim >= 0 || stale))))
-        m_lock.valid = 1'b0;
-      else if (main_miss && victim >= 0 && !stale) m_lock.way = victim;
-    end else if (!m_lock.valid && waits) begin
-      m_lock = '{valid: 1'b1, row: row, way: victim, entry: l.entry};
-      lock_taken_count++;
+      if (!keeps) begin
+        int next = -1;
+        for (int step = 1; step <= (1 << ENTRY_W) && next < 0; step++)
+          if (m_waiter[(m_lock.entry + step) % (1 << ENTRY_W)])
+            next = (m_lock.entry + step) % (1 << ENTRY_W);
+        if (next >= 0) begin
+          m_lock.entry = next;
+          m_waiter[next] = 1'b0;
+          lock_handoff_count++;
+        end else begin
+          m_lock.valid = 1'b0;
+        end
+      end else if (main_miss && victim >= 0 && !stale) begin
+        m_lock.way = victim;
+        m_lock.row = row;
+      end
+    end else begin
+      if (!keeps) m_waiter[l.entry] = 1'b0;
+      if (waits && !m_lock.valid) begin
+        m_lock = '{valid: 1'b1, row: row, way: victim >= 0 ? victim : plru_choose(view_plru, '0),
+                   entry: l.entry};
+        lock_taken_count++;
+      end else if (waits) begin
+        m_waiter[l.entry] = 1'b1;
+      end
     end
 
     // Apply the decision to the model. A lookup that chains or replays
@@ -1057,6 +1104,18 @@ module tb_gk_tag_bank;
           l = in_flight.pop_front();
           if (cyc - l.issue != 5) fail($sformatf("decision after %0d cycles", cyc - l.issue));
           check_decision(l, cyc);
+          if (auto_replay && dec_kind == `GK_DEC_REPLAY) begin
+            if (!wait_seen[l.entry]) begin
+              wait_seen[l.entry]  = 1'b1;
+              wait_first[l.entry] = cyc;
+              wait_turns[l.entry] = lock_taken_count + lock_handoff_count;
+            end
+            l.gap = replay_gap;
+            waiting.push_back(l);
+          end else if (auto_replay) begin
+            wait_done[l.entry] = cyc;
+            wait_turns_done[l.entry] = lock_taken_count + lock_handoff_count;
+          end
         end
       end else if (nr_valid || fe_valid || mon_valid) begin
         fail("dispatch without a decision");
@@ -1168,6 +1227,7 @@ module tb_gk_tag_bank;
     fe_due.delete();
     last_issue = -100;
     m_lock = '{default: 0};
+    foreach (m_waiter[i]) m_waiter[i] = 1'b0;
     for (int i = 0; i < 1024; i++) begin
       m_hint[i] = 1'b0;
       m_hint_prev[i] = 1'b0;
