@@ -685,8 +685,10 @@ holder is decided as anything other than a waiting miss (it is placed,
 hits, goes to the NT buffer or finds its set poisoned), the lock passes at
 once to the next waiter of the bank in rotating order of tracker entry,
 counted from the holder's entry. The lock is free only while no miss of
-the bank waits. The holder locks the way that it chose at its last pass,
-and while it holds the lock the rules below apply.
+the bank waits. The lock names the way that the holder chose at its last
+pass, or the previous way when that pass saw an unsure view. A lock that
+passes to a waiter keeps naming the previous holder's way until the new
+holder's next pass. While a miss holds the lock the rules below apply.
 
 * No other request streams from the locked way, writes or fills it, or
   places a sector in it. A hit or a sector miss of another request that
@@ -721,9 +723,9 @@ after the address handshake and the piece's first lookup, and the
 response follows the placement. The bound holds while the conditions
 below are met, and a test can arrange every one of them.
 
-* No maintenance operation runs and no tag ECC error is found in the
-  bank. A maintenance visit or an error repair of the holder's set can
-  make the holder wait again.
+* No maintenance operation runs, no tag ECC error is found in the bank
+  and far memory returns no read error. A maintenance visit or an error
+  repair of the holder's set can make the holder wait again.
 * No capacity approval of a waiting miss is refused. A choice whose victim
   belongs to the requester is always approved, one whose victim is
   invalid is approved while MAX_r - OCC_r is at least 8, and any other
