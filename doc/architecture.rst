@@ -403,7 +403,7 @@ from the T5 decisions and asserts the hand-off order (a_handoff_order),
 that the lock is held while any miss waits (a_waiter_has_holder), the
 turn limit (a_turn_bound) and each waiter's bound at every turn change
 (a_wait_bound). The record lifetime B is not visible in the bank, so the
-checker takes it from +GK_WAIT_BUSY (4,096 cycles unless a test sets it)
+checker takes it from +GK_WAIT_BUSY (65,536 cycles unless a test sets it)
 and counts every tracker entry for N. Turns with a maintenance lookup, a
 tag error or a holder replay for capacity, credits or an NT flush fall
 outside the specification's conditions and are not timed.

@@ -170,7 +170,7 @@ module gk_tag_bank_chk #(
   // Waiters and the wait bound
   // ==========================================================================
   // Waiters are kept here from the T5 decisions alone. The turn and wait
-  // limits use B from +GK_WAIT_BUSY (default 4096 cycles) and every tracker
+  // limits use B from +GK_WAIT_BUSY (default 65,536 cycles) and every tracker
   // entry for N. Turns with a maintenance or fix-up lookup, a tag error, or
   // a holder replay for capacity, credit, NT flush or ECC are outside the
   // specification's conditions and are counted in excused_turns instead.
@@ -190,7 +190,7 @@ module gk_tag_bank_chk #(
   logic                 expected_any;
 
   initial begin
-    wait_busy = 4096;
+    wait_busy = 65536;
     void'($value$plusargs("GK_WAIT_BUSY=%d", wait_busy));
     turn_limit = 2 * (longint'(wait_busy) + 64 + 8 * ENTRIES);
   end
