@@ -305,6 +305,7 @@
              lock_taken_count - taken_before, lock_handoff_count - handoff_before,
              lock_block_count - blocked_before);
     test_lock_rows();
+    test_lock_yield();
     test_lock_keeps_way(lock_taken_count);
     record_life_min = 4;
     record_life_max = 30;
@@ -351,6 +352,48 @@
     check_waits("lock rows", all, all.size() + 3);
     $display("lock rows: %0d of 3 newer misses placed ahead of the older miss of their row", passed);
   endtask
+
+  // Holder H of row 17 waits for the fill of A in way 5. Once the fill has
+  // ended, miss X of another partition reaches T4 of the row with H right
+  // behind it. X would ask for approval and make H's view unsure, so X waits
+  // instead and H places. X is then handed the lock and places next.
+  task automatic test_lock_yield();
+    int row = 17;
+    int way = 5;
+    int yields_before = yield_count;
+    lookup_t h;
+    lookup_t x;
+    if (m_lock.valid) fail("a lock is held before the yield case");
+    issue(make(`GK_OP_READ, row, temporal_tag(row, 6, 1500), 0, 6, 40));
+    h = make(`GK_OP_READ, row, temporal_tag(row, 6, 1510), 1, 6, 4);
+    issue(h);
+    drain();
+    if (!m_lock.valid || m_lock.entry != h.entry) fail("the waiting miss did not lock the way");
+    repeat (100) @(posedge clk);
+    x = make(`GK_OP_READ, row, temporal_tag(row, 2, 1520), 2, 2, 1);
+    h.gap = 1;
+    issue(x);
+    issue(h);
+    drain();
+    if (yield_count - yields_before != 1)
+      fail($sformatf("%0d misses waited for the holder behind them, expected 1",
+                     yield_count - yields_before));
+    if (m_ways[row][way].tag != h.tag) fail("the holder behind a miss of its row did not place");
+    if (!m_lock.valid || m_lock.entry != x.entry) fail("the lock did not pass to the waiting miss");
+    repeat (20) @(posedge clk);
+    x.gap = 1;
+    issue(x);
+    drain();
+    if (find_way_of(row, x.tag) < 0) fail("the miss that waited did not place");
+    if (m_lock.valid) fail("a lock is left after the yield case");
+    compare_arrays("lock yield");
+  endtask
+
+  function automatic int find_way_of(int row, logic [TAG_W-1:0] tag);
+    set_t ways;
+    for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+    return find_way(ways, tag);
+  endfunction
 
   // The holder keeps its locked way when an access to another way of the
   // set moves the pseudo-LRU choice. Partition 6 holds four ways of the row,
@@ -748,6 +791,8 @@
     $display("NT fills with no candidate way: %0d", no_candidate_count);
     $display("waits for a busy victim: %0d, behind an unsure view: %0d", victim_wait_count,
              stale_wait_count);
+    $display("victim lock: %0d taken, %0d handed on, %0d misses waited for the holder behind them",
+             lock_taken_count, lock_handoff_count, yield_count);
     $display("forwarding: queue %0d T4 %0d T5 %0d hit rechecks %0d", seen_queue_forward,
              seen_t4_forward, seen_t5_forward, seen_recheck);
     $display("same-set distance 1..8: %0d %0d %0d %0d %0d %0d %0d %0d", distance_count[1],
