@@ -577,14 +577,28 @@ victim way through the tag bank and the tracker's replay order.
        miss arriving at every release, or with write hits to A keeping a
        record on the way at each of B's passes, B never completes.
      - Hang
-     - Each bank holds one victim lock. The first miss of the bank to wait
-       for a busy way locks it, and until the holder is decided no other
-       lookup streams from, dispatches on or places into the way. The
-       holder keeps the way as its victim while it stays in the chosen
-       class. A second miss of the bank that waits while the lock is held
-       is not bounded until it holds the lock.
-     - Tag bank unit test (victim_lock, the expected placements from the
-       bench's model), tag bank checker assertions a_lock_exclusive,
-       a_wait_leaves_lock and a_lock_held_until_decided in every run.
-       same_set_misses, b2b_victims, exact_random, random_traffic (one
-       seed per build) and l1_same_set (large) pass with the lock
+     - Each bank holds one victim lock and a waiting bit per tracker
+       entry. A miss that waits, for a busy way or behind a stale view,
+       takes the free lock or sets its bit, and the holder's last decision
+       hands the lock to the next waiting entry after its own in rotating
+       order. No other lookup streams from, dispatches on or places into
+       the locked way, the holder keeps that way while it stays in the
+       chosen class, and a miss of the holder's set one cycle ahead of it
+       waits instead of asking for approval, so the holder's view is never
+       stale from a port install. No entry holds the lock twice while
+       another waits, which bounds every waiter (interface specification,
+       Busy victim ways). Maintenance, tag errors, capacity refusals,
+       buffered subsectors and a dispatch queue held by the fill engine
+       stay outside the bound, as the specification states.
+     - Tag bank unit test (victim_lock with four waiting misses of one set
+       and three more arriving, lock_rows with six misses in three rows,
+       lock_yield, lock_keeps_way, decisions checked against the bench's model), tag
+       bank checker assertions a_lock_exclusive, a_handoff_order,
+       a_waiter_has_holder, a_turn_bound, a_wait_bound, a_wait_leaves_lock
+       and a_lock_held_until_decided in every run. In the small build
+       wait_bounds, same_set_misses, b2b_victims, rc3_victim_order,
+       o3_read_hit_evict, worked_sequences, random_traffic, exact_random,
+       nt_all_busy, corner_evict_filling, maint_traffic and cap_drop_race
+       pass with the hand-off, and every other small-build run of the list
+       passes or fails only as its listed known issue. The large-build runs
+       of the hand-off have not been made.
