@@ -411,7 +411,10 @@ outside the specification's conditions and are not timed.
 With one request outstanding no other lookup meets the lock, and the
 holder chooses its pseudo-LRU victim on every pass, so placement is
 unchanged. The waiting bits are the only flops added for the hand-off:
-128 per bank in the large build and 32 in the small build.
+128 per bank in the large build and 32 in the small build. The generic
+synthesis of make area, run for the small build alone, gives the tag bank
+53,331 cells and 12,573 flop bits, against 52,746 and 12,541 before the
+hand-off. The large build was not measured.
 
 2.6 Dispatch credits
 --------------------
