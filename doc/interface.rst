@@ -560,7 +560,7 @@ Piece whose subsector is still being moved                Replays until that fil
 Victim choice against a sector in use                     A busy way is never evicted. The miss waits until the way is no longer busy, then chooses again.
 Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way.
 Misses of one bank waiting for busy ways                  One at a time holds the bank's lock, which passes to the next waiter in rotating order of tracker entry. Each is placed within the bound of the section on busy victim ways.
-Hit to a way locked by a waiting miss                     Replays until the lock ends, and misses if the holder has evicted its sector
+Hit to a way locked by a waiting miss                     Replays while the way is locked, and misses once a holder has evicted its sector
 Sector installed while one of its subsectors is buffered  The buffered subsector is written back (dirty or poisoned) or dropped (clean) before the install
 Eviction while another subsector of the sector is filling A miss that chooses the way waits until the fill has ended, and then evicts the sector with that subsector
 Read hit, then an eviction of the same way                The near write of the new sector waits until the read has returned its data
