@@ -4,6 +4,7 @@ rtl/lib/gk_ram_1r1w.v
 rtl/lib/gk_ram_1r1w_tiles.v
 rtl/lib/gk_ram_1rw.v
 rtl/lib/gk_ram_1rw_tiles.v
+rtl/lib/gk_reg_slice.v
 rtl/lib/gk_rr_arb.v
 rtl/lib/gk_secded_dec.v
 rtl/lib/gk_secded_enc.v

@@ -5,3 +5,4 @@ rtl/checkers/gk_lib_secded_chk.sv
 rtl/checkers/gk_lib_ram_1rw_chk.sv
 rtl/checkers/gk_lib_ram_1r1w_chk.sv
 rtl/checkers/gk_lib_fifo_chk.sv
+rtl/checkers/gk_lib_reg_slice_chk.sv

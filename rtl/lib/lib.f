@@ -9,3 +9,4 @@ rtl/lib/gk_ram_1rw_tiles.v
 rtl/lib/gk_ram_1r1w.v
 rtl/lib/gk_ram_1r1w_tiles.v
 rtl/lib/gk_fifo.v
+rtl/lib/gk_reg_slice.v

@@ -9,7 +9,7 @@ module tb_gk_lib;
   // ==========================================================================
   // Test instances
   // ==========================================================================
-  localparam int TESTS = 51;
+  localparam int TESTS = 55;
   logic [TESTS-1:0] done;
 
   lib_fifo_test #(
@@ -409,6 +409,35 @@ module tb_gk_lib;
       .SEED(61)
   ) u_secded_64_8 (
       .done(done[50])
+  );
+
+  lib_reg_slice_test #(
+      .WIDTH(1),
+      .SEED (62)
+  ) u_reg_slice_1 (
+      .clk (clk),
+      .done(done[51])
+  );
+  lib_reg_slice_test #(
+      .WIDTH(8),
+      .SEED (63)
+  ) u_reg_slice_8 (
+      .clk (clk),
+      .done(done[52])
+  );
+  lib_reg_slice_test #(
+      .WIDTH(40),
+      .SEED (64)
+  ) u_reg_slice_40 (
+      .clk (clk),
+      .done(done[53])
+  );
+  lib_reg_slice_test #(
+      .WIDTH(523),
+      .SEED (65)
+  ) u_reg_slice_523 (
+      .clk (clk),
+      .done(done[54])
   );
 
   // ==========================================================================
