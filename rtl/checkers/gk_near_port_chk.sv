@@ -7,9 +7,8 @@ module gk_near_port_chk #(
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic               active,
-    input logic               m_rvalid,
-    input logic               m_rready,
+    input logic               in_rvalid,
+    input logic               in_rready,
     input logic               held,
     input logic [R_PTR_W-1:0] held_idx,
     input logic               r_valid,
@@ -33,16 +32,16 @@ module gk_near_port_chk #(
   // A beat is taken only while the buffer has room for it and for the beat
   // still waiting for its route, and it lands in an entry that neither holds
   a_rready :
-  assert property (m_rready == (active && ($countones(~valid) > int'(held))));
+  assert property (in_rready == ($countones(~valid) > int'(held)));
 
   a_take_free :
-  assert property (m_rvalid && m_rready |-> !valid[free_idx] && !(held && (free_idx == held_idx)));
+  assert property (in_rvalid && in_rready |-> !valid[free_idx] && !(held && (free_idx == held_idx)));
 
   a_push_free :
   assert property (held |-> !valid[held_idx]);
 
   a_held_lands :
-  assert property (m_rvalid && m_rready |=> held);
+  assert property (in_rvalid && in_rready |=> held);
 
   // ==========================================================================
   // Release
@@ -78,9 +77,8 @@ bind gk_near_port gk_near_port_chk #(
 ) u_near_port_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .active   (active_reg),
-    .m_rvalid (m_rvalid),
-    .m_rready (m_rready),
+    .in_rvalid(in_rvalid),
+    .in_rready(in_rready),
     .held     (rs_valid_reg),
     .held_idx (rs_index_reg),
     .r_valid  (r_valid),

@@ -126,7 +126,7 @@ module gk_far_sched #(
   integer index;
 
   // ========================================================================
-  // Responses are refused while the scheduler is in reset
+  // Grants wait until the scheduler is out of reset
   // ========================================================================
   reg active_reg;
 
@@ -294,6 +294,54 @@ module gk_far_sched #(
   assign m_far_arburst = `GK_BURST_WRAP;
 
   // ========================================================================
+  // Boundary registers on R and B
+  // ========================================================================
+  // Each R and B input bit loads one flop, to keep hold repair at layout
+  // small. The slices refuse responses while the scheduler is in reset.
+  localparam RS_W = `GK_FAR_ID_W + `GK_MP_DATA_W + 2 + 1 + 1;
+  localparam BS_W = `GK_FAR_ID_W + 2;
+
+  wire                     in_rvalid;
+  wire [ `GK_FAR_ID_W-1:0] in_rid;
+  wire [`GK_MP_DATA_W-1:0] in_rdata;
+  wire [              1:0] in_rresp;
+  wire                     in_rlast;
+  wire                     in_ruser;
+  wire                     in_bvalid;
+  wire [ `GK_FAR_ID_W-1:0] in_bid;
+  wire [              1:0] in_bresp;
+
+  gk_reg_slice #(
+      .WIDTH(RS_W)
+  ) u_r_slice (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (m_far_rvalid),
+      .in_ready    (m_far_rready),
+      .in_data     ({m_far_rid, m_far_rdata, m_far_rresp, m_far_rlast, m_far_ruser}),
+      .out_valid   (in_rvalid),
+      .out_ready   (frr_ready),
+      .out_data    ({in_rid, in_rdata, in_rresp, in_rlast, in_ruser}),
+      .second_valid(),
+      .second_data ()
+  );
+
+  gk_reg_slice #(
+      .WIDTH(BS_W)
+  ) u_b_slice (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (m_far_bvalid),
+      .in_ready    (m_far_bready),
+      .in_data     ({m_far_bid, m_far_bresp}),
+      .out_valid   (in_bvalid),
+      .out_ready   (1'b1),
+      .out_data    ({in_bid, in_bresp}),
+      .second_valid(),
+      .second_data ()
+  );
+
+  // ========================================================================
   // R, with beat numbers rebuilt from the wrap start
   // ========================================================================
   reg  [`GK_BEAT_W-1:0] rd_start_mem[0:IDS-1];
@@ -308,7 +356,7 @@ module gk_far_sched #(
     end
   end
 
-  assign r_fire = m_far_rvalid && m_far_rready;
+  assign r_fire = in_rvalid && frr_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -316,19 +364,18 @@ module gk_far_sched #(
         rd_count_mem[index] <= {`GK_BEAT_W{1'b0}};
       end
     end else if (r_fire) begin
-      rd_count_mem[m_far_rid] <= m_far_rlast ? {`GK_BEAT_W{1'b0}} : rd_count_mem[m_far_rid] + 1'b1;
+      rd_count_mem[in_rid] <= in_rlast ? {`GK_BEAT_W{1'b0}} : rd_count_mem[in_rid] + 1'b1;
     end
   end
 
-  assign frr_valid    = m_far_rvalid && active_reg;
-  assign m_far_rready = frr_ready && active_reg;
-  assign frr_buf      = m_far_rid;
-  assign frr_beat     = rd_start_mem[m_far_rid] + rd_count_mem[m_far_rid];
-  assign frr_data     = m_far_rdata;
-  assign frr_poison   = m_far_ruser;
-  assign frr_resp     = m_far_rresp;
+  assign frr_valid    = in_rvalid;
+  assign frr_buf      = in_rid;
+  assign frr_beat     = rd_start_mem[in_rid] + rd_count_mem[in_rid];
+  assign frr_data     = in_rdata;
+  assign frr_poison   = in_ruser;
+  assign frr_resp     = in_rresp;
   assign mon_rd_valid = r_fire;
-  assign mon_rd_part  = rd_part_mem[m_far_rid];
+  assign mon_rd_part  = rd_part_mem[in_rid];
 
   // ========================================================================
   // AW and W
@@ -421,17 +468,16 @@ module gk_far_sched #(
   // ========================================================================
   reg [QUEUE_CNT_W+1:0] b_pending_reg;
 
-  assign m_far_bready = active_reg;
-  assign fb_valid     = m_far_bvalid && active_reg;
-  assign fb_buf       = m_far_bid;
-  assign fb_resp      = m_far_bresp;
+  assign fb_valid = in_bvalid;
+  assign fb_buf   = in_bid;
+  assign fb_resp  = in_bresp;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       b_pending_reg <= {(QUEUE_CNT_W + 2) {1'b0}};
     end else begin
       b_pending_reg <= b_pending_reg + {{(QUEUE_CNT_W+1){1'b0}}, wq_pop}
-                             - {{(QUEUE_CNT_W+1){1'b0}}, m_far_bvalid && active_reg};
+                             - {{(QUEUE_CNT_W+1){1'b0}}, in_bvalid};
     end
   end
 
@@ -445,7 +491,7 @@ module gk_far_sched #(
       r_pending_reg <= {(QUEUE_CNT_W + 4) {1'b0}};
     end else begin
       r_pending_reg <= r_pending_reg + {{(QUEUE_CNT_W+3){1'b0}}, rq_pop}
-                             - {{(QUEUE_CNT_W+3){1'b0}}, r_fire && m_far_rlast};
+                             - {{(QUEUE_CNT_W+3){1'b0}}, r_fire && in_rlast};
     end
   end
 

@@ -127,17 +127,52 @@ module gk_near_port #(
   integer index;
 
   // ========================================================================
-  // Responses are refused while the port is in reset
+  // Boundary registers on R and B
   // ========================================================================
-  reg active_reg;
+  // Each R and B input bit loads one flop, to keep hold repair at layout
+  // small. The slices refuse responses while the port is in reset.
+  localparam RS_W = `GK_NEAR_ID_W + `GK_MP_DATA_W + 2 + 1;
+  localparam BS_W = `GK_FILL_BUF_W + 2;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_reg <= 1'b0;
-    end else begin
-      active_reg <= 1'b1;
-    end
-  end
+  wire                      in_rvalid;
+  wire                      in_rready;
+  wire [ `GK_NEAR_ID_W-1:0] in_rid;
+  wire [ `GK_MP_DATA_W-1:0] in_rdata;
+  wire [               1:0] in_rresp;
+  wire                      in_rlast;
+  wire                      in_bvalid;
+  wire [`GK_FILL_BUF_W-1:0] in_bid;
+  wire [               1:0] in_bresp;
+
+  gk_reg_slice #(
+      .WIDTH(RS_W)
+  ) u_r_slice (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (m_rvalid),
+      .in_ready    (m_rready),
+      .in_data     ({m_rid, m_rdata, m_rresp, m_rlast}),
+      .out_valid   (in_rvalid),
+      .out_ready   (in_rready),
+      .out_data    ({in_rid, in_rdata, in_rresp, in_rlast}),
+      .second_valid(),
+      .second_data ()
+  );
+
+  gk_reg_slice #(
+      .WIDTH(BS_W)
+  ) u_b_slice (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (m_bvalid),
+      .in_ready    (m_bready),
+      .in_data     ({m_bid[`GK_FILL_BUF_W-1:0], m_bresp}),
+      .out_valid   (in_bvalid),
+      .out_ready   (1'b1),
+      .out_data    ({in_bid, in_bresp}),
+      .second_valid(),
+      .second_data ()
+  );
 
   // ========================================================================
   // Sequence numbers
@@ -372,7 +407,7 @@ module gk_near_port #(
   ) u_route (
       .clk  (clk),
       .re   (r_take),
-      .raddr(m_rid),
+      .raddr(in_rid),
       .rdata(rinfo),
       .we   (route_write),
       .waddr(src_seq[ar_grant_idx]),
@@ -403,8 +438,8 @@ module gk_near_port #(
   always @(posedge clk) begin
     if (r_take) begin
       rs_index_reg <= rb_free_idx;
-      rs_resp_reg  <= m_rresp;
-      rs_count_reg <= beat_mem[m_rid];
+      rs_resp_reg  <= in_rresp;
+      rs_count_reg <= beat_mem[in_rid];
     end
   end
 
@@ -449,8 +484,8 @@ module gk_near_port #(
     end
   end
 
-  assign m_rready = active_reg && (rb_free_count > {{R_PTR_W{1'b0}}, rs_valid_reg});
-  assign r_take   = m_rvalid && m_rready;
+  assign in_rready = (rb_free_count > {{R_PTR_W{1'b0}}, rs_valid_reg});
+  assign r_take    = in_rvalid && in_rready;
   assign r_push   = rs_valid_reg;
   assign rbeat    = rinfo[`GK_BEAT_W-1:0] + rs_count_reg;
 
@@ -507,7 +542,7 @@ module gk_near_port #(
 
   always @(posedge clk) begin
     if (r_take) begin
-      rb_data_mem[rb_free_idx] <= m_rdata;
+      rb_data_mem[rb_free_idx] <= in_rdata;
     end
   end
 
@@ -565,7 +600,7 @@ module gk_near_port #(
         beat_mem[index] <= {`GK_BEAT_W{1'b0}};
       end
     end else if (r_take) begin
-      beat_mem[m_rid] <= m_rlast ? {`GK_BEAT_W{1'b0}} : beat_mem[m_rid] + 1'b1;
+      beat_mem[in_rid] <= in_rlast ? {`GK_BEAT_W{1'b0}} : beat_mem[in_rid] + 1'b1;
     end
   end
 
@@ -576,8 +611,8 @@ module gk_near_port #(
       seq_done_reg <= {SEQS{1'b0}};
     end else begin
       seq_in_reg <= seq_in_next;
-      if (r_take && m_rlast) begin
-        seq_done_reg[m_rid] <= 1'b1;
+      if (r_take && in_rlast) begin
+        seq_done_reg[in_rid] <= 1'b1;
       end
       if (seq_pending != 0 && seq_done_reg[seq_head_reg]) begin
         seq_done_reg[seq_head_reg] <= 1'b0;
@@ -697,17 +732,16 @@ module gk_near_port #(
       w_credit_reg  <= w_credit_reg + {{(WR_PTR_W+1){1'b0}}, aw_fire}
                              - {{(WR_PTR_W+1){1'b0}}, w_burst_done};
       b_pending_reg <= b_pending_reg + {{(WR_PTR_W+1){1'b0}}, wq_pop}
-                             - {{(WR_PTR_W+1){1'b0}}, m_bvalid && active_reg};
+                             - {{(WR_PTR_W+1){1'b0}}, in_bvalid};
     end
   end
 
   // ========================================================================
   // B
   // ========================================================================
-  assign m_bready = active_reg;
-  assign wb_valid = m_bvalid && active_reg;
-  assign wb_buf = m_bid[`GK_FILL_BUF_W-1:0];
-  assign wb_resp = m_bresp;
+  assign wb_valid = in_bvalid;
+  assign wb_buf = in_bid;
+  assign wb_resp = in_bresp;
 
   assign idle = (seq_pending == 0) && !(|hq_valid) && !roq_valid && !(|wq_used_reg)
                   && !aw_valid_reg && (b_pending_reg == 0) && !ar_valid_reg && !rs_valid_reg && !(|rb_valid_reg);

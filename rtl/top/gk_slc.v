@@ -215,19 +215,6 @@ module gk_slc (
   wire [NUM_SP-1:0] part_err;
   wire [ BANKS-1:0] spclr_done;
 
-  assign far_rd_err = m_far_rvalid && m_far_rready && m_far_rresp[1];
-  assign far_wr_err = m_far_bvalid && m_far_bready && m_far_bresp[1];
-
-  genvar np_index;
-  generate
-    for (np_index = 0; np_index < NUM_NP; np_index = np_index + 1) begin : g_near_err
-      assign near_rd_err[np_index] = m_near_rvalid[np_index] && m_near_rready[np_index]
-                                           && m_near_rresp[np_index*2+1];
-      assign near_wr_err[np_index] = m_near_bvalid[np_index] && m_near_bready[np_index]
-                                           && m_near_bresp[np_index*2+1];
-    end
-  endgenerate
-
   genvar sp_index;
   generate
     for (sp_index = 0; sp_index < NUM_SP; sp_index = sp_index + 1) begin : g_part_err
@@ -487,6 +474,29 @@ module gk_slc (
   wire                             fq_grant_valid;
   wire                             fq_grant_write;
   wire [           `GK_PART_W-1:0] fq_grant_part;
+
+  // Memory errors, taken behind the schedulers' boundary registers. Read
+  // hits leave the near scheduler per slave port, so their errors are
+  // reported on near port 0. The error log merges the near ports.
+  wire [               NUM_SP-1:0] hit_rd_err;
+
+  assign far_rd_err = frr_valid && frr_ready && frr_resp[1];
+  assign far_wr_err = fb_valid && fb_resp[1];
+
+  genvar np_index;
+  generate
+    for (sp_index = 0; sp_index < NUM_SP; sp_index = sp_index + 1) begin : g_hit_err
+      assign hit_rd_err[sp_index] = nrd_port_valid[sp_index] && nrd_port_ready[sp_index]
+                                    && nrd_port_resp[sp_index*2+1];
+    end
+
+    for (np_index = 0; np_index < NUM_NP; np_index = np_index + 1) begin : g_near_err
+      assign near_rd_err[np_index] = (nrr_valid[np_index] && nrr_ready[np_index]
+                                      && nrr_resp[np_index*2+1])
+                                     || (np_index == 0 && |hit_rd_err);
+      assign near_wr_err[np_index] = nb_valid[np_index] && nb_resp[np_index*2+1];
+    end
+  endgenerate
 
   // ------------------------------------------------------------------------
   // NT buffer

@@ -21,7 +21,7 @@ for tool in verilator slang; do
 done
 
 rtl_files="rtl/lib/gk_prio_enc.v rtl/lib/gk_rr_arb.v rtl/lib/gk_ram_1r1w.v
-  rtl/lib/gk_ram_1r1w_tiles.v rtl/lib/gk_fifo.v rtl/sched/gk_far_regulator.v
+  rtl/lib/gk_ram_1r1w_tiles.v rtl/lib/gk_fifo.v rtl/lib/gk_reg_slice.v rtl/sched/gk_far_regulator.v
   rtl/sched/gk_far_sched.v"
 
 for variant in large small; do
@@ -46,6 +46,7 @@ for variant in large small; do
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${defines[@]}" \
       -Irtl/include -j 2 --build-jobs 2 -Mdir "$build/obj_$variant" --top-module tb_gk_far_sched \
       -o tb_gk_far_sched $rtl_files rtl/checkers/gk_lib_fifo_chk.sv rtl/checkers/gk_lib_rr_arb_chk.sv \
+      rtl/checkers/gk_lib_reg_slice_chk.sv \
       dv/unit/far/tb_gk_far_sched.sv > "$build/build_$variant.log" 2>&1; then
     fail "build $variant (build/far/build_$variant.log)"
     continue
