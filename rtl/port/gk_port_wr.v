@@ -96,6 +96,7 @@ module gk_port_wr #(
   wire [           2:0] aw_size;
   wire [           1:0] aw_burst;
   wire [`GK_PART_W-1:0] aw_part;
+  wire [           1:0] aw_count;
 
   assign s_awready = aw_in_ready && !init_busy;
 
@@ -112,10 +113,51 @@ module gk_port_wr #(
       .out_valid(aw_valid),
       .out_ready(aw_pop),
       .out_data (aw_data),
-      .count    ()
+      .count    (aw_count)
   );
 
   assign {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_part} = aw_data;
+
+  // ========================================================================
+  // W boundary register
+  // ========================================================================
+  // W is offered only while an AW is queued whose last beat has not yet
+  // entered the slice, so no beat is taken ahead of its AW. Ready is made
+  // from registers alone.
+  localparam W_W = `GK_SP_DATA_W + `GK_SP_STRB_W + 1;
+
+  wire                     w_valid;
+  wire                     w_slice_ready;
+  wire [`GK_SP_DATA_W-1:0] w_data;
+  wire [`GK_SP_STRB_W-1:0] w_strb;
+  wire                     w_last;
+  wire                     w_second_valid;
+  wire [          W_W-1:0] w_second_data;
+  wire [              1:0] w_lasts_held;
+  wire                     w_open;
+  wire                     beat_ok;
+
+  // Only the last bit of the beat behind the head is read
+  wire                     unused_second = ^w_second_data[W_W-1:1];
+
+  assign w_lasts_held = {1'b0, w_valid && w_last} + {1'b0, w_second_valid && w_second_data[0]};
+  assign w_open       = !init_busy && (aw_count > w_lasts_held);
+  assign s_wready     = w_slice_ready && w_open;
+
+  gk_reg_slice #(
+      .WIDTH(W_W)
+  ) u_w_slice (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (s_wvalid && w_open),
+      .in_ready    (w_slice_ready),
+      .in_data     ({s_wdata, s_wstrb, s_wlast}),
+      .out_valid   (w_valid),
+      .out_ready   (beat_ok),
+      .out_data    ({w_data, w_strb, w_last}),
+      .second_valid(w_second_valid),
+      .second_data (w_second_data)
+  );
 
   // ========================================================================
   // Tables
@@ -201,7 +243,6 @@ module gk_port_wr #(
   wire                  wraps;
   wire                  piece_end;
   wire                  piece_new;
-  wire                  beat_ok;
   wire                  beat_fire;
   wire                  burst_start;
   wire                  slot_room;
@@ -221,7 +262,7 @@ module gk_port_wr #(
   assign next_raw = {1'b0, off_aligned} + {1'b0, size_bytes};
   assign wraps = (aw_burst == `GK_BURST_WRAP) && (next_raw == {1'b0, wrap_base} + wrap_bytes);
   assign next_off = (aw_burst == `GK_BURST_FIXED) ? cur_off : (wraps ? wrap_base : next_raw[11:0]);
-  assign piece_end = s_wlast || wraps || (next_off[11:8] != cur_off[11:8]);
+  assign piece_end = w_last || wraps || (next_off[11:8] != cur_off[11:8]);
   assign piece_new = !sp_in_piece_reg;
   assign slot_room = s_free_valid && ((used_reg[aw_pidx] < RESERVE) || (shared_used_reg < SHARED));
   assign beat_slot = piece_new ? s_free_idx : sp_slot_reg;
@@ -231,10 +272,9 @@ module gk_port_wr #(
   assign beat_ok     = aw_valid && !init_busy
                          && (sp_busy_reg || b_free_valid)
                          && (aw_err || !piece_new || slot_room);
-  assign s_wready = beat_ok;
-  assign beat_fire = s_wvalid && beat_ok;
+  assign beat_fire = w_valid && beat_ok;
   assign burst_start = beat_fire && !sp_busy_reg;
-  assign aw_pop = beat_fire && s_wlast;
+  assign aw_pop = beat_fire && w_last;
 
   generate
     for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_same
@@ -247,7 +287,7 @@ module gk_port_wr #(
       sp_busy_reg     <= 1'b0;
       sp_in_piece_reg <= 1'b0;
     end else if (beat_fire) begin
-      sp_busy_reg     <= !s_wlast;
+      sp_busy_reg     <= !w_last;
       sp_in_piece_reg <= !aw_err && !piece_end;
     end
   end
@@ -282,8 +322,8 @@ module gk_port_wr #(
       .free_slot    (s_free_idx),
       .beat_slot    (beat_slot),
       .beat_chunk   (beat_chunk),
-      .s_wdata      (s_wdata),
-      .s_wstrb      (s_wstrb),
+      .s_wdata      (w_data),
+      .s_wstrb      (w_strb),
       .staging_valid(st_valid),
       .piece_done   (piece_done),
       .done_slot    (done_slot),
@@ -475,12 +515,12 @@ module gk_port_wr #(
       end
       for (index = 0; index < BURSTS; index = index + 1) begin
         if (burst_start && b_free_idx == index[BURST_W-1:0]) begin
-          b_split_done_reg[index] <= s_wlast;
+          b_split_done_reg[index] <= w_last;
           b_pieces_reg[index]     <= {{(CNT_W - 1) {1'b0}}, !aw_err && piece_new};
           b_done_reg[index]       <= {CNT_W{1'b0}};
           b_unsent_reg[index]     <= {{(CNT_W - 1) {1'b0}}, !aw_err && piece_new};
         end else begin
-          if (beat_fire && s_wlast && sp_burst_reg == index[BURST_W-1:0]) begin
+          if (beat_fire && w_last && sp_burst_reg == index[BURST_W-1:0]) begin
             b_split_done_reg[index] <= 1'b1;
           end
           b_pieces_reg[index] <= b_pieces_reg[index]
