@@ -374,8 +374,11 @@ module gk_far_sched #(
   assign frr_data     = in_rdata;
   assign frr_poison   = in_ruser;
   assign frr_resp     = in_rresp;
-  assign mon_rd_valid = r_fire;
-  assign mon_rd_part  = rd_part_mem[in_rid];
+  // Far read bytes are counted at the R handshake itself, because the
+  // counter snapshot rule is stated at the port. This is the one path on
+  // which the R inputs pass the slice, and it ends in the counters.
+  assign mon_rd_valid = m_far_rvalid && m_far_rready;
+  assign mon_rd_part  = rd_part_mem[m_far_rid];
 
   // ========================================================================
   // AW and W
