@@ -26,8 +26,9 @@ Response merge              gk_rsp_mux                   Near, fill and NT buffe
 =========================== ============================ ==========================================================================
 
 The common library (rtl/lib) holds the RAM wrappers gk_ram_1rw and
-gk_ram_1r1w, the FIFO, the round-robin, weighted round-robin and priority
-encoders, and the SECDED encoder and decoder. A RAM wrapper keeps an array
+gk_ram_1r1w, the FIFO, the two-entry register slice, the round-robin,
+weighted round-robin and priority encoders, and the SECDED encoder and
+decoder. A RAM wrapper keeps an array
 of up to 4,096 bits in flops and builds a larger one from ASAP7 macros in
 synthesis. A macro-built RAM keeps the last word read in a hold register,
 except where its HOLD parameter is 0 because the word is taken only in the
@@ -138,6 +139,12 @@ of those events, so their two burst numbers are held for a cycle and
 compared with the links then. Both orders are proved by k-induction on the
 order unit at four bursts and any number of IDs (formal/port), and a bound
 checker asserts them in every simulation.
+
+W enters through a register slice of two entries, so each W input bit
+loads one flop and WREADY comes from registers. WREADY is high only while
+the AW intake queue holds more bursts than there are last beats in the
+slice, which keeps every W beat behind its AW without looking at the
+beat being taken. The slice adds one cycle to the intake of every beat.
 
 Write pieces take one of 32 write buffer slots of 256 bytes at their first
 W beat. Beats to the same 32-byte chunk merge in a staging register, and
@@ -493,11 +500,19 @@ are passed only after their AW has been issued. When one dispatch creates
 both a read-out and a near write of the same location, the fill and
 eviction engine presents the read-out first.
 
-Returned beats enter a return buffer of four entries per near port. The
-data of a beat is written into a free entry in the cycle its R handshake
-takes place, and the entry becomes valid in the next cycle, when the
-routing table has been read. RREADY is therefore asserted only while one
-entry is free beside the one still waiting for its route. A beat is held
+The R and B channels of each near port enter through a register slice of
+two entries (gk_reg_slice). Every R and B input bit loads only the slice's
+front register, which samples the bus in each cycle in which RREADY or
+BREADY is high. READY is a register that is high while the slice's second
+entry is empty. This keeps the hold repair of the inputs at layout to one buffer per
+bit, and it costs one cycle on every near read. B leaves its slice in the
+cycle after it is taken, because nothing behind it stalls.
+
+Beats leaving the R slice enter a return buffer of four entries per near
+port. The data of a beat is written into a free entry in the cycle it
+leaves the slice, and the entry becomes valid in the next cycle, when the
+routing table has been read. The slice's output is therefore taken only
+while one entry is free beside the one still waiting for its route. A beat is held
 until its slave port's reorder buffer or the fill and eviction engine
 takes it. The buffer releases beats out of order across destinations and
 oldest first for each destination, so a beat whose slave port is busy does
@@ -726,6 +741,15 @@ operation when all of them have ended.
 6. Far memory
 =============
 
+The far port's R and B channels enter through register slices as the near
+ports' do, so a far read's critical beat reaches the fill and eviction
+engine one cycle after its R handshake, and RREADY no longer follows the
+engine's ready in the same cycle. The far-byte monitor alone takes the R
+handshake at the port, ahead of the slice, so a beat is counted in the
+cycle of its handshake as the counter snapshot rule requires. At the top
+level the R valid and ID inputs therefore also reach the far read
+counters.
+
 6.1 Pending fills and buffers
 -----------------------------
 
@@ -905,29 +929,29 @@ in the small build the one near port matches the two slave ports. A cycle
 in which a near port cannot pass a beat on is therefore lost to the slave
 ports for good.
 
-A 64-byte read hit holds its slave port's resources for about 76 cycles
+A 64-byte read hit holds its slave port's resources for about 77 cycles
 from the AR handshake to its last R beat: 8 cycles to the near AR, 60
-cycles of near-memory latency and about 8 cycles through the return
-buffer, the reorder buffer and the R queue. A 256-byte read holds them
+cycles of near-memory latency and about 9 cycles through the R boundary
+register, the return buffer, the reorder buffer and the R queue. A 256-byte read holds them
 about 8 cycles longer. The table below gives what is needed in flight for
 full upstream bandwidth and what the design provides.
 
 =============================== ============================= ========== =========== ===========
 Resource                        Held                          64 B reads 256 B reads Provided
 =============================== ============================= ========== =========== ===========
-Read bursts per slave port      AR handshake to last R beat   38         11          48
-Read pieces per slave port      AR handshake to last R beat   38         11          64
-Reorder slots per slave port    Piece sent to last R beat     38         42          128
+Read bursts per slave port      AR handshake to last R beat   39         11          48
+Read pieces per slave port      AR handshake to last R beat   39         11          64
+Reorder slots per slave port    Piece sent to last R beat     39         43          128
 Tracker entries (all ports)     Piece taken to near AR        14         4           126, 30
 Near read credits per bank      T5 to near AR                 3          3           8
-Near read numbers per near port Near AR to last beat returned 62         16          192
+Near read numbers per near port Near AR to last beat returned 63         16          192
 =============================== ============================= ========== =========== ===========
 
 A partition that runs alone may use its 4 reserved reorder slots and the
 shared ones, 68 slots in the large build and 100 in the small build, which
 covers the need. A burst table of 32 entries limited 64-byte reads to
 32 / 76 x 2 beats, about 84 % of upstream bandwidth, so the table holds 48
-bursts. That is the 38 of a 76-cycle hit with a quarter in hand for hits
+bursts. That is the 39 of a 77-cycle hit with a quarter in hand for hits
 that wait at a busy bank or near port, and it keeps 64-byte reads at full
 rate up to a hit latency of 96 cycles. The 64-entry piece table already
 covers 48 single-piece bursts.
@@ -1037,12 +1061,12 @@ detailed routing was stopped by the memory limit after 49 minutes in its
 first pass at 10.6 GB, while other jobs shared the machine, so their
 routed figures are not known.
 
-The near scheduler stops at clock tree synthesis. Its 5,147 hold
-endpoints are mostly return buffer and read order flops loaded directly
+The near scheduler row is from the RTL before the boundary registers of
+Section 3. That layout stopped at clock tree synthesis. Its 5,147 hold
+endpoints were mostly return buffer and read order flops loaded directly
 from ``m_near_rdata`` and the other near inputs, whose 40 ps minimum
-input delay falls inside the clock insertion delay. The resizer left
-them at -243 ps after its limit of 6,403 hold buffers. An input register
-on those buses would remove them at the cost of one cycle of read
-latency, and minimum input delays that include the launching register's
-insertion delay would be a timing exception with that reason. Neither is
-made in this version.
+input delay falls inside the clock insertion delay, and the resizer left
+them at -243 ps after its limit of 6,403 hold buffers. With the R and B
+slices every R and B input bit of the unit loads one flop. The AR, AW
+and W ready inputs still load several flops each. The layout has not
+been rerun on this RTL.

@@ -204,6 +204,20 @@ m_far_rlast     in     1     1     R last
 m_far_ruser     in     1     1     R poison, 1 when the beat holds poisoned data
 =============== ====== ===== ===== ======================================================
 
+Boundary registers
+------------------
+
+The R and B channels of every near and far port, and the W channel of
+every slave port, enter the block through a register slice of two entries.
+Each input bit of those channels loads one flop, and RREADY, BREADY and
+WREADY are driven from registers. READY can therefore be low for a cycle
+while a slice holds two beats, even when the logic behind it could take
+more. A beat taken by a slice is passed on in the next cycle at the
+earliest, so the slices add one cycle to every read's data return from
+near or far memory and to the intake of every W beat. WREADY is high only
+while an AW is queued whose last W beat has not yet been taken, so the
+rule that a W beat is accepted only after the AW of its burst still holds.
+
 APB register port
 -----------------
 
