@@ -19,7 +19,11 @@ rtl/port/gk_port_wr.v
 rtl/port/gk_port_wr_data.v
 rtl/port/gk_slave_port.v
 rtl/tracker/gk_tracker.v
+rtl/tracker/gk_tracker_link.v
+rtl/tracker/gk_tracker_wake.v
+rtl/tracker/gk_tracker_lookup.v
 rtl/tracker/gk_tracker_entry.v
+rtl/tracker/gk_tracker_entries.v
 rtl/tracker/gk_tracker_pool.v
 rtl/tag/gk_tag_bank.v
 rtl/tag/gk_tag_decide.v

@@ -17,8 +17,8 @@ smtbmc bitwuzla
 # SYNTHESIS leaves out the RAM wrapper's random start state, so the
 # payload RAMs start from any contents
 [script]
-exclusive: read_slang -D SYNTHESIS -D GK_PROVE_EXCLUSIVE -I . gk_prio_enc.v gk_rr_arb.v gk_ram_1r1w.v gk_tracker_entry.v gk_tracker_pool.v gk_tracker.v gk_tracker_formal.sv --top gk_tracker_formal
-bound: read_slang -D SYNTHESIS -D GK_PROVE_BOUND -I . gk_prio_enc.v gk_rr_arb.v gk_ram_1r1w.v gk_tracker_entry.v gk_tracker_pool.v gk_tracker.v gk_tracker_formal.sv --top gk_tracker_formal
+exclusive: read_slang -D SYNTHESIS -D GK_PROVE_EXCLUSIVE -I . gk_prio_enc.v gk_rr_arb.v gk_ram_1r1w.v gk_tracker_entry.v gk_tracker_entries.v gk_tracker_pool.v gk_tracker_link.v gk_tracker_wake.v gk_tracker_lookup.v gk_tracker.v gk_tracker_formal.sv --top gk_tracker_formal
+bound: read_slang -D SYNTHESIS -D GK_PROVE_BOUND -I . gk_prio_enc.v gk_rr_arb.v gk_ram_1r1w.v gk_tracker_entry.v gk_tracker_entries.v gk_tracker_pool.v gk_tracker_link.v gk_tracker_wake.v gk_tracker_lookup.v gk_tracker.v gk_tracker_formal.sv --top gk_tracker_formal
 prep -top gk_tracker_formal
 flatten
 memory_map
@@ -35,6 +35,10 @@ opt -full
 ../../rtl/lib/gk_rr_arb.v
 ../../rtl/lib/gk_ram_1r1w.v
 ../../rtl/tracker/gk_tracker_entry.v
+../../rtl/tracker/gk_tracker_entries.v
 ../../rtl/tracker/gk_tracker_pool.v
+../../rtl/tracker/gk_tracker_link.v
+../../rtl/tracker/gk_tracker_wake.v
+../../rtl/tracker/gk_tracker_lookup.v
 ../../rtl/tracker/gk_tracker.v
 gk_tracker_formal.sv

@@ -73,10 +73,7 @@ module gk_tracker #(
     input wire [   BANKS*`GK_DEC_W-1:0] dec_kind,
     input wire [   BANKS*`GK_RPL_W-1:0] dec_reason,
     input wire [  BANKS*`GK_PART_W-1:0] dec_part,
-    // The subsector bits of the decided lookup are not used
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [BANKS*`GK_SSADDR_W-1:0] dec_ssaddr,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // ------------------------------------------------------------------------
     // Completion and record release from the fill engine
@@ -104,28 +101,7 @@ module gk_tracker #(
   localparam BEAT_W = `GK_BEAT_W;
   localparam DEC_W = `GK_DEC_W;
   localparam RPL_W = `GK_RPL_W;
-  localparam OP_W = `GK_OP_W;
-  localparam SP_IDX_W = (NUM_SP > 1) ? $clog2(NUM_SP) : 1;
   localparam RELEASES = BANKS + 1;
-  localparam REL_HISTORY = 5;
-
-  localparam CLASS_INTERNAL = 0;
-  localparam CLASS_PORT = 1;
-  localparam CLASSES = 2;
-
-  localparam KIND_ISSUE = 0;
-  localparam KINDS = BANKS + 1;
-  localparam KIND_IDX_W = $clog2(KINDS);
-
-  // Payload word, low bits first
-  localparam P_SSADDR = 0;
-  localparam P_PART = P_SSADDR + SSADDR_W;
-  localparam P_TAG = P_PART + PART_W;
-  localparam P_FIRST = P_TAG + TAG_W;
-  localparam P_LAST = P_FIRST + BEAT_W;
-  localparam P_FULL = P_LAST + BEAT_W;
-  localparam P_WRITE = P_FULL + 1;
-  localparam PAYLOAD_W = P_WRITE + 1;
 
   localparam [ENTRIES-1:0] ONE = {{(ENTRIES - 1) {1'b0}}, 1'b1};
 
@@ -162,6 +138,7 @@ module gk_tracker #(
   // ==========================================================================
   wire [               BANKS-1:0] issue_load;
   wire [       BANKS*ENTRY_W-1:0] issue_entry;
+  wire [               BANKS-1:0] dec_chain;
   wire [      BANKS*SECTOR_W-1:0] dec_sector;
   wire [               BANKS-1:0] wake_valid;
   wire [       BANKS*ENTRY_W-1:0] wake_entry;
@@ -171,23 +148,34 @@ module gk_tracker #(
   wire [        BANKS*PART_W-1:0] stream_part;
   wire [               BANKS-1:0] replay_push;
   wire [        BANKS*NUM_SP-1:0] port_take;
-  wire [               BANKS-1:0] replay_pop;
-
-  reg  [               BANKS-1:0] apply_valid_reg;
-  reg  [       BANKS*ENTRY_W-1:0] apply_entry_reg;
-  reg  [         BANKS*DEC_W-1:0] apply_kind_reg;
-  reg  [         BANKS*RPL_W-1:0] apply_reason_reg;
-  reg  [      BANKS*SECTOR_W-1:0] apply_sector_reg;
-  reg  [        BANKS*PART_W-1:0] apply_part_reg;
-  reg  [               BANKS-1:0] apply_found_reg;
-  reg  [       BANKS*ENTRY_W-1:0] apply_tail_reg;
-  wire [               BANKS-1:0] apply_recent;
   wire [               BANKS-1:0] link_valid;
-  wire [               BANKS-1:0] dec_chain;
-  wire [               BANKS-1:0] found_next;
-  wire [       BANKS*ENTRY_W-1:0] tail_next;
-  wire [       BANKS*ENTRIES-1:0] leave_mask;
-  wire [               BANKS-1:0] apply_holds;
+
+  wire [               BANKS-1:0] apply_valid;
+  wire [       BANKS*ENTRY_W-1:0] apply_entry;
+  wire [         BANKS*DEC_W-1:0] apply_kind;
+  wire [         BANKS*RPL_W-1:0] apply_reason;
+  wire [               BANKS-1:0] apply_found;
+  wire [       BANKS*ENTRY_W-1:0] apply_tail;
+  wire [               BANKS-1:0] apply_recent;
+
+  // The applied sector and partition are read only by the bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      BANKS*SECTOR_W-1:0] apply_sector;
+  wire [        BANKS*PART_W-1:0] apply_part;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Picked entries of the banks, with their payload
+  wire [               BANKS-1:0] cand_valid;
+  wire [       BANKS*ENTRY_W-1:0] cand_entry;
+  wire [             BANKS*2-1:0] cand_port;
+  wire [               BANKS-1:0] cand_write;
+  wire [      BANKS*SSADDR_W-1:0] cand_ssaddr;
+  wire [        BANKS*PART_W-1:0] cand_part;
+  wire [         BANKS*TAG_W-1:0] cand_tag;
+  wire [        BANKS*BEAT_W-1:0] cand_beat_first;
+  wire [        BANKS*BEAT_W-1:0] cand_beat_last;
+  wire [               BANKS-1:0] cand_full;
+  wire [               BANKS-1:0] cand_take;
 
   // ==========================================================================
   // Port requests
@@ -196,13 +184,11 @@ module gk_tracker #(
   wire [              NUM_SP-1:0] eligible;
   wire [      NUM_SP*ENTRY_W-1:0] pick_entry;
   reg  [              NUM_SP-1:0] accepted;
-  wire [       NUM_SP*BANK_W-1:0] port_bank;
   wire [     NUM_SP*SECTOR_W-1:0] port_sector;
 
   genvar sp;
   generate
-    for (sp = 0; sp < NUM_SP; sp = sp + 1) begin : g_port_bank
-      assign port_bank[sp*BANK_W+:BANK_W] = sp_req_ssaddr[sp*SSADDR_W+SUB_W+:BANK_W];
+    for (sp = 0; sp < NUM_SP; sp = sp + 1) begin : g_port_sector
       assign port_sector[sp*SECTOR_W+:SECTOR_W] = sp_req_ssaddr[sp*SSADDR_W+SUB_W+:SECTOR_W];
     end
   endgenerate
@@ -250,11 +236,11 @@ module gk_tracker #(
       if (issue_load[sel_bank]) begin
         issue_sel = issue_sel | (ONE << issue_entry[sel_bank*ENTRY_W+:ENTRY_W]);
       end
-      if (apply_valid_reg[sel_bank]) begin
-        apply_sel = apply_sel | (ONE << apply_entry_reg[sel_bank*ENTRY_W+:ENTRY_W]);
+      if (apply_valid[sel_bank]) begin
+        apply_sel = apply_sel | (ONE << apply_entry[sel_bank*ENTRY_W+:ENTRY_W]);
       end
       if (link_valid[sel_bank]) begin
-        link_sel = link_sel | (ONE << apply_tail_reg[sel_bank*ENTRY_W+:ENTRY_W]);
+        link_sel = link_sel | (ONE << apply_tail[sel_bank*ENTRY_W+:ENTRY_W]);
       end
       if (wake_valid[sel_bank]) begin
         wake_sel = wake_sel | (ONE << wake_entry[sel_bank*ENTRY_W+:ENTRY_W]);
@@ -276,55 +262,65 @@ module gk_tracker #(
   // ==========================================================================
   // Entries
   // ==========================================================================
+  // Entries are grouped into modules of 32, because the flow flattens each
+  // entry into its parent and the 128 entries of the large build in one
+  // module are too large for the technology mapper.
+  localparam GROUP = (ENTRIES < 32) ? ENTRIES : 32;
+  localparam GROUPS = ENTRIES / GROUP;
+
+  genvar group;
   genvar entry;
   genvar bank;
   generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
-      gk_tracker_entry #(
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      gk_tracker_entries #(
           .NUM_SP (NUM_SP),
+          .GROUP  (GROUP),
           .ENTRY_W(ENTRY_W),
           .SET_W  (SET_W),
           .BANKS  (BANKS)
-      ) u_entry (
+      ) u_entries (
           .clk         (clk),
           .rst_n       (rst_n),
-          .alloc_sel   (alloc_sel[entry*NUM_SP+:NUM_SP]),
+          .alloc_sel   (alloc_sel[group*GROUP*NUM_SP+:GROUP*NUM_SP]),
           .alloc_sector(port_sector),
           .alloc_part  (sp_req_part),
-          .issue_sel   (issue_sel[entry]),
-          .apply_sel   (apply_sel[entry]),
-          .link_sel    (link_sel[entry]),
-          .wake_sel    (wake_sel[entry]),
-          .rlink_sel   (rlink_sel[entry]),
-          .done_sel    (done_sel[entry]),
+          .issue_sel   (issue_sel[group*GROUP+:GROUP]),
+          .apply_sel   (apply_sel[group*GROUP+:GROUP]),
+          .link_sel    (link_sel[group*GROUP+:GROUP]),
+          .wake_sel    (wake_sel[group*GROUP+:GROUP]),
+          .rlink_sel   (rlink_sel[group*GROUP+:GROUP]),
+          .done_sel    (done_sel[group*GROUP+:GROUP]),
           .dec_chain   (dec_chain),
           .dec_sector  (dec_sector),
-          .apply_entry (apply_entry_reg),
-          .apply_kind  (apply_kind_reg),
-          .apply_reason(apply_reason_reg),
-          .apply_found (apply_found_reg),
+          .apply_entry (apply_entry),
+          .apply_kind  (apply_kind),
+          .apply_reason(apply_reason),
+          .apply_found (apply_found),
           .apply_recent(apply_recent),
           .srch_valid  (srch_valid),
           .srch_sector (srch_sector),
           .rel_valid   (rel_valid),
           .rel_set     (rel_set),
-          .state       (entry_state[entry*3+:3]),
-          .valid       (entry_valid[entry]),
-          .issue_wait  (entry_issue[entry]),
-          .replay_due  (entry_due[entry]),
-          .in_chain    (entry_chained[entry]),
-          .head        (entry_head[entry]),
-          .has_next    (entry_has_next[entry]),
-          .next        (entry_next[entry*ENTRY_W+:ENTRY_W]),
-          .rnext       (entry_rnext[entry*ENTRY_W+:ENTRY_W]),
-          .bank        (entry_bank[entry*BANK_W+:BANK_W]),
-          .srch_hit    (entry_srch_hit[entry]),
-          .link_hit    (entry_link_hit[entry]),
-          .sector      (entry_sector[entry*SECTOR_W+:SECTOR_W]),
-          .part        (entry_part[entry*PART_W+:PART_W]),
-          .port        (entry_port[entry*2+:2])
+          .state       (entry_state[group*GROUP*3+:GROUP*3]),
+          .valid       (entry_valid[group*GROUP+:GROUP]),
+          .issue_wait  (entry_issue[group*GROUP+:GROUP]),
+          .replay_due  (entry_due[group*GROUP+:GROUP]),
+          .in_chain    (entry_chained[group*GROUP+:GROUP]),
+          .head        (entry_head[group*GROUP+:GROUP]),
+          .has_next    (entry_has_next[group*GROUP+:GROUP]),
+          .next        (entry_next[group*GROUP*ENTRY_W+:GROUP*ENTRY_W]),
+          .rnext       (entry_rnext[group*GROUP*ENTRY_W+:GROUP*ENTRY_W]),
+          .bank        (entry_bank[group*GROUP*BANK_W+:GROUP*BANK_W]),
+          .srch_hit    (entry_srch_hit[group*GROUP+:GROUP]),
+          .link_hit    (entry_link_hit[group*GROUP+:GROUP]),
+          .sector      (entry_sector[group*GROUP*SECTOR_W+:GROUP*SECTOR_W]),
+          .part        (entry_part[group*GROUP*PART_W+:GROUP*PART_W]),
+          .port        (entry_port[group*GROUP*2+:GROUP*2])
       );
+    end
 
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_member
         assign bank_member[bank*ENTRIES+entry] =
             entry_valid[entry] && (entry_bank[entry*BANK_W+:BANK_W] == bank);
@@ -332,502 +328,147 @@ module gk_tracker #(
     end
   endgenerate
 
-  // ==========================================================================
-  // Recent record releases
-  // ==========================================================================
-  reg [      REL_HISTORY-1:0] rel_history_valid;
-  reg [REL_HISTORY*SET_W-1:0] rel_history_set;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rel_history_valid <= {REL_HISTORY{1'b0}};
-      rel_history_set   <= {(REL_HISTORY * SET_W) {1'b0}};
-    end else begin
-      rel_history_valid <= {rel_history_valid[REL_HISTORY-2:0], rel_valid};
-      rel_history_set   <= {rel_history_set[(REL_HISTORY-1)*SET_W-1:0], rel_set};
-    end
-  end
 
   // ==========================================================================
-  // Decisions: link search as presented, applied from registers
+  // Decisions, link search and sector search
   // ==========================================================================
-  // A decision is applied one cycle after the bank presents it, so the link
-  // search and the sector search see the entries one decision late. Both
-  // take the registered decision of their bank into account: a decision
-  // that leaves the chain is masked out, and one that makes its entry the
-  // sector's tail is matched directly.
-  function automatic [ENTRY_W-1:0] encode;
-    input [ENTRIES-1:0] onehot;
-    integer index;
-    begin
-      encode = {ENTRY_W{1'b0}};
-      for (index = 0; index < ENTRIES; index = index + 1) begin
-        if (onehot[index]) begin
-          encode = encode | index[ENTRY_W-1:0];
-        end
-      end
-    end
-  endfunction
-
-  generate
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_dec
-      wire [ENTRIES-1:0] member = bank_member[bank*ENTRIES+:ENTRIES];
-      wire [ENTRY_W-1:0] dec_sel = dec_entry[bank*ENTRY_W+:ENTRY_W];
-      wire [DEC_W-1:0] dec_type = dec_kind[bank*DEC_W+:DEC_W];
-      // The bank's T6 register carries the sector, so no entry is read here
-      wire [SECTOR_W-1:0] sector = dec_ssaddr[bank*SSADDR_W+SUB_W+:SECTOR_W];
-
-      wire applied = apply_valid_reg[bank];
-      wire [ENTRY_W-1:0] entry_sel = apply_entry_reg[bank*ENTRY_W+:ENTRY_W];
-      wire [DEC_W-1:0] kind = apply_kind_reg[bank*DEC_W+:DEC_W];
-      wire [RPL_W-1:0] reason = apply_reason_reg[bank*RPL_W+:RPL_W];
-      wire [SECTOR_W-1:0] applied_sector = apply_sector_reg[bank*SECTOR_W+:SECTOR_W];
-      wire [SET_W-1:0] set = applied_sector[SET_W-1:0];
-      wire releases_owner = (kind == `GK_DEC_STREAM) || (kind == `GK_DEC_DISPATCH);
-
-      // ----------------------------------------------------------------------
-      // Effect of the registered decision on the chains
-      // ----------------------------------------------------------------------
-      wire leaves = applied && releases_owner;
-      wire new_tail = applied && ((kind == `GK_DEC_CHAIN) ||
-                                  ((kind == `GK_DEC_REPLAY) && !entry_has_next[entry_sel]));
-
-      assign leave_mask[bank*ENTRIES+:ENTRIES] = leaves ? (ONE << entry_sel) : {ENTRIES{1'b0}};
-      assign apply_holds[bank] = applied && ((kind == `GK_DEC_CHAIN) || (kind == `GK_DEC_REPLAY));
-
-      // ----------------------------------------------------------------------
-      // Link search
-      // ----------------------------------------------------------------------
-      wire [ENTRIES-1:0] tail_hits = entry_link_hit & member & ~(ONE << dec_sel) &
-                                     ~leave_mask[bank*ENTRIES+:ENTRIES];
-      wire tail_forward = new_tail && (applied_sector == sector);
-
-      assign dec_sector[bank*SECTOR_W+:SECTOR_W] = sector;
-      assign dec_chain[bank] = dec_valid[bank] && (dec_type == `GK_DEC_CHAIN);
-      assign found_next[bank] = dec_chain[bank] && (tail_forward || (|tail_hits));
-      assign tail_next[bank*ENTRY_W+:ENTRY_W] = tail_forward ? entry_sel : encode(tail_hits);
-
-      // ----------------------------------------------------------------------
-      // Decision register
-      // ----------------------------------------------------------------------
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          apply_valid_reg[bank] <= 1'b0;
-          apply_found_reg[bank] <= 1'b0;
-        end else begin
-          apply_valid_reg[bank] <= dec_valid[bank];
-          apply_found_reg[bank] <= found_next[bank];
-        end
-        apply_entry_reg[bank*ENTRY_W+:ENTRY_W]    <= dec_sel;
-        apply_kind_reg[bank*DEC_W+:DEC_W]         <= dec_type;
-        apply_reason_reg[bank*RPL_W+:RPL_W]       <= dec_reason[bank*RPL_W+:RPL_W];
-        apply_sector_reg[bank*SECTOR_W+:SECTOR_W] <= sector;
-        apply_part_reg[bank*PART_W+:PART_W]       <= dec_part[bank*PART_W+:PART_W];
-        apply_tail_reg[bank*ENTRY_W+:ENTRY_W]     <= tail_next[bank*ENTRY_W+:ENTRY_W];
-      end
-
-      // ----------------------------------------------------------------------
-      // Application
-      // ----------------------------------------------------------------------
-      reg recent;
-      integer age;
-      always @(*) begin
-        recent = rel_valid && (rel_set == set);
-        for (age = 0; age < REL_HISTORY; age = age + 1) begin
-          if (rel_history_valid[age] && (rel_history_set[age*SET_W+:SET_W] == set)) begin
-            recent = 1'b1;
-          end
-        end
-      end
-
-      assign apply_recent[bank] = recent;
-      assign link_valid[bank] = applied && apply_found_reg[bank];
-
-      // the head's successor becomes head when ownership ends
-      assign wake_valid[bank] = applied && releases_owner && entry_head[entry_sel] &&
-                                entry_has_next[entry_sel];
-      assign wake_entry[bank*ENTRY_W+:ENTRY_W] = entry_next[entry_sel*ENTRY_W+:ENTRY_W];
-
-      assign stream_free[bank] = applied && (kind == `GK_DEC_STREAM);
-      assign stream_part[bank*PART_W+:PART_W] = apply_part_reg[bank*PART_W+:PART_W];
-      assign replay_push[bank] = applied && (kind == `GK_DEC_REPLAY) &&
-                                 (reason != `GK_RPL_INFLIGHT);
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Sector search answer
-  // ==========================================================================
-  reg [BANKS-1:0] srch_chain_reg;
-
-  generate
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_srch
-      wire [ENTRY_W-1:0] srch_sel = srch_entry[bank*ENTRY_W+:ENTRY_W];
-      wire [SECTOR_W-1:0] sector = srch_sector[bank*SECTOR_W+:SECTOR_W];
-      wire [ENTRIES-1:0] hits = entry_srch_hit & bank_member[bank*ENTRIES+:ENTRIES] &
-                                ~(ONE << srch_sel) & ~leave_mask[bank*ENTRIES+:ENTRIES];
-      wire forward = apply_holds[bank] &&
-                     (apply_sector_reg[bank*SECTOR_W+:SECTOR_W] == sector) &&
-                     (apply_entry_reg[bank*ENTRY_W+:ENTRY_W] != srch_sel);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          srch_chain_reg[bank] <= 1'b0;
-        end else begin
-          srch_chain_reg[bank] <= srch_valid[bank] && ((|hits) || forward);
-        end
-      end
-    end
-  endgenerate
-
-  assign srch_chain = srch_chain_reg;
-
-  // ==========================================================================
-  // Payload RAMs, one per slave port
-  // ==========================================================================
-  // Each port writes the payload of the entries it allocates into its own
-  // RAM, so no RAM takes more than one write per cycle. An entry's port
-  // number chooses the RAM that holds it.
-  wire                        read_valid;
-  wire [         ENTRY_W-1:0] read_entry;
-  wire [NUM_SP*PAYLOAD_W-1:0] read_word;
-  reg                         read_valid_reg;
-  reg  [         ENTRY_W-1:0] read_entry_reg;
-  reg  [          BANK_W-1:0] read_bank_reg;
-  reg  [                 1:0] read_port_reg;
-
-  generate
-    for (sp = 0; sp < NUM_SP; sp = sp + 1) begin : g_payload
-      wire [PAYLOAD_W-1:0] word;
-
-      assign word[P_SSADDR+:SSADDR_W] = sp_req_ssaddr[sp*SSADDR_W+:SSADDR_W];
-      assign word[P_PART+:PART_W]     = sp_req_part[sp*PART_W+:PART_W];
-      assign word[P_TAG+:TAG_W]       = sp_req_tag[sp*TAG_W+:TAG_W];
-      assign word[P_FIRST+:BEAT_W]    = sp_req_beat_first[sp*BEAT_W+:BEAT_W];
-      assign word[P_LAST+:BEAT_W]     = sp_req_beat_last[sp*BEAT_W+:BEAT_W];
-      assign word[P_FULL]             = sp_req_full[sp];
-      assign word[P_WRITE]            = sp_req_write[sp];
-
-      gk_ram_1r1w #(
-          .WIDTH (PAYLOAD_W),
-          .DEPTH (ENTRIES),
-          .ADDR_W(ENTRY_W)
-      ) u_ram (
-          .clk  (clk),
-          .re   (read_valid),
-          .raddr(read_entry),
-          .rdata(read_word[sp*PAYLOAD_W+:PAYLOAD_W]),
-          .we   (accepted[sp]),
-          .waddr(pick_entry[sp*ENTRY_W+:ENTRY_W]),
-          .wdata(word)
-      );
-    end
-  endgenerate
-
-  wire [PAYLOAD_W-1:0] read_payload = read_word[read_port_reg[SP_IDX_W-1:0]*PAYLOAD_W+:PAYLOAD_W];
-
-  // ==========================================================================
-  // Internal issue: one payload read per cycle
-  // ==========================================================================
-  // Woken heads and due replays are picked here and their payload is read a
-  // cycle ahead of the lookup register. A bank holds at most one picked
-  // entry, in flight from the RAM or held in its stage register, and takes
-  // a new pick only while it holds none.
-  wire [BANKS-1:0] cand_valid;
-  wire [BANKS*ENTRY_W-1:0] cand_entry;
-  wire [BANKS*PAYLOAD_W-1:0] cand_payload;
-  wire [BANKS*2-1:0] cand_port;
-  wire [BANKS-1:0] cand_take;
-  wire [BANKS-1:0] head_due;
-  wire [BANKS*ENTRY_W-1:0] list_head;
-  reg [ENTRIES-1:0] cand_mask;
-  reg [ENTRIES-1:0] open_mask;
-
-  integer mask_bank;
-  always @(*) begin
-    cand_mask = {ENTRIES{1'b0}};
-    open_mask = {ENTRIES{1'b0}};
-    for (mask_bank = 0; mask_bank < BANKS; mask_bank = mask_bank + 1) begin
-      if (cand_valid[mask_bank]) begin
-        cand_mask = cand_mask | (ONE << cand_entry[mask_bank*ENTRY_W+:ENTRY_W]);
-      end else begin
-        open_mask = open_mask | bank_member[mask_bank*ENTRIES+:ENTRIES];
-      end
-    end
-  end
-
-  wire [   ENTRIES-1:0] issue_req = entry_issue & ~cand_mask & open_mask;
-  wire [     KINDS-1:0] kind_req = {head_due & ~cand_valid, |issue_req};
-  wire [     KINDS-1:0] kind_grant;
-  wire [   ENTRY_W-1:0] issue_idx;
-  // The kind grant is used one-hot and the entry grant by index
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [KIND_IDX_W-1:0] kind_idx;
-  wire [   ENTRIES-1:0] issue_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  gk_rr_arb #(
-      .N    (KINDS),
-      .IDX_W(KIND_IDX_W)
-  ) u_kind_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (kind_req),
-      .advance  (read_valid),
-      .grant    (kind_grant),
-      .grant_idx(kind_idx)
+  gk_tracker_link #(
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W),
+      .SET_W  (SET_W),
+      .BANKS  (BANKS)
+  ) u_link (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dec_valid     (dec_valid),
+      .dec_entry     (dec_entry),
+      .dec_kind      (dec_kind),
+      .dec_reason    (dec_reason),
+      .dec_part      (dec_part),
+      .dec_ssaddr    (dec_ssaddr),
+      .srch_valid    (srch_valid),
+      .srch_entry    (srch_entry),
+      .srch_sector   (srch_sector),
+      .srch_chain    (srch_chain),
+      .rel_valid     (rel_valid),
+      .rel_set       (rel_set),
+      .bank_member   (bank_member),
+      .entry_head    (entry_head),
+      .entry_has_next(entry_has_next),
+      .entry_next    (entry_next),
+      .entry_srch_hit(entry_srch_hit),
+      .entry_link_hit(entry_link_hit),
+      .dec_chain     (dec_chain),
+      .dec_sector    (dec_sector),
+      .apply_valid   (apply_valid),
+      .apply_entry   (apply_entry),
+      .apply_kind    (apply_kind),
+      .apply_reason  (apply_reason),
+      .apply_sector  (apply_sector),
+      .apply_part    (apply_part),
+      .apply_found   (apply_found),
+      .apply_tail    (apply_tail),
+      .apply_recent  (apply_recent),
+      .link_valid    (link_valid),
+      .wake_valid    (wake_valid),
+      .wake_entry    (wake_entry),
+      .stream_free   (stream_free),
+      .stream_part   (stream_part),
+      .replay_push   (replay_push)
   );
 
-  gk_rr_arb #(
-      .N    (ENTRIES),
-      .IDX_W(ENTRY_W)
-  ) u_issue_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (issue_req),
-      .advance  (kind_grant[KIND_ISSUE]),
-      .grant    (issue_grant),
-      .grant_idx(issue_idx)
+  // ==========================================================================
+  // Payloads, wakeup pick and replay lists
+  // ==========================================================================
+  gk_tracker_wake #(
+      .NUM_SP (NUM_SP),
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W),
+      .BANKS  (BANKS)
+  ) u_wake (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .accepted         (accepted),
+      .pick_entry       (pick_entry),
+      .sp_req_write     (sp_req_write),
+      .sp_req_ssaddr    (sp_req_ssaddr),
+      .sp_req_part      (sp_req_part),
+      .sp_req_tag       (sp_req_tag),
+      .sp_req_beat_first(sp_req_beat_first),
+      .sp_req_beat_last (sp_req_beat_last),
+      .sp_req_full      (sp_req_full),
+      .bank_member      (bank_member),
+      .entry_issue      (entry_issue),
+      .entry_due        (entry_due),
+      .entry_rnext      (entry_rnext),
+      .entry_bank       (entry_bank),
+      .entry_port       (entry_port),
+      .replay_push      (replay_push),
+      .push_entry       (apply_entry),
+      .rlink_valid      (rlink_valid),
+      .rlink_tail       (rlink_tail),
+      .cand_valid       (cand_valid),
+      .cand_entry       (cand_entry),
+      .cand_port        (cand_port),
+      .cand_write       (cand_write),
+      .cand_ssaddr      (cand_ssaddr),
+      .cand_part        (cand_part),
+      .cand_tag         (cand_tag),
+      .cand_beat_first  (cand_beat_first),
+      .cand_beat_last   (cand_beat_last),
+      .cand_full        (cand_full),
+      .cand_take        (cand_take)
   );
 
-  reg     [ENTRY_W-1:0] pick_idx;
-  reg     [ BANK_W-1:0] pick_bank;
-  integer               pick_list;
-  always @(*) begin
-    pick_idx  = issue_idx;
-    pick_bank = entry_bank[issue_idx*BANK_W+:BANK_W];
-    for (pick_list = 0; pick_list < BANKS; pick_list = pick_list + 1) begin
-      if (kind_grant[pick_list+1]) begin
-        pick_idx  = list_head[pick_list*ENTRY_W+:ENTRY_W];
-        pick_bank = pick_list[BANK_W-1:0];
-      end
-    end
-  end
-
-  assign read_valid = |kind_req;
-  assign read_entry = pick_idx;
-  assign replay_pop = kind_grant[KINDS-1:1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_reg <= 1'b0;
-    end else begin
-      read_valid_reg <= read_valid;
-    end
-    read_entry_reg <= pick_idx;
-    read_bank_reg  <= pick_bank;
-    read_port_reg  <= entry_port[pick_idx*2+:2];
-  end
-
   // ==========================================================================
-  // Bank arbitration, replay lists and lookup registers
+  // Bank arbitration and lookup registers
   // ==========================================================================
-  reg [         BANKS-1:0] lk_valid_reg;
-  reg [ BANKS*ENTRY_W-1:0] lk_entry_reg;
-  reg [    BANKS*OP_W-1:0] lk_op_reg;
-  reg [         BANKS-1:0] lk_head_reg;
-  reg [BANKS*SSADDR_W-1:0] lk_ssaddr_reg;
-  reg [  BANKS*PART_W-1:0] lk_part_reg;
-  reg [       BANKS*2-1:0] lk_port_reg;
-  reg [   BANKS*TAG_W-1:0] lk_tag_reg;
-  reg [  BANKS*BEAT_W-1:0] lk_first_reg;
-  reg [  BANKS*BEAT_W-1:0] lk_last_reg;
-  reg [         BANKS-1:0] lk_full_reg;
+  gk_tracker_lookup #(
+      .NUM_SP (NUM_SP),
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W),
+      .BANKS  (BANKS)
+  ) u_lookup (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eligible         (eligible),
+      .pick_entry       (pick_entry),
+      .sp_req_write     (sp_req_write),
+      .sp_req_ssaddr    (sp_req_ssaddr),
+      .sp_req_part      (sp_req_part),
+      .sp_req_tag       (sp_req_tag),
+      .sp_req_beat_first(sp_req_beat_first),
+      .sp_req_beat_last (sp_req_beat_last),
+      .sp_req_full      (sp_req_full),
+      .port_take        (port_take),
+      .cand_valid       (cand_valid),
+      .cand_entry       (cand_entry),
+      .cand_port        (cand_port),
+      .cand_write       (cand_write),
+      .cand_ssaddr      (cand_ssaddr),
+      .cand_part        (cand_part),
+      .cand_tag         (cand_tag),
+      .cand_beat_first  (cand_beat_first),
+      .cand_beat_last   (cand_beat_last),
+      .cand_full        (cand_full),
+      .cand_take        (cand_take),
+      .entry_head       (entry_head),
+      .lk_valid         (lk_valid),
+      .lk_ready         (lk_ready),
+      .lk_entry         (lk_entry),
+      .lk_op            (lk_op),
+      .lk_head          (lk_head),
+      .lk_ssaddr        (lk_ssaddr),
+      .lk_part          (lk_part),
+      .lk_port          (lk_port),
+      .lk_tag           (lk_tag),
+      .lk_beat_first    (lk_beat_first),
+      .lk_beat_last     (lk_beat_last),
+      .lk_full          (lk_full)
+  );
 
-  generate
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [ENTRIES-1:0] member = bank_member[bank*ENTRIES+:ENTRIES];
-
-      // ----------------------------------------------------------------------
-      // Replay list, oldest first
-      // ----------------------------------------------------------------------
-      reg list_busy_reg;
-      reg [ENTRY_W-1:0] list_head_reg;
-      reg [ENTRY_W-1:0] list_tail_reg;
-
-      wire [ENTRY_W-1:0] push_entry = apply_entry_reg[bank*ENTRY_W+:ENTRY_W];
-      wire push = replay_push[bank];
-      wire pop = replay_pop[bank];
-      wire pop_last = pop && (list_head_reg == list_tail_reg);
-      wire [ENTRY_W-1:0] head_after = entry_rnext[list_head_reg*ENTRY_W+:ENTRY_W];
-
-      assign head_due[bank] = list_busy_reg && entry_due[list_head_reg] && member[list_head_reg];
-      assign list_head[bank*ENTRY_W+:ENTRY_W] = list_head_reg;
-      assign rlink_valid[bank] = push && list_busy_reg && !pop_last;
-      assign rlink_tail[bank*ENTRY_W+:ENTRY_W] = list_tail_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          list_busy_reg <= 1'b0;
-          list_head_reg <= {ENTRY_W{1'b0}};
-          list_tail_reg <= {ENTRY_W{1'b0}};
-        end else if (push) begin
-          list_tail_reg <= push_entry;
-          if (!list_busy_reg || pop_last) begin
-            list_busy_reg <= 1'b1;
-            list_head_reg <= push_entry;
-          end else if (pop) begin
-            list_head_reg <= head_after;
-          end
-        end else if (pop) begin
-          if (pop_last) begin
-            list_busy_reg <= 1'b0;
-          end else begin
-            list_head_reg <= head_after;
-          end
-        end
-      end
-
-      // ----------------------------------------------------------------------
-      // Picked entry, from the RAM or from the stage register
-      // ----------------------------------------------------------------------
-      reg                  stage_valid_reg;
-      reg  [  ENTRY_W-1:0] stage_entry_reg;
-      reg  [          1:0] stage_port_reg;
-      reg  [PAYLOAD_W-1:0] stage_payload_reg;
-
-      wire                 arrive = read_valid_reg && (read_bank_reg == bank);
-
-      assign cand_valid[bank] = stage_valid_reg || arrive;
-      assign cand_entry[bank*ENTRY_W+:ENTRY_W] = stage_valid_reg ? stage_entry_reg : read_entry_reg;
-      assign cand_port[bank*2+:2] = stage_valid_reg ? stage_port_reg : read_port_reg;
-      assign cand_payload[bank*PAYLOAD_W+:PAYLOAD_W] = stage_valid_reg ? stage_payload_reg :
-          read_payload;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          stage_valid_reg <= 1'b0;
-        end else if (arrive && !cand_take[bank]) begin
-          stage_valid_reg <= 1'b1;
-        end else if (cand_take[bank]) begin
-          stage_valid_reg <= 1'b0;
-        end
-        if (arrive) begin
-          stage_entry_reg   <= read_entry_reg;
-          stage_port_reg    <= read_port_reg;
-          stage_payload_reg <= read_payload;
-        end
-      end
-
-      // ----------------------------------------------------------------------
-      // Requesters
-      // ----------------------------------------------------------------------
-      reg [NUM_SP-1:0] port_req;
-
-      integer req_port;
-      always @(*) begin
-        for (req_port = 0; req_port < NUM_SP; req_port = req_port + 1) begin
-          port_req[req_port] = eligible[req_port] && (port_bank[req_port*BANK_W+:BANK_W] == bank);
-        end
-      end
-
-      wire                slot_free = !lk_valid_reg[bank] || lk_ready[bank];
-      wire [ CLASSES-1:0] class_req;
-      wire [ CLASSES-1:0] class_grant;
-      // The class grant is used one-hot
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire                class_idx;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [  NUM_SP-1:0] port_grant;
-      wire [SP_IDX_W-1:0] port_idx;
-
-      assign class_req[CLASS_INTERNAL] = cand_valid[bank];
-      assign class_req[CLASS_PORT]     = |port_req;
-
-      gk_rr_arb #(
-          .N    (CLASSES),
-          .IDX_W(1)
-      ) u_class_arb (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .req      (class_req),
-          .advance  (slot_free),
-          .grant    (class_grant),
-          .grant_idx(class_idx)
-      );
-
-      gk_rr_arb #(
-          .N    (NUM_SP),
-          .IDX_W(SP_IDX_W)
-      ) u_port_arb (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .req      (port_req),
-          .advance  (slot_free && class_grant[CLASS_PORT]),
-          .grant    (port_grant),
-          .grant_idx(port_idx)
-      );
-
-      wire take_internal = slot_free && class_grant[CLASS_INTERNAL];
-      wire take_port = slot_free && class_grant[CLASS_PORT];
-      wire [PAYLOAD_W-1:0] payload = cand_payload[bank*PAYLOAD_W+:PAYLOAD_W];
-
-      assign cand_take[bank]                    = take_internal;
-      assign issue_load[bank]                   = take_internal;
-      assign issue_entry[bank*ENTRY_W+:ENTRY_W] = cand_entry[bank*ENTRY_W+:ENTRY_W];
-      assign port_take[bank*NUM_SP+:NUM_SP]     = take_port ? port_grant : {NUM_SP{1'b0}};
-
-      // ----------------------------------------------------------------------
-      // Lookup register
-      // ----------------------------------------------------------------------
-      wire [ENTRY_W-1:0] internal_idx = cand_entry[bank*ENTRY_W+:ENTRY_W];
-      wire [1:0] port_number = {{(2 - SP_IDX_W) {1'b0}}, port_idx};
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          lk_valid_reg[bank]                     <= 1'b0;
-          lk_entry_reg[bank*ENTRY_W+:ENTRY_W]    <= {ENTRY_W{1'b0}};
-          lk_op_reg[bank*OP_W+:OP_W]             <= {OP_W{1'b0}};
-          lk_head_reg[bank]                      <= 1'b0;
-          lk_ssaddr_reg[bank*SSADDR_W+:SSADDR_W] <= {SSADDR_W{1'b0}};
-          lk_part_reg[bank*PART_W+:PART_W]       <= {PART_W{1'b0}};
-          lk_port_reg[bank*2+:2]                 <= 2'd0;
-          lk_tag_reg[bank*TAG_W+:TAG_W]          <= {TAG_W{1'b0}};
-          lk_first_reg[bank*BEAT_W+:BEAT_W]      <= {BEAT_W{1'b0}};
-          lk_last_reg[bank*BEAT_W+:BEAT_W]       <= {BEAT_W{1'b0}};
-          lk_full_reg[bank]                      <= 1'b0;
-        end else if (take_port) begin
-          lk_valid_reg[bank] <= 1'b1;
-          lk_entry_reg[bank*ENTRY_W+:ENTRY_W] <= pick_entry[port_idx*ENTRY_W+:ENTRY_W];
-          lk_op_reg[bank*OP_W+:OP_W] <= sp_req_write[port_idx] ? `GK_OP_WRITE : `GK_OP_READ;
-          lk_head_reg[bank] <= 1'b0;
-          lk_ssaddr_reg[bank*SSADDR_W+:SSADDR_W] <= sp_req_ssaddr[port_idx*SSADDR_W+:SSADDR_W];
-          lk_part_reg[bank*PART_W+:PART_W] <= sp_req_part[port_idx*PART_W+:PART_W];
-          lk_port_reg[bank*2+:2] <= port_number;
-          lk_tag_reg[bank*TAG_W+:TAG_W] <= sp_req_tag[port_idx*TAG_W+:TAG_W];
-          lk_first_reg[bank*BEAT_W+:BEAT_W] <= sp_req_beat_first[port_idx*BEAT_W+:BEAT_W];
-          lk_last_reg[bank*BEAT_W+:BEAT_W] <= sp_req_beat_last[port_idx*BEAT_W+:BEAT_W];
-          lk_full_reg[bank] <= sp_req_full[port_idx];
-        end else if (take_internal) begin
-          lk_valid_reg[bank] <= 1'b1;
-          lk_entry_reg[bank*ENTRY_W+:ENTRY_W] <= internal_idx;
-          lk_op_reg[bank*OP_W+:OP_W] <= payload[P_WRITE] ? `GK_OP_WRITE : `GK_OP_READ;
-          lk_head_reg[bank] <= entry_head[internal_idx];
-          lk_ssaddr_reg[bank*SSADDR_W+:SSADDR_W] <= payload[P_SSADDR+:SSADDR_W];
-          lk_part_reg[bank*PART_W+:PART_W] <= payload[P_PART+:PART_W];
-          lk_port_reg[bank*2+:2] <= cand_port[bank*2+:2];
-          lk_tag_reg[bank*TAG_W+:TAG_W] <= payload[P_TAG+:TAG_W];
-          lk_first_reg[bank*BEAT_W+:BEAT_W] <= payload[P_FIRST+:BEAT_W];
-          lk_last_reg[bank*BEAT_W+:BEAT_W] <= payload[P_LAST+:BEAT_W];
-          lk_full_reg[bank] <= payload[P_FULL];
-        end else if (lk_ready[bank]) begin
-          lk_valid_reg[bank] <= 1'b0;
-        end
-      end
-    end
-  endgenerate
-
-  assign lk_valid      = lk_valid_reg;
-  assign lk_entry      = lk_entry_reg;
-  assign lk_op         = lk_op_reg;
-  assign lk_head       = lk_head_reg;
-  assign lk_ssaddr     = lk_ssaddr_reg;
-  assign lk_part       = lk_part_reg;
-  assign lk_port       = lk_port_reg;
-  assign lk_tag        = lk_tag_reg;
-  assign lk_beat_first = lk_first_reg;
-  assign lk_beat_last  = lk_last_reg;
-  assign lk_full       = lk_full_reg;
+  assign issue_load  = cand_take;
+  assign issue_entry = cand_entry;
 
   // ==========================================================================
   // Reserve and shared pool
@@ -838,7 +479,7 @@ module gk_tracker #(
     stream_sel = {ENTRIES{1'b0}};
     for (stream_bank = 0; stream_bank < BANKS; stream_bank = stream_bank + 1) begin
       if (stream_free[stream_bank]) begin
-        stream_sel = stream_sel | (ONE << apply_entry_reg[stream_bank*ENTRY_W+:ENTRY_W]);
+        stream_sel = stream_sel | (ONE << apply_entry[stream_bank*ENTRY_W+:ENTRY_W]);
       end
     end
   end
