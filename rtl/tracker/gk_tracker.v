@@ -266,31 +266,35 @@ module gk_tracker #(
   // entry into its parent and the 128 entries of the large build in one
   // module are too large for the technology mapper.
   localparam GROUP = (ENTRIES < 32) ? ENTRIES : 32;
-  localparam GROUPS = ENTRIES / GROUP;
+  localparam GROUPS = (ENTRIES + GROUP - 1) / GROUP;
 
   genvar group;
   genvar entry;
   genvar bank;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      // The last group takes the entries left over
+      localparam FIRST = group * GROUP;
+      localparam SIZE = (group == GROUPS - 1) ? ENTRIES - FIRST : GROUP;
+
       gk_tracker_entries #(
           .NUM_SP (NUM_SP),
-          .GROUP  (GROUP),
+          .GROUP  (SIZE),
           .ENTRY_W(ENTRY_W),
           .SET_W  (SET_W),
           .BANKS  (BANKS)
       ) u_entries (
           .clk         (clk),
           .rst_n       (rst_n),
-          .alloc_sel   (alloc_sel[group*GROUP*NUM_SP+:GROUP*NUM_SP]),
+          .alloc_sel   (alloc_sel[FIRST*NUM_SP+:SIZE*NUM_SP]),
           .alloc_sector(port_sector),
           .alloc_part  (sp_req_part),
-          .issue_sel   (issue_sel[group*GROUP+:GROUP]),
-          .apply_sel   (apply_sel[group*GROUP+:GROUP]),
-          .link_sel    (link_sel[group*GROUP+:GROUP]),
-          .wake_sel    (wake_sel[group*GROUP+:GROUP]),
-          .rlink_sel   (rlink_sel[group*GROUP+:GROUP]),
-          .done_sel    (done_sel[group*GROUP+:GROUP]),
+          .issue_sel   (issue_sel[FIRST+:SIZE]),
+          .apply_sel   (apply_sel[FIRST+:SIZE]),
+          .link_sel    (link_sel[FIRST+:SIZE]),
+          .wake_sel    (wake_sel[FIRST+:SIZE]),
+          .rlink_sel   (rlink_sel[FIRST+:SIZE]),
+          .done_sel    (done_sel[FIRST+:SIZE]),
           .dec_chain   (dec_chain),
           .dec_sector  (dec_sector),
           .apply_entry (apply_entry),
@@ -302,21 +306,21 @@ module gk_tracker #(
           .srch_sector (srch_sector),
           .rel_valid   (rel_valid),
           .rel_set     (rel_set),
-          .state       (entry_state[group*GROUP*3+:GROUP*3]),
-          .valid       (entry_valid[group*GROUP+:GROUP]),
-          .issue_wait  (entry_issue[group*GROUP+:GROUP]),
-          .replay_due  (entry_due[group*GROUP+:GROUP]),
-          .in_chain    (entry_chained[group*GROUP+:GROUP]),
-          .head        (entry_head[group*GROUP+:GROUP]),
-          .has_next    (entry_has_next[group*GROUP+:GROUP]),
-          .next        (entry_next[group*GROUP*ENTRY_W+:GROUP*ENTRY_W]),
-          .rnext       (entry_rnext[group*GROUP*ENTRY_W+:GROUP*ENTRY_W]),
-          .bank        (entry_bank[group*GROUP*BANK_W+:GROUP*BANK_W]),
-          .srch_hit    (entry_srch_hit[group*GROUP+:GROUP]),
-          .link_hit    (entry_link_hit[group*GROUP+:GROUP]),
-          .sector      (entry_sector[group*GROUP*SECTOR_W+:GROUP*SECTOR_W]),
-          .part        (entry_part[group*GROUP*PART_W+:GROUP*PART_W]),
-          .port        (entry_port[group*GROUP*2+:GROUP*2])
+          .state       (entry_state[FIRST*3+:SIZE*3]),
+          .valid       (entry_valid[FIRST+:SIZE]),
+          .issue_wait  (entry_issue[FIRST+:SIZE]),
+          .replay_due  (entry_due[FIRST+:SIZE]),
+          .in_chain    (entry_chained[FIRST+:SIZE]),
+          .head        (entry_head[FIRST+:SIZE]),
+          .has_next    (entry_has_next[FIRST+:SIZE]),
+          .next        (entry_next[FIRST*ENTRY_W+:SIZE*ENTRY_W]),
+          .rnext       (entry_rnext[FIRST*ENTRY_W+:SIZE*ENTRY_W]),
+          .bank        (entry_bank[FIRST*BANK_W+:SIZE*BANK_W]),
+          .srch_hit    (entry_srch_hit[FIRST+:SIZE]),
+          .link_hit    (entry_link_hit[FIRST+:SIZE]),
+          .sector      (entry_sector[FIRST*SECTOR_W+:SIZE*SECTOR_W]),
+          .part        (entry_part[FIRST*PART_W+:SIZE*PART_W]),
+          .port        (entry_port[FIRST*2+:SIZE*2])
       );
     end
 
