@@ -238,7 +238,11 @@ beat, the full flag and the write flag of the piece.
 Every slave port writes the payloads of the entries it allocates into its
 own gk_ram_1r1w, which is as deep as the tracker, so no RAM takes more
 than one write per cycle (design review D1). Each RAM is one 128 x 64
-register-file macro in the large build and flops in the small build.
+register-file macro in the large build and flops in the small build. A
+word is written only when its entry is allocated, and an entry is read
+only after its first decision has been applied, so a read never meets
+the write of its own entry (checker assertion a_payload_read_not_written),
+and a replaying or chained entry never has its word rewritten.
 Every index bus (allocation, issue, decision, link, wakeup, replay link
 and completion) is decoded once into a one-hot vector, so an entry sees
 one select bit per event and compares no entry numbers itself.
@@ -249,10 +253,36 @@ round robin over the entries for the heads. The pick reads every payload
 RAM at its entry number, and in the next cycle the entry's port selects
 the word. The bank takes it into its lookup register at once, or holds it
 in a stage register until its arbiter grants it. A bank holds at most one
-picked entry. The RAM read costs a woken head or a replay one cycle on its
-way to T1. A stream release takes its partition from
-the bank's T6 register (dec_part, the partition of the decided lookup), so
+picked entry, and an entry in flight from the RAM or held in a stage
+register is not picked again. The RAM read costs a woken head or a replay
+one cycle on its way to T1. A stream release takes its partition from the
+bank's T6 register (dec_part, the partition of the decided lookup), so
 the partition flops are read only by completions.
+
+The sector compares of an entry leave out bits 1:0. Those bits are the
+bank, every hit is masked with the members of the searching bank, and a
+bank's search and decision buses carry only sectors of that bank. The
+registered compares of the link search (the forwarded tail and the
+search forward) keep the whole sector. Allocation loads an entry's
+sector, partition and port through a mux chain over the ports, because
+the pool gives every port a different entry.
+
+The tracker is split into the modules listed below. The entries are
+instantiated in groups of at most 32 (four groups in the large build, the
+last holding 30 entries), because the synthesis flow flattens each entry
+into its parent and would otherwise map all entries as one module.
+
+====================== ========================================================
+Module                 Contents
+====================== ========================================================
+gk_tracker             Index decoders, entry groups, pool, idle
+gk_tracker_entries     One group of entries
+gk_tracker_entry       State, links, timer, sector, partition and port of one entry
+gk_tracker_link        Decision registers, link search, release history, sector search answer
+gk_tracker_wake        Payload RAMs, wakeup pick, replay lists, stage registers
+gk_tracker_lookup      Bank arbiters and lookup registers
+gk_tracker_pool        Entry tokens, reserves and free-entry picks
+====================== ========================================================
 
 The free entry numbers are held in one register per port, so allocation
 never waits for a search of the entries. Each cycle the picks that were
@@ -881,7 +911,7 @@ Reorder slots per port            128      64 bytes each, 4 reserved per partiti
 Write buffer slots per port       32       256 bytes each, 1 reserved per partition
 Write bursts per port             16
 Tracker entries                   126, 30  Large and small build, two numbers kept for maintenance
-Tracker payload RAMs              4, 2     One per slave port, 128 and 32 words of 57 bits
+Tracker payload RAMs              4, 2     One per slave port, 126 and 30 words of 57 bits
 Near hit queue per bank           8        Credits of the bank
 Fill engine queue per bank        4        Credits of the bank
 Near read numbers per port        256      At most 192 outstanding

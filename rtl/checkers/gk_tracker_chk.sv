@@ -58,7 +58,10 @@ module gk_tracker_chk #(
 
     input logic [NUM_SP*NUM_PART-1:0] sp_want,
     input logic [NUM_SP*NUM_PART-1:0] pool_rtok,
-    input logic [         NUM_SP-1:0] pool_stok
+    input logic [         NUM_SP-1:0] pool_stok,
+
+    input logic               payload_read_valid,
+    input logic [ENTRY_W-1:0] payload_read_entry
 );
 
   // ==========================================================================
@@ -189,6 +192,31 @@ module gk_tracker_chk #(
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) idle == (allocated == '0));
+
+  // ==========================================================================
+  // Payload reads
+  // ==========================================================================
+  // A payload read names an allocated entry and never the entry that a port
+  // writes in the same cycle, so the RAM's old-word behaviour on a
+  // same-address write is never seen.
+  logic read_meets_write;
+
+  always_comb begin
+    read_meets_write = 1'b0;
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      if (sp_req_valid[sp] && sp_req_ready[sp] &&
+          pick_entry[sp*ENTRY_W+:ENTRY_W] == payload_read_entry) begin
+        read_meets_write = 1'b1;
+      end
+    end
+  end
+
+  a_payload_read_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      payload_read_valid |-> allocated[payload_read_entry]);
+
+  a_payload_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_read_valid |-> !read_meets_write);
 
   // ==========================================================================
   // Lookups and decisions
@@ -524,47 +552,49 @@ bind gk_tracker gk_tracker_chk #(
     .SET_W   (SET_W),
     .BANKS   (BANKS)
 ) u_tracker_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_busy     (init_busy),
-    .cfg_reserve   (cfg_reserve),
-    .sp_req_valid  (sp_req_valid),
-    .sp_req_ready  (sp_req_ready),
-    .sp_req_part   (sp_req_part),
-    .sp_port_ok    (sp_port_ok),
-    .sp_load_valid (sp_load_valid),
-    .sp_load_part  (sp_load_part),
-    .pick_entry    (pick_entry),
-    .lk_valid      (lk_valid),
-    .lk_ready      (lk_ready),
-    .lk_entry      (lk_entry),
-    .lk_op         (lk_op),
-    .lk_head       (lk_head),
-    .lk_ssaddr     (lk_ssaddr),
-    .lk_part       (lk_part),
-    .lk_port       (lk_port),
-    .lk_tag        (lk_tag),
-    .lk_beat_first (lk_beat_first),
-    .lk_beat_last  (lk_beat_last),
-    .lk_full       (lk_full),
-    .dec_valid     (dec_valid),
-    .dec_entry     (dec_entry),
-    .dec_kind      (dec_kind),
-    .dec_ssaddr    (dec_ssaddr),
-    .dec_part      (dec_part),
-    .done_valid    (done_valid),
-    .done_entry    (done_entry),
-    .entry_valid   (entry_valid),
-    .entry_head    (entry_head),
-    .entry_chained (entry_chained),
-    .entry_has_next(entry_has_next),
-    .entry_next    (entry_next),
-    .entry_state   (entry_state),
-    .entry_sector  (entry_sector),
-    .entry_part    (entry_part),
-    .held          (held),
-    .idle          (idle),
-    .sp_want       (sp_want),
-    .pool_rtok     (u_pool.rtok_reg),
-    .pool_stok     (u_pool.stok_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .init_busy         (init_busy),
+    .cfg_reserve       (cfg_reserve),
+    .sp_req_valid      (sp_req_valid),
+    .sp_req_ready      (sp_req_ready),
+    .sp_req_part       (sp_req_part),
+    .sp_port_ok        (sp_port_ok),
+    .sp_load_valid     (sp_load_valid),
+    .sp_load_part      (sp_load_part),
+    .pick_entry        (pick_entry),
+    .lk_valid          (lk_valid),
+    .lk_ready          (lk_ready),
+    .lk_entry          (lk_entry),
+    .lk_op             (lk_op),
+    .lk_head           (lk_head),
+    .lk_ssaddr         (lk_ssaddr),
+    .lk_part           (lk_part),
+    .lk_port           (lk_port),
+    .lk_tag            (lk_tag),
+    .lk_beat_first     (lk_beat_first),
+    .lk_beat_last      (lk_beat_last),
+    .lk_full           (lk_full),
+    .dec_valid         (dec_valid),
+    .dec_entry         (dec_entry),
+    .dec_kind          (dec_kind),
+    .dec_ssaddr        (dec_ssaddr),
+    .dec_part          (dec_part),
+    .done_valid        (done_valid),
+    .done_entry        (done_entry),
+    .entry_valid       (entry_valid),
+    .entry_head        (entry_head),
+    .entry_chained     (entry_chained),
+    .entry_has_next    (entry_has_next),
+    .entry_next        (entry_next),
+    .entry_state       (entry_state),
+    .entry_sector      (entry_sector),
+    .entry_part        (entry_part),
+    .held              (held),
+    .idle              (idle),
+    .sp_want           (sp_want),
+    .pool_rtok         (u_pool.rtok_reg),
+    .pool_stok         (u_pool.stok_reg),
+    .payload_read_valid(u_wake.read_valid),
+    .payload_read_entry(u_wake.read_entry)
 );

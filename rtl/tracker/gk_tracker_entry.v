@@ -128,8 +128,8 @@ module gk_tracker_entry #(
   wire [ENTRY_W-1:0] bank_apply_entry = apply_entry[bank_index*ENTRY_W+:ENTRY_W];
   wire [DEC_W-1:0] bank_apply_kind = apply_kind[bank_index*DEC_W+:DEC_W];
   wire [RPL_W-1:0] bank_apply_reason = apply_reason[bank_index*RPL_W+:RPL_W];
-  wire [SECTOR_W-1:0] bank_dec_sector = dec_sector[bank_index*SECTOR_W+:SECTOR_W];
-  wire [SECTOR_W-1:0] bank_srch_sector = srch_sector[bank_index*SECTOR_W+:SECTOR_W];
+  wire [SECTOR_W-BANK_W-1:0] bank_dec_key = dec_sector[bank_index*SECTOR_W+BANK_W+:SECTOR_W-BANK_W];
+  wire [SECTOR_W-BANK_W-1:0] bank_srch_key = srch_sector[bank_index*SECTOR_W+BANK_W+:SECTOR_W-BANK_W];
 
   // ==========================================================================
   // Events
@@ -149,11 +149,14 @@ module gk_tracker_entry #(
                        ((timer_reg == {TIMER_W{1'b0}}) || (rel_valid && (rel_set == set)));
 
   // The tracker masks the decided and the searching entry and registers the
-  // match, so these are raw sector compares
-  assign link_hit = is_chained && !has_next_reg && dec_chain[bank_index] &&
-                    (bank_dec_sector == sector_reg);
+  // match, so these are raw sector compares. The bank bits are left out,
+  // because every hit is also masked with the bank's members and a bank's
+  // buses carry only sectors of that bank.
+  wire [SECTOR_W-BANK_W-1:0] key = sector_reg[SECTOR_W-1:BANK_W];
 
-  assign srch_hit = is_chained && srch_valid[bank_index] && (bank_srch_sector == sector_reg);
+  assign link_hit = is_chained && !has_next_reg && dec_chain[bank_index] && (bank_dec_key == key);
+
+  assign srch_hit = is_chained && srch_valid[bank_index] && (bank_srch_key == key);
 
   // ==========================================================================
   // Allocation select
@@ -162,16 +165,18 @@ module gk_tracker_entry #(
   reg     [  PART_W-1:0] alloc_part_sel;
   reg     [         1:0] alloc_port_sel;
 
+  // The pool gives every port a different entry, so at most one select is
+  // set and a mux chain from port 0 is enough
   integer                sp;
   always @(*) begin
-    alloc_sector_sel = {SECTOR_W{1'b0}};
-    alloc_part_sel   = {PART_W{1'b0}};
+    alloc_sector_sel = alloc_sector[0+:SECTOR_W];
+    alloc_part_sel   = alloc_part[0+:PART_W];
     alloc_port_sel   = 2'd0;
-    for (sp = 0; sp < NUM_SP; sp = sp + 1) begin
+    for (sp = 1; sp < NUM_SP; sp = sp + 1) begin
       if (alloc_sel[sp]) begin
-        alloc_sector_sel = alloc_sector_sel | alloc_sector[sp*SECTOR_W+:SECTOR_W];
-        alloc_part_sel   = alloc_part_sel | alloc_part[sp*PART_W+:PART_W];
-        alloc_port_sel   = alloc_port_sel | sp[1:0];
+        alloc_sector_sel = alloc_sector[sp*SECTOR_W+:SECTOR_W];
+        alloc_part_sel   = alloc_part[sp*PART_W+:PART_W];
+        alloc_port_sel   = sp[1:0];
       end
     end
   end

@@ -227,6 +227,7 @@ module tb_gk_tracker;
   int       stat_withdraw = 0;
   int       stat_loaded = 0;
   int       stat_refused = 0;
+  int       stat_reissued = 0;
   int       max_wait = 0;
   int       waited               [  NUM_SP];
   int       commit_cycle = -1000;
@@ -244,6 +245,19 @@ module tb_gk_tracker;
 
   function automatic int set_of(input logic [SSADDR_W-1:0] ssaddr);
     return int'(ssaddr[`GK_SUB_W+:SET_W]);
+  endfunction
+
+  // Beats and full flag of a piece, derived from its number
+  function automatic logic [BEAT_W-1:0] first_beat(input int id);
+    return BEAT_W'(id % 4);
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] last_beat(input int id);
+    return BEAT_W'(3 - (id / 4) % (4 - id % 4));
+  endfunction
+
+  function automatic logic full_of(input int id);
+    return req[id].write && (id % 3 == 0);
   endfunction
 
   function automatic int reserve_of(input int part);
@@ -370,9 +384,9 @@ module tb_gk_tracker;
         ssaddr_v[sp*SSADDR_W+:SSADDR_W] = req[id].ssaddr;
         part_v[sp*PART_W+:PART_W]       = PART_W'(req[id].part);
         tag_v[sp*TAG_W+:TAG_W]          = TAG_W'(req[id].tag);
-        first_v[sp*BEAT_W+:BEAT_W]      = BEAT_W'(id % 4);
-        last_v[sp*BEAT_W+:BEAT_W]       = 2'd3;
-        full_v[sp]                      = req[id].write && (id % 3 == 0);
+        first_v[sp*BEAT_W+:BEAT_W]      = first_beat(id);
+        last_v[sp*BEAT_W+:BEAT_W]       = last_beat(id);
+        full_v[sp]                      = full_of(id);
       end
     end
     sp_req_valid      <= valid_v;
@@ -635,6 +649,7 @@ module tb_gk_tracker;
         int                  tag = int'(lk_tag[bank*TAG_W+:TAG_W]);
         int                  id = by_tag[port][tag];
         logic [SECTOR_W-1:0] sector;
+        bit                  beats_ok;
         if (id < 0 || !req[id].accepted || req[id].retired) begin
           fail($sformatf("lookup for unknown port %0d tag %0d", port, tag));
           continue;
@@ -645,6 +660,10 @@ module tb_gk_tracker;
         if ((lk_op[bank*`GK_OP_W+:`GK_OP_W] == `GK_OP_WRITE) != req[id].write)
           fail("lookup op mismatch");
         if (int'(lk_part[bank*PART_W+:PART_W]) != req[id].part) fail("lookup partition mismatch");
+        beats_ok = lk_beat_first[bank*BEAT_W+:BEAT_W] == first_beat(id) &&
+            lk_beat_last[bank*BEAT_W+:BEAT_W] == last_beat(id) && lk_full[bank] == full_of(id);
+        if (!beats_ok) fail($sformatf("lookup beats or full flag of request %0d mismatch", id));
+        if (req[id].decided) stat_reissued++;
         if (req[id].in_lookup) fail($sformatf("request %0d issued twice", id));
         if (req[id].status == R_FINAL)
           fail($sformatf("request %0d issued after its final decision", id));
@@ -1103,6 +1122,73 @@ module tb_gk_tracker;
     set_reserves(0, 0);
   endtask
 
+  // Payload RAM write and read in one cycle. An entry can be read only
+  // after its first decision, so a read never names the entry written in
+  // the same cycle. Hit streams free entries at once and refusals keep the
+  // pick busy, so writes and reads of one RAM meet often.
+  int same_cycle_count = 0;
+  bit count_same_cycle = 1'b0;
+
+  always @(posedge clk) begin
+    if (count_same_cycle && rst_n && u_dut.u_wake.read_valid) begin
+      for (int sp = 0; sp < NUM_SP; sp++) begin
+        if (u_dut.accepted[sp]) begin
+          same_cycle_count++;
+          if (u_dut.pick_entry[sp*ENTRY_W+:ENTRY_W] == u_dut.u_wake.read_entry)
+            fail($sformatf("entry %0d read in the cycle it is written", u_dut.u_wake.read_entry));
+        end
+      end
+    end
+  end
+
+  task automatic test_same_cycle();
+    $display("test same_cycle");
+    set_knobs(100, 40, 0);
+    hit_pct          = 80;
+    done_delay_max   = 4;
+    same_cycle_count = 0;
+    count_same_cycle = 1'b1;
+    for (int n = 0; n < 8 * ENTRIES; n++) begin
+      logic [SSADDR_W-1:0] where = address(int'(below(4 * ENTRIES)), int'(below(16)));
+      bit                  write = chance(30);
+      void'(add_request(n % NUM_SP, n % NUM_PART, write, where, chance(hit_pct)));
+    end
+    wait_drained(50000);
+    count_same_cycle = 1'b0;
+    $display("  %0d payload writes met a payload read in their cycle", same_cycle_count);
+    if (same_cycle_count == 0) fail("no payload write met a payload read");
+  endtask
+
+  // Back-to-back reads of one entry: one write refused again and again,
+  // with the bank's lookup slot throttled so the pick is also held in the
+  // stage register. Every pass must present the same payload.
+  int stage_held = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_wake.g_bank[0].stage_valid_reg) stage_held++;
+  end
+
+  task automatic test_back_to_back();
+    int id;
+    int passes;
+    $display("test back_to_back");
+    set_knobs(50, 0, 0);
+    stage_held = 0;
+    passes = stat_reissued;
+    id = add_request(0, 0, 1'b1, address(4 * 300, 5), 1'b0);
+    for (int k = 0; k < 8; k++) req[id].refusals.push_back(`GK_RPL_RESOURCE);
+    for (int n = 0; n < 24; n++) begin
+      int other = add_request(n % NUM_SP, 0, 1'b1, address(4 * (310 + n), 0), 1'b0);
+      req[other].refusals.push_back(`GK_RPL_CAPACITY);
+    end
+    wait_drained(20000);
+    passes = stat_reissued - passes;
+    $display("  %0d later passes, stage register held a pick for %0d cycles", passes, stage_held);
+    if (!req[id].retired) fail("refused request did not finish");
+    if (passes < 8 + 24) fail($sformatf("only %0d later passes", passes));
+    if (stage_held == 0) fail("no pick was held in the stage register");
+  endtask
+
   // Random contention on a few sectors
   task automatic test_random(input int count, input int sectors);
     $display("test random %0d requests over %0d sectors", count, sectors);
@@ -1184,6 +1270,8 @@ module tb_gk_tracker;
     if (test == "all" || test == "reserve") test_reserve();
     if (test == "all" || test == "bound") test_bound();
     if (test == "all" || test == "commit") test_commit();
+    if (test == "all" || test == "same_cycle") test_same_cycle();
+    if (test == "all" || test == "back_to_back") test_back_to_back();
     if (test == "all" || test == "random") test_random(3000, 6);
     if (test == "all" || test == "random") test_random(3000, 64);
     if (test == "all" || test == "reset") test_reset();
