@@ -216,6 +216,7 @@ module tb_gk_tracker;
   int       entry_owner          [ ENTRIES];
   int       waiting_rel          [       $];
   int       recent_rel           [       $];
+  int       recent_rel_cycle     [       $];
   int       outstanding = 0;
   int       cycle = 0;
   int       errors = 0;
@@ -821,15 +822,18 @@ module tb_gk_tracker;
     end
   endtask
 
-  // The window before the decision counts as seen, as the tracker keeps a
-  // short history of releases
+  // A release in the decision cycle or the four cycles before it counts as
+  // seen, as the tracker keeps that history of releases. This runs after
+  // observe_decisions, which starts the wait.
   task automatic note_early_release();
     for (int bank = 0; bank < BANKS; bank++) begin
       if (dec_valid[bank] && dec_kind[bank*DEC_W+:DEC_W] == `GK_DEC_REPLAY &&
           dec_reason[bank*RPL_W+:RPL_W] == `GK_RPL_INFLIGHT) begin
         int id = pipe[bank][6].id;
+        if (rel_valid && int'(rel_set) == set_of(req[id].ssaddr)) req[id].wait_rel = 1'b0;
         foreach (recent_rel[k]) begin
-          if (recent_rel[k] == set_of(req[id].ssaddr)) req[id].wait_rel = 1'b0;
+          if (recent_rel[k] == set_of(req[id].ssaddr) && recent_rel_cycle[k] >= cycle - 4)
+            req[id].wait_rel = 1'b0;
         end
       end
     end
@@ -847,11 +851,17 @@ module tb_gk_tracker;
       observe_bound();
       observe_lookups();
       observe_done();
-      note_early_release();
       observe_decisions();
+      note_early_release();
       observe_release();
-      if (rel_valid) recent_rel.push_back(int'(rel_set));
-      if (recent_rel.size() > 5) void'(recent_rel.pop_front());
+      if (rel_valid) begin
+        recent_rel.push_back(int'(rel_set));
+        recent_rel_cycle.push_back(cycle);
+      end
+      if (recent_rel.size() > 5) begin
+        void'(recent_rel.pop_front());
+        void'(recent_rel_cycle.pop_front());
+      end
       drive_ports();
       drive_banks();
       drive_fill();
@@ -869,6 +879,7 @@ module tb_gk_tracker;
     done_queue.delete();
     rel_queue.delete();
     recent_rel.delete();
+    recent_rel_cycle.delete();
     waiting_rel.delete();
     outstanding = 0;
     for (int e = 0; e < ENTRIES; e++) entry_owner[e] = -1;
