@@ -528,6 +528,54 @@ module tb_gk_fill;
       end
     end
   end
+  // Table access timing. A record or buffer is never read in the cycle that
+  // writes it, and the tight test must show reads in the first cycle after
+  // the write, reads of one record in consecutive cycles, and records that
+  // wait behind an older record of their sector.
+  int     rdo_after_alloc = 0;
+  int     rdo_same_alloc  = 0;
+  int     rdo_back2back   = 0;
+  int     rec_chained     = 0;
+  int     buf_after_alloc = 0;
+  bit     alloc_seen_reg  = 0;
+  int     alloc_idx_reg   = 0;
+  bit     buf_alloc_reg   = 0;
+  int     buf_alloc_idx   = 0;
+  bit     rdo_seen_reg    = 0;
+  int     rdo_slot_reg    = 0;
+  sector_t rec_sector [int];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_seen_reg <= 0;
+      buf_alloc_reg  <= 0;
+      rdo_seen_reg   <= 0;
+    end else begin
+      if (u_dut.rdo_take) begin
+        if (u_dut.slot_alloc && u_dut.slot_alloc_idx == u_dut.rdo_slot) rdo_same_alloc++;
+        if (alloc_seen_reg && alloc_idx_reg == int'(u_dut.rdo_slot)) rdo_after_alloc++;
+        if (rdo_seen_reg && rdo_slot_reg == int'(u_dut.rdo_slot)) rdo_back2back++;
+      end
+      if (u_dut.slot_alloc) begin
+        for (int index = 0; index < `GK_WB_RECORDS; index++)
+          if (u_dut.wb_live[index] && rec_sector.exists(index) && index != int'(u_dut.slot_alloc_idx) &&
+              rec_sector[index] == u_dut.u_slots.alloc_sector) begin
+            rec_chained++;
+            break;
+          end
+        rec_sector[int'(u_dut.slot_alloc_idx)] = u_dut.u_slots.alloc_sector;
+      end
+      if (buf_alloc_reg && ((u_dut.copy_load && int'(u_dut.copy_pick) == buf_alloc_idx) ||
+                            (u_dut.frd_load && int'(u_dut.frd_pick) == buf_alloc_idx)))
+        buf_after_alloc++;
+      alloc_seen_reg <= u_dut.slot_alloc;
+      alloc_idx_reg  <= int'(u_dut.slot_alloc_idx);
+      buf_alloc_reg  <= u_dut.alloc_valid;
+      buf_alloc_idx  <= int'(u_dut.u_pop.free_low);
+      rdo_seen_reg   <= u_dut.rdo_take;
+      rdo_slot_reg   <= int'(u_dut.rdo_slot);
+    end
+  end
+
   // The engine must not report idle while a dispatched entry is open; a
   // dispatch reaches the queue one cycle after it is presented. Entries
   // still waiting in the testbench's bank queues are not dispatched yet.
@@ -1719,6 +1767,18 @@ module tb_gk_fill;
       "reset": begin
         ops_target = ops_target / 2;
       end
+      "tight": begin
+        tb_ways = 1;
+        tb_sets = 4;
+        tb_sectors = 2;
+        tb_subs = 4;
+        full_only = 1;
+        ready_pct = 100;
+        far_latency = 4;
+        near_latency = 4;
+        fb_latency = 200;
+        far_wr_pct = 100;
+      end
       "waw": begin
         tb_ways = 1;
         tb_sets = 2;
@@ -1760,6 +1820,15 @@ module tb_gk_fill;
              max_fills, max_slots, raw_holds, waw_holds, link_waits);
     $display("ops by kind: none %0d read fill %0d write hit %0d write fill %0d write full %0d poison read %0d write-around %0d, fix-ups %0d",
              op_count[0], op_count[1], op_count[2], op_count[3], op_count[4], op_count[5], op_count[6], fixups);
+    $display("table timing: read-out after record write %0d, same cycle %0d, back-to-back %0d, chained records %0d, buffer issue after write %0d",
+             rdo_after_alloc, rdo_same_alloc, rdo_back2back, rec_chained, buf_after_alloc);
+    if (rdo_same_alloc != 0) fail($sformatf("%0d read-outs of a record in the cycle that wrote it", rdo_same_alloc));
+    if (test_name == "tight") begin
+      if (rdo_after_alloc == 0) fail("no read-out in the first cycle after its record was written");
+      if (rdo_back2back == 0) fail("no read-outs of one record in consecutive cycles");
+      if (rec_chained == 0) fail("no record allocated behind a live record of its sector");
+      if (buf_after_alloc == 0) fail("no buffer issued in the first cycle after its allocation");
+    end
     if (ops_done != ops_made) fail($sformatf("%0d ops made, %0d done", ops_made, ops_done));
     if (rel_count < op_count[1] + op_count[2] + op_count[3] + op_count[4])
       fail($sformatf("%0d releases for more operations with a near write", rel_count));
