@@ -820,6 +820,51 @@ under a steady read stream. A batch is forced, and ignores tokens, while
 write-backs hold 8 or more data slots or a fill or a write-around waits at
 its bank's queue behind a write-back record.
 
+6.4 Write-back records
+----------------------
+
+The engine holds 16 write-back records. A record is allocated when a
+dispatch carries a write-back, and it is freed when every subsector of
+its mask has been read out, written to far memory and acknowledged. The
+fields of a record are placed as in the table below.
+
+=========================== ========== ==================================================
+Field                       Storage    Readers
+=========================== ========== ==================================================
+Live, NT, release pending   Flops      Every record at once
+To-do, out and far masks    Flops      Every record at once
+Sector and way              Flops      Every record at once, and two indexes
+Tail, link valid, link      Flops      Far write order
+Partition, poison, NT slot  1R1W RAM   The read-out, when it is issued
+=========================== ========== ==================================================
+
+The flop fields are those compared or tested for every record in one
+cycle, by the hazard compare, the record search, freeing and the
+read-out choice. Sector and way are also read by the chosen read-out and
+by the release report.
+
+The RAM is read only when a read-out is issued, so its output holds the
+NT slot while the near read waits. Partition and poison reach the
+read-out buffer in the next cycle, and the buffer also takes the full
+subsector address, so the far write reads nothing from the record. A
+record is never read out in the cycle of its allocation, because it
+becomes live at the end of that cycle.
+
+Write-backs of one sector reach far memory in the order of their
+records. Each record keeps a link to the youngest older record of its
+sector, and its far writes wait while the link is valid. The link is
+found in the cycle after allocation by comparing the new record's sector
+with every live record that holds the tail bit, because records of one
+sector can come from different banks (an NT buffer entry is written back
+through bank 0 by maintenance) and in consecutive cycles. Far writes of
+the new record also wait for that cycle. A record frees only after its
+own far writes, so the records of a sector free in chain order and a link
+to the previous record is enough.
+
+The far-pending compare against the bank queue heads looks at the head
+of the record's own bank only, because the fills and write-arounds that
+wait on it always belong to a set of their bank.
+
 7. Errors and poison
 ====================
 

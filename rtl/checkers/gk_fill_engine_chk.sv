@@ -10,7 +10,10 @@ module gk_fill_engine_chk #(
     parameter int BUFS    = 48,
     parameter int BUF_W   = 6,
     parameter int LIMIT   = 40,
-    parameter int CREDITS = 4
+    parameter int CREDITS = 4,
+    parameter int SLOTS   = 16,
+    parameter int SLOT_W  = 4,
+    parameter int SECTOR_W = 36
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +42,23 @@ module gk_fill_engine_chk #(
     input logic [BUF_W-1:0] free_low,
     input logic             rdo_take,
     input logic [BUF_W-1:0] rdo_buf,
+
+    // Write-back records
+    input logic [         SLOTS-1:0] slot_live,
+    input logic [         SLOTS-1:0] slot_tail,
+    input logic [         SLOTS-1:0] slot_link_valid,
+    input logic [         SLOTS-1:0] slot_resolve,
+    input logic [         SLOTS-1:0] slot_freeing,
+    input logic [SLOTS*SECTOR_W-1:0] slot_sector,
+    input logic                      slot_alloc,
+    input logic [        SLOT_W-1:0] slot_alloc_idx,
+    input logic [              15:0] slot_alloc_mask,
+    input logic [        SLOT_W-1:0] rdo_slot,
+
+    // Bank queue heads
+    input logic [   BANKS-1:0] head_valid,
+    input logic [ BANKS*4-1:0] head_op,
+    input logic [BANKS*40-1:0] head_ssaddr,
 
     // Responses naming buffers
     input logic [      NUM_NP-1:0] nb_valid,
@@ -129,6 +149,53 @@ module gk_fill_engine_chk #(
 
   a_alloc_distinct :
   assert property (@(posedge clk) rst_n && pop_buffer && rdo_take |-> free_low != rdo_buf);
+
+  // ==========================================================================
+  // Write-back record order
+  // ==========================================================================
+  // A record with an empty mask would free at once and cut its sector's
+  // chain, because a successor waits only for its own link.
+  a_record_mask :
+  assert property (@(posedge clk) rst_n && slot_alloc |-> slot_alloc_mask != 16'd0);
+
+  a_record_read_after_write :
+  assert property (@(posedge clk) rst_n && slot_alloc && rdo_take |-> rdo_slot != slot_alloc_idx);
+
+  a_record_free_linked :
+  assert property (@(posedge clk) rst_n |-> (slot_freeing & (slot_link_valid | slot_resolve)) == '0);
+
+  // A new record is a tail from its allocation and the old tail gives way
+  // a cycle later, so records still resolving are left out
+  logic tails_shared;
+  always_comb begin
+    tails_shared = 1'b0;
+    for (int first = 0; first < SLOTS; first++) begin
+      for (int second = first + 1; second < SLOTS; second++) begin
+        if (slot_live[first] && slot_tail[first] && !slot_resolve[first] && slot_live[second] &&
+            slot_tail[second] && !slot_resolve[second] &&
+            (slot_sector[first*SECTOR_W+:SECTOR_W] == slot_sector[second*SECTOR_W+:SECTOR_W])) begin
+          tails_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_record_one_tail :
+  assert property (@(posedge clk) rst_n |-> !tails_shared);
+
+  // Fills and write-arounds hold a set of their own bank, which the record
+  // hazard compare relies on
+  genvar head_bank;
+  generate
+    for (head_bank = 0; head_bank < BANKS; head_bank++) begin : g_head
+      wire [3:0] op = head_op[head_bank*4+:4] & 4'b0111;
+      wire waits = (op == 4'd1) || (op == 4'd3) || (head_op[head_bank*4+:4] == 4'd6);
+
+      a_head_own_bank :
+      assert property (@(posedge clk) rst_n && head_valid[head_bank] && waits
+                       |-> head_ssaddr[head_bank*40+4+:2] == head_bank[1:0]);
+    end
+  endgenerate
 
   // ==========================================================================
   // Responses name a buffer waiting for them
@@ -296,72 +363,88 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .BUFS   (1 << `GK_FILL_BUF_W),
     .BUF_W  (`GK_FILL_BUF_W),
     .LIMIT  (`GK_FILL_BUF_LIMIT),
-    .CREDITS(`GK_FE_CREDITS)
+    .CREDITS(`GK_FE_CREDITS),
+    .SLOTS  (`GK_WB_RECORDS),
+    .SLOT_W (`GK_WB_RECORD_W),
+    .SECTOR_W(`GK_SECTOR_W)
 ) u_fill_engine_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fe_valid    (fe_valid),
-    .fe_entry    (fe_entry),
-    .fe_credit   (fe_credit),
-    .done_valid  (done_valid),
-    .done_entry  (done_entry),
-    .ntr_valid   (ntr_valid),
-    .ntr_ready   (ntr_ready),
-    .ntr_entry   (ntr_entry),
-    .busy_reg    (buf_busy),
-    .wb_reg      (buf_wb),
-    .frd_pend_reg(buf_frd_pend),
-    .nw_sent_reg (buf_nw_sent),
-    .fwr_sent_reg(buf_fwr_sent),
-    .acked_reg   (buf_acked),
-    .freeing     (freeing),
-    .data_reg    (buf_data),
-    .issue_now   (issue_now),
-    .pop_buffer  (pop_buffer),
-    .free_low    (free_low),
-    .rdo_take    (rdo_take),
-    .rdo_buf     (rdo_buf),
-    .nb_valid    (nb_valid),
-    .nb_buf      (nb_buf),
-    .fb_valid    (fb_valid),
-    .fb_buf      (fb_buf),
-    .frr_valid   (frr_valid),
-    .frr_ready   (frr_ready),
-    .frr_buf     (frr_buf),
-    .nrr_valid   (nrr_valid),
-    .nrr_buf     (nrr_buf),
-    .frd_valid   (frd_valid),
-    .frd_ready   (frd_ready),
-    .frd_buf     (frd_buf),
-    .frd_ssaddr  (frd_ssaddr),
-    .frd_beat    (frd_beat),
-    .fwr_valid   (fwr_valid),
-    .fwr_ready   (fwr_ready),
-    .fwr_buf     (fwr_buf),
-    .fwr_ssaddr  (fwr_ssaddr),
-    .fwd_valid   (fwd_valid),
-    .fwd_ready   (fwd_ready),
-    .fwd_data    (fwd_data),
-    .fwd_poison  (fwd_poison),
-    .fwd_last    (fwd_last),
-    .nw_valid    (nw_valid),
-    .nw_ready    (nw_ready),
-    .nw_addr     (nw_addr),
-    .nw_buf      (nw_buf),
-    .nrd_valid   (nrd_valid),
-    .nrd_ready   (nrd_ready),
-    .nrd_addr    (nrd_addr),
-    .nrd_buf     (nrd_buf),
-    .nwd_valid   (nwd_valid),
-    .nwd_ready   (nwd_ready),
-    .nwd_data    (nwd_data),
-    .nwd_strb    (nwd_strb),
-    .nwd_last    (nwd_last),
-    .rd_valid    (rd_valid),
-    .rd_ready    (rd_ready),
-    .rd_tag      (rd_tag),
-    .rd_beat     (rd_beat),
-    .rd_data     (rd_data),
-    .rd_poison   (rd_poison),
-    .rd_resp     (rd_resp)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fe_valid       (fe_valid),
+    .fe_entry       (fe_entry),
+    .fe_credit      (fe_credit),
+    .done_valid     (done_valid),
+    .done_entry     (done_entry),
+    .ntr_valid      (ntr_valid),
+    .ntr_ready      (ntr_ready),
+    .ntr_entry      (ntr_entry),
+    .busy_reg       (buf_busy),
+    .wb_reg         (buf_wb),
+    .frd_pend_reg   (buf_frd_pend),
+    .nw_sent_reg    (buf_nw_sent),
+    .fwr_sent_reg   (buf_fwr_sent),
+    .acked_reg      (buf_acked),
+    .freeing        (freeing),
+    .data_reg       (buf_data),
+    .issue_now      (issue_now),
+    .pop_buffer     (pop_buffer),
+    .free_low       (free_low),
+    .rdo_take       (rdo_take),
+    .rdo_buf        (rdo_buf),
+    .slot_live      (wb_live),
+    .slot_tail      (u_slots.tail_reg),
+    .slot_link_valid(u_slots.link_valid_reg),
+    .slot_resolve   (u_slots.resolve_reg),
+    .slot_freeing   (u_slots.freeing),
+    .slot_sector    (slot_sector),
+    .slot_alloc     (slot_alloc),
+    .slot_alloc_idx (slot_alloc_idx),
+    .slot_alloc_mask(u_slots.alloc_mask),
+    .rdo_slot       (rdo_slot),
+    .head_valid     (head_valid),
+    .head_op        (head_op),
+    .head_ssaddr    (head_ssaddr),
+    .nb_valid       (nb_valid),
+    .nb_buf         (nb_buf),
+    .fb_valid       (fb_valid),
+    .fb_buf         (fb_buf),
+    .frr_valid      (frr_valid),
+    .frr_ready      (frr_ready),
+    .frr_buf        (frr_buf),
+    .nrr_valid      (nrr_valid),
+    .nrr_buf        (nrr_buf),
+    .frd_valid      (frd_valid),
+    .frd_ready      (frd_ready),
+    .frd_buf        (frd_buf),
+    .frd_ssaddr     (frd_ssaddr),
+    .frd_beat       (frd_beat),
+    .fwr_valid      (fwr_valid),
+    .fwr_ready      (fwr_ready),
+    .fwr_buf        (fwr_buf),
+    .fwr_ssaddr     (fwr_ssaddr),
+    .fwd_valid      (fwd_valid),
+    .fwd_ready      (fwd_ready),
+    .fwd_data       (fwd_data),
+    .fwd_poison     (fwd_poison),
+    .fwd_last       (fwd_last),
+    .nw_valid       (nw_valid),
+    .nw_ready       (nw_ready),
+    .nw_addr        (nw_addr),
+    .nw_buf         (nw_buf),
+    .nrd_valid      (nrd_valid),
+    .nrd_ready      (nrd_ready),
+    .nrd_addr       (nrd_addr),
+    .nrd_buf        (nrd_buf),
+    .nwd_valid      (nwd_valid),
+    .nwd_ready      (nwd_ready),
+    .nwd_data       (nwd_data),
+    .nwd_strb       (nwd_strb),
+    .nwd_last       (nwd_last),
+    .rd_valid       (rd_valid),
+    .rd_ready       (rd_ready),
+    .rd_tag         (rd_tag),
+    .rd_beat        (rd_beat),
+    .rd_data        (rd_data),
+    .rd_poison      (rd_poison),
+    .rd_resp        (rd_resp)
 );

@@ -340,7 +340,6 @@ module gk_fill_engine #(
   // Write-back records
   // ==========================================================================
   wire [         BANKS-1:0] slot_head_raw;
-  wire [   BANKS*SLOTS-1:0] slot_head_dep;
   wire                      slot_free_valid;
   wire [        SLOT_W-1:0] slot_alloc_idx;
   wire                      slot_alloc;
@@ -349,11 +348,12 @@ module gk_fill_engine #(
   wire                      rdo_take;
   wire [        SLOT_W-1:0] rdo_slot;
   wire [         SUB_W-1:0] rdo_sub;
+  wire [      SECTOR_W-1:0] rdo_sector;
+  wire [        PART_W-1:0] rdo_part;
+  wire                      rdo_poison;
   wire [         SLOTS-1:0] slot_dep_clear;
   wire [         SLOTS-1:0] slot_rdo_busy;
   wire [SLOTS*SECTOR_W-1:0] slot_sector;
-  wire [  SLOTS*PART_W-1:0] slot_part;
-  wire [SLOTS*`GK_SUBS-1:0] slot_poison;
   wire [         SLOTS-1:0] slot_rel_pend;
   wire [         SLOTS-1:0] slot_rel_clear;
   wire [    BANKS*WAYS-1:0] slot_busy_ways;
@@ -377,7 +377,6 @@ module gk_fill_engine #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      pop_buffer;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         SLOTS-1:0] pop_dep;
   wire [         BUF_W-1:0] free_low;
   wire                      none_busy;
   wire                      poison_busy;
@@ -417,7 +416,6 @@ module gk_fill_engine #(
       .BUFS    (BUFS),
       .BUF_W   (BUF_W),
       .DSLOTS  (DSLOTS),
-      .SLOTS   (SLOTS),
       .SLOT_W  (SLOT_W)
   ) u_pop (
       .clk             (clk),
@@ -435,7 +433,6 @@ module gk_fill_engine #(
       .head_wb_valid   (head_wb_valid),
       .head_nt_slot    (head_nt_slot),
       .slot_head_raw   (slot_head_raw),
-      .slot_head_dep   (slot_head_dep),
       .busy            (buf_busy),
       .wb              (buf_wb),
       .data            (buf_data),
@@ -470,7 +467,6 @@ module gk_fill_engine #(
       .pop_nt          (pop_nt),
       .pop_nt_slot     (pop_nt_slot),
       .pop_buffer      (pop_buffer),
-      .pop_dep         (pop_dep),
       .slot_alloc      (slot_alloc),
       .free_low        (free_low),
       .rdo_buf_valid   (rdo_buf_valid),
@@ -521,9 +517,7 @@ module gk_fill_engine #(
       .clk           (clk),
       .rst_n         (rst_n),
       .head_ssaddr   (head_ssaddr),
-      .head_wb_sector(head_wb_sector),
       .head_raw      (slot_head_raw),
-      .head_dep      (slot_head_dep),
       .free_valid    (slot_free_valid),
       .alloc_valid   (slot_alloc),
       .alloc_sector  (head_wb_sector[pop_idx*SECTOR_W+:SECTOR_W]),
@@ -533,13 +527,15 @@ module gk_fill_engine #(
       .alloc_part    (head_wb_part[pop_idx*PART_W+:PART_W]),
       .alloc_nt      (pop_nt),
       .alloc_nt_slot (pop_nt_slot),
-      .alloc_dep     (pop_dep),
       .alloc_idx     (slot_alloc_idx),
       .rdo_buf_valid (rdo_buf_valid),
       .rdo_buf       (rdo_buf),
       .rdo_take      (rdo_take),
       .rdo_slot      (rdo_slot),
       .rdo_sub       (rdo_sub),
+      .rdo_sector    (rdo_sector),
+      .rdo_part      (rdo_part),
+      .rdo_poison    (rdo_poison),
       .nrd_valid     (nrd_valid),
       .nrd_ready     (nrd_ready),
       .nrd_addr      (nrd_addr),
@@ -555,8 +551,6 @@ module gk_fill_engine #(
       .slot_dep_clear(slot_dep_clear),
       .slot_rdo_busy (slot_rdo_busy),
       .slot_sector   (slot_sector),
-      .slot_part     (slot_part),
-      .slot_poison   (slot_poison),
       .slot_rel_pend (slot_rel_pend),
       .slot_rel_clear(slot_rel_clear),
       .srch_set      (fsrch_set),
@@ -618,10 +612,6 @@ module gk_fill_engine #(
       .buf_stored    (buf_stored),
       .buf_poison    (buf_poison),
       .slot_dep_clear(slot_dep_clear),
-      .slot_rdo_busy (slot_rdo_busy),
-      .slot_sector   (slot_sector),
-      .slot_part     (slot_part),
-      .slot_poison   (slot_poison),
       .nwd_jobs      (nwd_jobs),
       .fwd_jobs      (fwd_jobs),
       .frd_valid     (frd_valid),
@@ -926,6 +916,9 @@ module gk_fill_engine #(
       .rdo_dslot      (rdo_dslot),
       .rdo_slot       (rdo_slot),
       .rdo_sub        (rdo_sub),
+      .rdo_sector     (rdo_sector),
+      .rdo_part       (rdo_part),
+      .rdo_poison     (rdo_poison),
       .data_done      (data_done),
       .far_req_valid  (far_req_valid),
       .far_grant      (far_grant),

@@ -45,13 +45,9 @@ module gk_fill_issue #(
     // ------------------------------------------------------------------------
     // Write-back records and data store room
     // ------------------------------------------------------------------------
-    input wire [             SLOTS-1:0] slot_dep_clear,
-    input wire [             SLOTS-1:0] slot_rdo_busy,
-    input wire [SLOTS*`GK_SECTOR_W-1:0] slot_sector,
-    input wire [  SLOTS*`GK_PART_W-1:0] slot_part,
-    input wire [    SLOTS*`GK_SUBS-1:0] slot_poison,
-    input wire [  NUM_NP*(JOB_W+1)-1:0] nwd_jobs,
-    input wire [               JOB_W:0] fwd_jobs,
+    input wire [           SLOTS-1:0] slot_dep_clear,
+    input wire [NUM_NP*(JOB_W+1)-1:0] nwd_jobs,
+    input wire [             JOB_W:0] fwd_jobs,
 
     // ------------------------------------------------------------------------
     // Far reads
@@ -114,7 +110,6 @@ module gk_fill_issue #(
   localparam BEAT_W = `GK_BEAT_W;
   localparam SUB_W = `GK_SUB_W;
   localparam SSADDR_W = `GK_SSADDR_W;
-  localparam SECTOR_W = `GK_SECTOR_W;
   localparam PART_W = `GK_PART_W;
   localparam OP_W = `GK_FE_OP_W;
 
@@ -236,7 +231,7 @@ module gk_fill_issue #(
           (op_of[buffer] != `GK_FE_WRITE_AROUND) &&
           ((stored_of[buffer] & need_of[buffer]) == need_of[buffer]) &&
           !frd_pend[buffer] && !copy_pend[buffer] &&
-          !(link[buffer] && slot_rdo_busy[slot_of[buffer]]) &&
+          !link[buffer] &&
           nw_room[buf_nt[buffer]?1'b0 : near_port_of(ssaddr_of[buffer])];
     end
   end
@@ -311,7 +306,6 @@ module gk_fill_issue #(
   reg [BUFS-1:0] fwr_ready_vec;
   wire [BUFS-1:0] fwr_grant;
   reg [BUFS-1:0] fwr_cand;
-  reg [PART_W-1:0] fwr_cand_part[0:BUFS-1];
   reg [NUM_PART-1:0] wr_work_next;
   reg [NUM_PART-1:0] wr_work_reg;
   reg [BUF_W:0] wr_waiting_next;
@@ -326,10 +320,7 @@ module gk_fill_issue #(
           ((wb[buffer] && (stored_of[buffer] == ALL_BEATS) && slot_dep_clear[slot_of[buffer]]) ||
            (!wb[buffer] && (op_of[buffer] == `GK_FE_WRITE_AROUND) && !copy_pend[buffer] &&
             ((stored_of[buffer] & need_of[buffer]) == need_of[buffer])));
-      fwr_cand_part[buffer] = wb[buffer] ? slot_part[slot_of[buffer]*PART_W+:PART_W] :
-          part_of[buffer];
-      fwr_ready_vec[buffer] = fwr_cand[buffer] && wr_grant &&
-          (fwr_cand_part[buffer] == fq_grant_part);
+      fwr_ready_vec[buffer] = fwr_cand[buffer] && wr_grant && (part_of[buffer] == fq_grant_part);
     end
   end
 
@@ -341,7 +332,7 @@ module gk_fill_issue #(
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
       if (fwr_cand[buffer] && !(fwr_load && (fwr_pick == buffer[BUF_W-1:0]))) begin
         for (part = 0; part < NUM_PART; part = part + 1) begin
-          if (fwr_cand_part[buffer] == part[PART_W-1:0]) begin
+          if (part_of[buffer] == part[PART_W-1:0]) begin
             wr_work_next[part] = 1'b1;
           end
         end
@@ -378,12 +369,9 @@ module gk_fill_issue #(
 
   assign fwr_load = |fwr_grant;
 
-  wire [SLOT_W-1:0] fwr_slot = slot_of[fwr_pick];
-  wire [ SUB_W-1:0] fwr_sub = ssaddr_of[fwr_pick][SUB_W-1:0];
-  wire              fwr_sub_poison = slot_poison[fwr_slot*`GK_SUBS+fwr_sub];
-
-  // A write-around sends its own beats to its own address
-  wire              fwr_around = !wb[fwr_pick];
+  // A write-around sends its own beats. A read-out buffer holds its
+  // record's address, partition and poison since the read-out was taken.
+  wire fwr_around = !wb[fwr_pick];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -405,9 +393,9 @@ module gk_fill_issue #(
     end else if (fwr_load) begin
       fwr_valid_reg  <= 1'b1;
       fwr_buf_reg    <= fwr_pick;
-      fwr_ssaddr_reg <= {slot_sector[fwr_slot*SECTOR_W+:SECTOR_W], fwr_sub};
-      fwr_part_reg   <= slot_part[fwr_slot*PART_W+:PART_W];
-      fwr_poison_reg <= poison_of[fwr_pick] | {BEATS{fwr_sub_poison}};
+      fwr_ssaddr_reg <= ssaddr_of[fwr_pick];
+      fwr_part_reg   <= part_of[fwr_pick];
+      fwr_poison_reg <= poison_of[fwr_pick];
       fwr_first_reg  <= {BEAT_W{1'b0}};
       fwr_last_reg   <= BEAT_TOP;
     end else if (fwr_ready) begin

@@ -14,7 +14,6 @@ module gk_fill_pop #(
     parameter BUFS     = 1 << `GK_FILL_BUF_W,
     parameter BUF_W    = `GK_FILL_BUF_W,
     parameter DSLOTS   = `GK_FILL_BUFS,
-    parameter SLOTS    = `GK_WB_RECORDS,
     parameter SLOT_W   = `GK_WB_RECORD_W
 ) (
     input wire clk,
@@ -36,7 +35,6 @@ module gk_fill_pop #(
     input wire [               BANKS-1:0] head_wb_valid,
     input wire [      BANKS*`GK_NT_W-1:0] head_nt_slot,
     input wire [               BANKS-1:0] slot_head_raw,
-    input wire [         BANKS*SLOTS-1:0] slot_head_dep,
 
     // ------------------------------------------------------------------------
     // Resources
@@ -83,7 +81,6 @@ module gk_fill_pop #(
     output wire                      pop_nt,
     output wire [      `GK_NT_W-1:0] pop_nt_slot,
     output wire                      pop_buffer,
-    output wire [         SLOTS-1:0] pop_dep,
     output wire                      slot_alloc,
     output wire [         BUF_W-1:0] free_low,
     output wire                      rdo_buf_valid,
@@ -170,23 +167,20 @@ module gk_fill_pop #(
     end
   endfunction
 
-  integer                   buffer;
-  integer                   bank;
+  integer             buffer;
+  integer             bank;
 
   // Hazard results belong to the head that stood in the previous cycle
-  reg     [      BANKS-1:0] check_reg;
-  reg     [      BANKS-1:0] raw_reg;
-  reg     [BANKS*SLOTS-1:0] dep_reg;
+  reg     [BANKS-1:0] check_reg;
+  reg     [BANKS-1:0] raw_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       check_reg <= {BANKS{1'b0}};
       raw_reg   <= {BANKS{1'b0}};
-      dep_reg   <= {BANKS * SLOTS{1'b0}};
     end else begin
       check_reg <= head_valid & ~pop_bank;
       raw_reg   <= slot_head_raw;
-      dep_reg   <= slot_head_dep;
     end
   end
 
@@ -301,7 +295,6 @@ module gk_fill_pop #(
   assign pop_nt      = pop_op[`GK_FE_NT_BIT];
   assign pop_nt_slot = head_nt_slot[pop_idx*`GK_NT_W+:`GK_NT_W];
   assign pop_buffer  = pop_any && needs_buffer(pop_op) && !needs_far(pop_op);
-  assign pop_dep     = dep_reg[pop_idx*SLOTS+:SLOTS];
   assign slot_alloc  = pop_any && pop_wb;
 
   // ==========================================================================

@@ -20,9 +20,7 @@ module gk_fill_slots #(
     // Hazard compares against the bank queue heads
     // ------------------------------------------------------------------------
     input  wire [BANKS*`GK_SSADDR_W-1:0] head_ssaddr,
-    input  wire [BANKS*`GK_SECTOR_W-1:0] head_wb_sector,
     output reg  [             BANKS-1:0] head_raw,
-    output reg  [       BANKS*SLOTS-1:0] head_dep,
 
     // ------------------------------------------------------------------------
     // Allocation
@@ -36,7 +34,6 @@ module gk_fill_slots #(
     input  wire [  `GK_PART_W-1:0] alloc_part,
     input  wire                    alloc_nt,
     input  wire [    `GK_NT_W-1:0] alloc_nt_slot,
-    input  wire [       SLOTS-1:0] alloc_dep,
     output wire [      SLOT_W-1:0] alloc_idx,
 
     // ------------------------------------------------------------------------
@@ -47,6 +44,9 @@ module gk_fill_slots #(
     output wire                      rdo_take,
     output wire [        SLOT_W-1:0] rdo_slot,
     output wire [     `GK_SUB_W-1:0] rdo_sub,
+    output wire [  `GK_SECTOR_W-1:0] rdo_sector,
+    output wire [    `GK_PART_W-1:0] rdo_part,
+    output wire                      rdo_poison,
     output wire                      nrd_valid,
     input  wire                      nrd_ready,
     output wire [       NEAR_AW-1:0] nrd_addr,
@@ -70,8 +70,6 @@ module gk_fill_slots #(
     output wire [             SLOTS-1:0] slot_dep_clear,
     output reg  [             SLOTS-1:0] slot_rdo_busy,
     output wire [SLOTS*`GK_SECTOR_W-1:0] slot_sector,
-    output wire [  SLOTS*`GK_PART_W-1:0] slot_part,
-    output wire [    SLOTS*`GK_SUBS-1:0] slot_poison,
     output wire [             SLOTS-1:0] slot_rel_pend,
     input  wire [             SLOTS-1:0] slot_rel_clear,
 
@@ -87,26 +85,37 @@ module gk_fill_slots #(
     output wire             idle
 );
 
+  localparam BANK_W = `GK_BANK_W;
+  localparam SUB_W = `GK_SUB_W;
+  localparam SECTOR_W = `GK_SECTOR_W;
+  localparam PART_W = `GK_PART_W;
+  localparam NT_W = `GK_NT_W;
+  localparam FIELD_W = PART_W + `GK_SUBS + NT_W;
+
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  reg     [       SLOTS-1:0] live_reg;
-  reg     [       SLOTS-1:0] nt_reg;
-  reg     [    `GK_NT_W-1:0] nt_slot_reg[0:SLOTS-1];
-  reg     [       SLOTS-1:0] rel_reg;
-  reg     [`GK_SECTOR_W-1:0] sector_reg [0:SLOTS-1];
-  reg     [       WAY_W-1:0] way_reg    [0:SLOTS-1];
-  reg     [  `GK_PART_W-1:0] part_reg   [0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] poison_reg [0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] todo_reg   [0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] out_reg    [0:SLOTS-1];
-  reg     [    `GK_SUBS-1:0] far_reg    [0:SLOTS-1];
-  reg     [       SLOTS-1:0] dep_reg    [0:SLOTS-1];
+  // Sector and way stay in flops because the hazard compare and the record
+  // search look at every slot at once. The rest of the record is in a RAM.
+  reg     [   SLOTS-1:0] live_reg;
+  reg     [   SLOTS-1:0] nt_reg;
+  reg     [   SLOTS-1:0] rel_reg;
+  reg     [SECTOR_W-1:0] sector_reg     [0:SLOTS-1];
+  reg     [   WAY_W-1:0] way_reg        [0:SLOTS-1];
+  reg     [`GK_SUBS-1:0] todo_reg       [0:SLOTS-1];
+  reg     [`GK_SUBS-1:0] out_reg        [0:SLOTS-1];
+  reg     [`GK_SUBS-1:0] far_reg        [0:SLOTS-1];
 
-  reg     [       SLOTS-1:0] freeing;
-  reg     [       SLOTS-1:0] has_todo;
+  // Far write order within a sector
+  reg     [   SLOTS-1:0] tail_reg;
+  reg     [   SLOTS-1:0] link_valid_reg;
+  reg     [  SLOT_W-1:0] link_reg       [0:SLOTS-1];
+  reg     [   SLOTS-1:0] resolve_reg;
 
-  integer                    slot;
+  reg     [   SLOTS-1:0] freeing;
+  reg     [   SLOTS-1:0] has_todo;
+
+  integer                slot;
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       freeing[slot]  = live_reg[slot] && !rel_reg[slot] && (todo_reg[slot] == {`GK_SUBS{1'b0}}) &&
@@ -118,16 +127,14 @@ module gk_fill_slots #(
   genvar index;
   generate
     for (index = 0; index < SLOTS; index = index + 1) begin : g_flat
-      assign slot_sector[index*`GK_SECTOR_W+:`GK_SECTOR_W] = sector_reg[index];
-      assign slot_part[index*`GK_PART_W+:`GK_PART_W]       = part_reg[index];
-      assign slot_poison[index*`GK_SUBS+:`GK_SUBS]         = poison_reg[index];
-      assign slot_dep_clear[index]                         = (dep_reg[index] == {SLOTS{1'b0}});
+      assign slot_sector[index*SECTOR_W+:SECTOR_W] = sector_reg[index];
     end
   endgenerate
 
-  assign slot_rel_pend = rel_reg;
-  assign live          = live_reg;
-  assign idle          = ~|live_reg;
+  assign slot_dep_clear = ~link_valid_reg & ~resolve_reg;
+  assign slot_rel_pend  = rel_reg;
+  assign live           = live_reg;
+  assign idle           = ~|live_reg;
 
   // ==========================================================================
   // Free slot choice
@@ -142,6 +149,31 @@ module gk_fill_slots #(
   );
 
   // ==========================================================================
+  // Record fields
+  // ==========================================================================
+  wire [FIELD_W-1:0] field_rdata;
+  wire               load_nrd;
+  wire [ SLOT_W-1:0] pick_slot;
+
+  gk_ram_1r1w #(
+      .WIDTH (FIELD_W),
+      .DEPTH (SLOTS),
+      .ADDR_W(SLOT_W)
+  ) u_fields (
+      .clk  (clk),
+      .re   (load_nrd),
+      .raddr(pick_slot),
+      .rdata(field_rdata),
+      .we   (alloc_valid),
+      .waddr(alloc_idx),
+      .wdata({alloc_part, alloc_poison, alloc_nt_slot})
+  );
+
+  wire [        PART_W-1:0] field_part = field_rdata[FIELD_W-1-:PART_W];
+  wire [      `GK_SUBS-1:0] field_poison = field_rdata[NT_W+:`GK_SUBS];
+  wire [          NT_W-1:0] field_nt_slot = field_rdata[NT_W-1:0];
+
+  // ==========================================================================
   // Read-out choice
   // ==========================================================================
   reg                       nrd_valid_reg;
@@ -149,14 +181,13 @@ module gk_fill_slots #(
   reg  [`GK_FILL_BUF_W-1:0] nrd_buf_reg;
   reg  [        SLOT_W-1:0] nrd_slot_reg;
   reg                       nrd_nt_reg;
-  reg  [      `GK_NT_W-1:0] nrd_nt_slot_reg;
 
   wire                      pick_valid;
-  wire [        SLOT_W-1:0] pick_slot;
   wire                      sub_valid;
-  wire [     `GK_SUB_W-1:0] pick_sub;
-  wire                      load_nrd = (!nrd_valid_reg || nrd_ready) && pick_valid && rdo_buf_valid;
+  wire [         SUB_W-1:0] pick_sub;
   wire [         SLOTS-1:0] pick_grant;
+
+  assign load_nrd = (!nrd_valid_reg || nrd_ready) && pick_valid && rdo_buf_valid;
 
   gk_rr_arb #(
       .N    (SLOTS),
@@ -174,14 +205,14 @@ module gk_fill_slots #(
 
   gk_prio_enc #(
       .N    (`GK_SUBS),
-      .IDX_W(`GK_SUB_W)
+      .IDX_W(SUB_W)
   ) u_sub_enc (
       .in   (todo_reg[pick_slot]),
       .valid(sub_valid),
       .idx  (pick_sub)
   );
 
-  wire [SET_W-1:0] pick_set = sector_reg[pick_slot][SET_W-1:0];
+  wire [SECTOR_W-1:0] pick_sector = sector_reg[pick_slot];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -192,7 +223,7 @@ module gk_fill_slots #(
       nrd_nt_reg    <= 1'b0;
     end else if (load_nrd) begin
       nrd_valid_reg <= 1'b1;
-      nrd_addr_reg  <= {pick_set, way_reg[pick_slot], pick_sub, 8'd0};
+      nrd_addr_reg  <= {pick_sector[SET_W-1:0], way_reg[pick_slot], pick_sub, 8'd0};
       nrd_buf_reg   <= rdo_buf;
       nrd_slot_reg  <= pick_slot;
       nrd_nt_reg    <= nt_reg[pick_slot];
@@ -201,24 +232,62 @@ module gk_fill_slots #(
     end
   end
 
-  assign rdo_take  = load_nrd;
-  assign rdo_slot  = pick_slot;
-  assign rdo_sub   = pick_sub;
-  assign nrd_valid = nrd_valid_reg;
-  assign nrd_addr  = nrd_addr_reg;
-  assign nrd_buf   = nrd_buf_reg;
-  assign nrd_nt    = nrd_nt_reg;
-  assign nrd_nt_slot = nrd_nt_slot_reg;
-
-  always @(posedge clk) begin
-    if (load_nrd) begin
-      nrd_nt_slot_reg <= nt_slot_reg[pick_slot];
-    end
-  end
+  // The RAM is read only on a load, so its output holds with the request.
+  // Partition and poison reach the buffer table one cycle after the take.
+  assign rdo_take    = load_nrd;
+  assign rdo_slot    = pick_slot;
+  assign rdo_sub     = pick_sub;
+  assign rdo_sector  = pick_sector;
+  assign rdo_part    = field_part;
+  assign rdo_poison  = field_poison[nrd_addr_reg[8+:SUB_W]];
+  assign nrd_valid   = nrd_valid_reg;
+  assign nrd_addr    = nrd_addr_reg;
+  assign nrd_buf     = nrd_buf_reg;
+  assign nrd_nt      = nrd_nt_reg;
+  assign nrd_nt_slot = field_nt_slot;
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_rdo_busy[slot] = has_todo[slot] || (nrd_valid_reg && (nrd_slot_reg == slot[SLOT_W-1:0]));
+    end
+  end
+
+  // ==========================================================================
+  // Link resolution
+  // ==========================================================================
+  // A new record finds the tail of its sector in the cycle after its
+  // allocation, when every older record is live in the table whichever
+  // bank dispatched it. Its far writes wait until then.
+  reg                resolve_valid_reg;
+  reg [  SLOT_W-1:0] resolve_idx_reg;
+  reg [SECTOR_W-1:0] resolve_sector_reg;
+  reg [   SLOTS-1:0] tail_match;
+  reg [  SLOT_W-1:0] tail_idx;
+
+  always @(*) begin
+    tail_idx = {SLOT_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      tail_match[slot] = resolve_valid_reg && live_reg[slot] && tail_reg[slot] &&
+          (resolve_idx_reg != slot[SLOT_W-1:0]) && (sector_reg[slot] == resolve_sector_reg);
+      if (tail_match[slot]) begin
+        tail_idx = tail_idx | slot[SLOT_W-1:0];
+      end
+    end
+  end
+
+  wire link_found = |(tail_match & ~freeing);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resolve_valid_reg  <= 1'b0;
+      resolve_idx_reg    <= {SLOT_W{1'b0}};
+      resolve_sector_reg <= {SECTOR_W{1'b0}};
+    end else begin
+      resolve_valid_reg <= alloc_valid;
+      if (alloc_valid) begin
+        resolve_idx_reg    <= alloc_idx;
+        resolve_sector_reg <= alloc_sector;
+      end
     end
   end
 
@@ -245,7 +314,7 @@ module gk_fill_slots #(
 
       for (port = 0; port < NUM_NP; port = port + 1) begin
         if (rdo_done_valid[port] && (rdo_done_slot[port*SLOT_W+:SLOT_W] == slot[SLOT_W-1:0])) begin
-          out_next[slot][rdo_done_sub[port*`GK_SUB_W+:`GK_SUB_W]] = 1'b0;
+          out_next[slot][rdo_done_sub[port*SUB_W+:SUB_W]] = 1'b0;
           rel_next[slot] = 1'b1;
         end
       end
@@ -265,14 +334,17 @@ module gk_fill_slots #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_reg <= {SLOTS{1'b0}};
-      nt_reg   <= {SLOTS{1'b0}};
-      rel_reg  <= {SLOTS{1'b0}};
+      live_reg       <= {SLOTS{1'b0}};
+      nt_reg         <= {SLOTS{1'b0}};
+      rel_reg        <= {SLOTS{1'b0}};
+      tail_reg       <= {SLOTS{1'b0}};
+      link_valid_reg <= {SLOTS{1'b0}};
+      resolve_reg    <= {SLOTS{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         todo_reg[slot] <= {`GK_SUBS{1'b0}};
         out_reg[slot]  <= {`GK_SUBS{1'b0}};
         far_reg[slot]  <= {`GK_SUBS{1'b0}};
-        dep_reg[slot]  <= {SLOTS{1'b0}};
+        link_reg[slot] <= {SLOT_W{1'b0}};
       end
     end else begin
       rel_reg <= rel_next;
@@ -280,14 +352,29 @@ module gk_fill_slots #(
         todo_reg[slot] <= todo_next[slot];
         out_reg[slot]  <= out_next[slot];
         far_reg[slot]  <= far_next[slot];
-        dep_reg[slot]  <= dep_reg[slot] & ~freeing;
+
+        if (link_valid_reg[slot] && freeing[link_reg[slot]]) begin
+          link_valid_reg[slot] <= 1'b0;
+        end
+        if (tail_match[slot]) begin
+          tail_reg[slot] <= 1'b0;
+        end
+        if (resolve_valid_reg && (resolve_idx_reg == slot[SLOT_W-1:0])) begin
+          resolve_reg[slot]    <= 1'b0;
+          link_valid_reg[slot] <= link_found;
+          link_reg[slot]       <= tail_idx;
+        end
+
         if (freeing[slot]) begin
           live_reg[slot] <= 1'b0;
+          tail_reg[slot] <= 1'b0;
         end
         if (alloc_valid && (alloc_idx == slot[SLOT_W-1:0])) begin
-          live_reg[slot] <= 1'b1;
-          nt_reg[slot]   <= alloc_nt;
-          dep_reg[slot]  <= alloc_dep & live_reg & ~freeing;
+          live_reg[slot]       <= 1'b1;
+          nt_reg[slot]         <= alloc_nt;
+          tail_reg[slot]       <= 1'b1;
+          link_valid_reg[slot] <= 1'b0;
+          resolve_reg[slot]    <= 1'b1;
         end
       end
     end
@@ -297,9 +384,6 @@ module gk_fill_slots #(
     if (alloc_valid) begin
       sector_reg[alloc_idx] <= alloc_sector;
       way_reg[alloc_idx]    <= alloc_way;
-      part_reg[alloc_idx]   <= alloc_part;
-      poison_reg[alloc_idx] <= alloc_poison;
-      nt_slot_reg[alloc_idx] <= alloc_nt_slot;
     end
   end
 
@@ -307,22 +391,21 @@ module gk_fill_slots #(
   // Hazard compares
   // ==========================================================================
   // Far pending covers a subsector from allocation until its far write is
-  // acknowledged, so a refetch waits for the newest data to reach far memory.
-  integer bank;
+  // acknowledged, so a refetch waits for the newest data to reach far
+  // memory. A head that waits on this holds a set of its own bank, so each
+  // slot is compared only with the head of its sector's bank.
+  reg [         BANK_W-1:0] slot_bank;
+  reg [SECTOR_W-BANK_W-1:0] head_upper;
+  reg [          SUB_W-1:0] head_sub;
   always @(*) begin
     head_raw = {BANKS{1'b0}};
-    head_dep = {BANKS * SLOTS{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (live_reg[slot] &&
-            (sector_reg[slot] == head_ssaddr[bank*`GK_SSADDR_W+`GK_SUB_W+:`GK_SECTOR_W]) &&
-            far_reg[slot][head_ssaddr[bank*`GK_SSADDR_W+:`GK_SUB_W]]) begin
-          head_raw[bank] = 1'b1;
-        end
-        if (live_reg[slot] &&
-            (sector_reg[slot] == head_wb_sector[bank*`GK_SECTOR_W+:`GK_SECTOR_W])) begin
-          head_dep[bank*SLOTS+slot] = 1'b1;
-        end
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_bank  = sector_reg[slot][BANK_W-1:0];
+      head_upper = head_ssaddr[slot_bank*`GK_SSADDR_W+SUB_W+BANK_W+:SECTOR_W-BANK_W];
+      head_sub   = head_ssaddr[slot_bank*`GK_SSADDR_W+:SUB_W];
+      if (live_reg[slot] && (sector_reg[slot][SECTOR_W-1:BANK_W] == head_upper) &&
+          far_reg[slot][head_sub]) begin
+        head_raw[slot_bank] = 1'b1;
       end
     end
   end
@@ -331,8 +414,9 @@ module gk_fill_slots #(
   // Record search
   // ==========================================================================
   // A read-out from the NT buffer holds no near location.
-  reg [`GK_SUBS-1:0] near_busy;
-  reg [    WAYS-1:0] way_bit;
+  integer                bank;
+  reg     [`GK_SUBS-1:0] near_busy;
+  reg     [    WAYS-1:0] way_bit;
   always @(*) begin
     busy_ways = {BANKS * WAYS{1'b0}};
     busy_sub  = {BANKS * WAYS{1'b0}};
@@ -343,7 +427,7 @@ module gk_fill_slots #(
         if (live_reg[slot] && !nt_reg[slot] && (near_busy != {`GK_SUBS{1'b0}}) &&
             (sector_reg[slot][SET_W-1:0] == srch_set[bank*SET_W+:SET_W])) begin
           busy_ways[bank*WAYS+:WAYS] = busy_ways[bank*WAYS+:WAYS] | way_bit;
-          if (near_busy[srch_sub[bank*`GK_SUB_W+:`GK_SUB_W]]) begin
+          if (near_busy[srch_sub[bank*SUB_W+:SUB_W]]) begin
             busy_sub[bank*WAYS+:WAYS] = busy_sub[bank*WAYS+:WAYS] | way_bit;
           end
         end

@@ -39,6 +39,9 @@ module gk_fill_table #(
     input wire [         BUF_W-1:0] rdo_dslot,
     input wire [        SLOT_W-1:0] rdo_slot,
     input wire [     `GK_SUB_W-1:0] rdo_sub,
+    input wire [  `GK_SECTOR_W-1:0] rdo_sector,
+    input wire [    `GK_PART_W-1:0] rdo_part,
+    input wire                      rdo_poison,
     input wire [          BUFS-1:0] data_done,
 
     // ------------------------------------------------------------------------
@@ -297,6 +300,24 @@ module gk_fill_table #(
   end
 
   // ==========================================================================
+  // Read-out fields from the record RAM
+  // ==========================================================================
+  reg             rdo_late_reg;
+  reg [BUF_W-1:0] rdo_late_buf_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdo_late_reg     <= 1'b0;
+      rdo_late_buf_reg <= {BUF_W{1'b0}};
+    end else begin
+      rdo_late_reg <= rdo_take;
+      if (rdo_take) begin
+        rdo_late_buf_reg <= rdo_buf;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Buffer table update
   // ==========================================================================
   reg [ BUFS-1:0] nb_hit;
@@ -337,6 +358,9 @@ module gk_fill_table #(
             poison_next[buffer][nrr_beat[port*BEAT_W+:BEAT_W]] = 1'b1;
           end
         end
+      end
+      if (rdo_late_reg && rdo_poison && (rdo_late_buf_reg == buffer[BUF_W-1:0])) begin
+        poison_next[buffer] = ALL_BEATS;
       end
     end
   end
@@ -499,11 +523,14 @@ module gk_fill_table #(
     end
     if (rdo_take) begin
       op_mem[rdo_buf]     <= `GK_FE_NONE;
-      ssaddr_mem[rdo_buf] <= {{(SSADDR_W - SUB_W) {1'b0}}, rdo_sub};
+      ssaddr_mem[rdo_buf] <= {rdo_sector, rdo_sub};
       slot_mem[rdo_buf]   <= rdo_slot;
       need_mem[rdo_buf]   <= ALL_BEATS;
       port_mem[rdo_buf]   <= 2'd0;
       dslot_mem[rdo_buf]  <= rdo_dslot;
+    end
+    if (rdo_late_reg) begin
+      part_mem[rdo_late_buf_reg] <= rdo_part;
     end
   end
 
