@@ -80,6 +80,9 @@ module tb_gk_fill;
   logic [BANKS*16-1:0]                   fe_wb_mask;
   logic [BANKS*16-1:0]                   fe_wb_poison;
   logic [BANKS*`GK_PART_W-1:0]           fe_wb_part;
+  logic [BANKS*`GK_NT_W-1:0]             fe_nt_slot;
+  logic                                  nrd_nt;
+  logic [`GK_NT_W-1:0]                   nrd_slot;
   logic [BANKS-1:0]                      fe_credit;
   logic [BANKS-1:0]                      fsrch_valid;
   logic [BANKS*SET_W-1:0]                fsrch_set;
@@ -228,7 +231,7 @@ module tb_gk_fill;
       .fe_wb_mask      (fe_wb_mask),
       .fe_wb_poison    (fe_wb_poison),
       .fe_wb_part      (fe_wb_part),
-      .fe_nt_slot      ('0),
+      .fe_nt_slot      (fe_nt_slot),
       .fe_credit       (fe_credit),
       .fsrch_valid     (fsrch_valid),
       .fsrch_set       (fsrch_set),
@@ -276,8 +279,8 @@ module tb_gk_fill;
       .nrd_ready       (nrd_ready),
       .nrd_addr        (nrd_addr),
       .nrd_buf         (nrd_buf),
-      .nrd_nt          (),
-      .nrd_slot        (),
+      .nrd_nt          (nrd_nt),
+      .nrd_slot        (nrd_slot),
       .nrr_valid       (nrr_valid),
       .nrr_ready       (nrr_ready),
       .nrr_buf         (nrr_buf),
@@ -367,6 +370,7 @@ module tb_gk_fill;
   // Memories and their expected images, one beat per key
   beat_t far_mem    [longint];
   beat_t far_exp    [longint];
+  beat_t nt_mem     [longint];
   beat_t near_mem   [longint];
   beat_t near_exp   [longint];
 
@@ -450,6 +454,7 @@ module tb_gk_fill;
     bit [15:0] wb_mask;
     bit [15:0] wb_poison;
     int      wb_part;
+    int      nt_slot;
   } disp_t;
 
   disp_t pending    [BANKS][$];
@@ -672,13 +677,15 @@ module tb_gk_fill;
       for (int s = 0; s < 16; s++) begin
         if (d.wb_mask[s]) begin
           automatic ssaddr_t wss = {d.wb_sector, 4'(s)};
-          for (int b = 0; b < 4; b++) far_exp[far_key(wss, b)] = near_expect(near_key(set, d.way, s, b));
+          for (int b = 0; b < 4; b++)
+            far_exp[far_key(wss, b)] = (d.op == `GK_FE_NT_CLEAN) ? nt_mem[d.nt_slot * 4 + b] :
+                                                                   near_expect(near_key(set, d.way, s, b));
           if (!exp_fw.exists(wss)) exp_fw[wss] = 0;
           exp_fw[wss]++;
           exp_fw_pois[wss].push_back(d.wb_poison[s]);
           exp_fw_part[wss].push_back(d.wb_part);
           exp_fw_around[wss].push_back(1'b0);
-          busy_add(set, d.way, s, 1);
+          if (d.op != `GK_FE_NT_CLEAN) busy_add(set, d.way, s, 1);
         end
       end
     end
@@ -741,14 +748,15 @@ module tb_gk_fill;
       default: ;
     endcase
 
-    if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND)
+    if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND &&
+        d.op != `GK_FE_NT_CLEAN)
       busy_add(set, d.way, sub, 1);
     entry_busy[d.entry] = 1;
     entry_op[d.entry]   = d;
     entry_wdone[d.entry] = 0;
     entry_nerr[d.entry] = 0;
     pending[d.bank].push_back(d);
-    op_count[d.op]++;
+    if (d.op < 8) op_count[d.op]++;
     ops_made++;
   endfunction
 
@@ -925,6 +933,7 @@ module tb_gk_fill;
           fe_wb_mask[b*16+:16] <= d.wb_mask;
           fe_wb_poison[b*16+:16] <= d.wb_poison;
           fe_wb_part[b*4+:4] <= 4'(d.wb_part);
+          fe_nt_slot[b*`GK_NT_W+:`GK_NT_W] <= `GK_NT_W'(d.nt_slot);
         end
       end
     end
@@ -1028,7 +1037,7 @@ module tb_gk_fill;
             if (around_berr.exists(d.ssaddr)) around_berr.delete(d.ssaddr);
           end
           if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND &&
-              d.op != `GK_FE_READ_FILL)
+              d.op != `GK_FE_READ_FILL && d.op != `GK_FE_NT_CLEAN)
             busy_add(int'(d.ssaddr[4+:SET_W]), d.way, int'(d.ssaddr[3:0]), -1);
           entry_busy[e] = 0;
           ops_done++;
@@ -1086,6 +1095,8 @@ module tb_gk_fill;
     beat_t   data [4];
     bit      err [4];
     bit      sampled;
+    bit      nt;
+    int      slot;
   } nrd_t;
 
   nwr_t   nw_q      [2][$];
@@ -1212,7 +1223,9 @@ module tb_gk_fill;
       // Read-out requests
       if (nrd_valid && nrd_ready) begin
         nrd_t r;
-        automatic int np = near_port_of(longint'(nrd_addr));
+        automatic int np = nrd_nt ? 0 : near_port_of(longint'(nrd_addr));
+        r.nt = nrd_nt;
+        r.slot = int'(nrd_slot);
         r.addr = longint'(nrd_addr);
         r.buf_id = int'(nrd_buf);
         r.seq = reads_in[np]++;
@@ -1233,7 +1246,7 @@ module tb_gk_fill;
             automatic int set, way, sub, beat;
             automatic nrd_t r = nr_q[n].pop_front();
             near_decode(r.addr, set, way, sub, beat);
-            busy_add(set, way, sub, -1);
+            if (!r.nt) busy_add(set, way, sub, -1);
             reads_out[n]++;
           end
         end
@@ -1241,7 +1254,8 @@ module tb_gk_fill;
         if (nr_q[n].size() > 0 && nr_q[n][0].due <= cycle && $urandom_range(99, 0) < ready_pct) begin
           if (!nr_q[n][0].sampled) begin
             for (int b = 0; b < 4; b++) begin
-              nr_q[n][0].data[b] = near_read((nr_q[n][0].addr >> 6) + b);
+              nr_q[n][0].data[b] = nr_q[n][0].nt ? nt_mem[nr_q[n][0].slot * 4 + b] :
+                                                   near_read((nr_q[n][0].addr >> 6) + b);
               nr_q[n][0].err[b] = ($urandom_range(99, 0) < near_err_pct);
             end
             rdo_err_by_buf[nr_q[n][0].buf_id] = {nr_q[n][0].err[3], nr_q[n][0].err[2],
@@ -1531,7 +1545,7 @@ module tb_gk_fill;
       for (int b = 0; b < BANKS; b++) begin
         // Search one cycle after a dispatch that moves data
         if (fe_valid[b] && fe_op[b*OP_W+:OP_W] != `GK_FE_POISON_READ && fe_op[b*OP_W+:OP_W] != `GK_FE_NONE &&
-            fe_op[b*OP_W+:OP_W] != `GK_FE_WRITE_AROUND) begin
+            fe_op[b*OP_W+:OP_W] != `GK_FE_WRITE_AROUND && fe_op[b*OP_W+:OP_W] != `GK_FE_NT_CLEAN) begin
           fsrch_valid[b] <= 1'b1;
           fsrch_set[b*SET_W+:SET_W] <= fe_ssaddr[b*`GK_SSADDR_W+4+:SET_W];
           fsrch_sub[b*4+:4] <= fe_ssaddr[b*`GK_SSADDR_W+:4];
@@ -1616,6 +1630,96 @@ module tb_gk_fill;
       if (cycle - last_progress > 20000) begin
         fail("no completion for 20000 cycles (drain deadlock)");
         return;
+      end
+    end
+  endtask
+
+  // Write-backs of one subsector from the main array and from the NT buffer,
+  // whose NT records come through banks 0 and 1 while the sector's set is in
+  // bank 2. Far memory must take them in dispatch order.
+  task automatic ntx_wait_free(int entry);
+    automatic longint start = cycle;
+    while (entry_busy.exists(entry) && entry_busy[entry]) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("entry %0d not done", entry));
+        return;
+      end
+    end
+  endtask
+
+  task automatic ntx_wait_record(sector_t sector);
+    automatic longint start = cycle;
+    while (1) begin
+      automatic bit found = 0;
+      @(posedge clk);
+      for (int index = 0; index < `GK_WB_RECORDS; index++)
+        if (u_dut.wb_live[index] && rec_sector.exists(index) && rec_sector[index] == sector) found = 1;
+      if (found) return;
+      if (cycle - start > 2000) begin
+        fail($sformatf("no record of sector %h", sector));
+        return;
+      end
+    end
+  endtask
+
+  task automatic ntx_dispatch(disp_t d);
+    while (pending[d.bank].size() >= 8 || free_entry_peek() < 0) @(posedge clk);
+    d.entry = free_entry();
+    apply(d);
+  endtask
+
+  task automatic run_ntx();
+    automatic int set = set_of(1);
+    for (int round = 0; round < ops_target / 8; round++) begin
+      automatic int way = round % tb_ways;
+      automatic sector_t sector = sector_of(set, round);
+      automatic int port = 0;
+      disp_t d;
+      int write_entry;
+
+      while (way_busy(set, way)) @(posedge clk);
+
+      // Full write of subsector 3, then a fill that evicts the sector
+      for (int pass = 0; pass < 2; pass++) begin
+        automatic int tag = free_tag(port, 1);
+        while (tag < 0) begin
+          @(posedge clk);
+          tag = free_tag(port, 1);
+        end
+        d = '{default: 0};
+        d.bank = set % BANKS; d.port = port; d.tag = tag; d.way = way;
+        d.op = `GK_FE_WRITE_FULL; d.first = 0; d.last = 3;
+        d.ssaddr = {sector, 4'd3};
+        make_wdb(port, tag, 0, 3, 1);
+        ntx_dispatch(d);
+        write_entry = next_entry - 1;
+        ntx_wait_free(write_entry);
+
+        d = '{default: 0};
+        d.bank = set % BANKS; d.way = way;
+        d.op = `GK_FE_READ_FILL; d.first = 0; d.last = 3;
+        d.port = port; d.tag = free_tag(port, 0);
+        d.ssaddr = {sector_of(set, 1000 + round * 2 + pass), 4'd0};
+        d.wb_valid = 1; d.wb_sector = sector; d.wb_mask = 16'h0008; d.wb_part = 1;
+        ntx_dispatch(d);
+        ntx_wait_record(sector);
+        ntx_wait_free(next_entry - 1);
+
+        // NT write-backs of subsectors 3 and 7 through banks 0 and 1
+        if (pass == 0) begin
+          for (int nt_bank = 0; nt_bank < 2; nt_bank++) begin
+            automatic int slot = (round * 2 + nt_bank) % 64;
+            for (int b = 0; b < 4; b++) nt_mem[slot * 4 + b] = pattern(longint'(round) << 8 | nt_bank << 4 | b, 64'h7E57);
+            d = '{default: 0};
+            d.bank = nt_bank;
+            d.op = `GK_FE_NT_CLEAN;
+            d.ssaddr = {sector_of(set_of(nt_bank == 0 ? 3 : 0), 0), 4'd0};
+            d.wb_valid = 1; d.wb_sector = sector; d.wb_mask = (nt_bank == 0) ? 16'h0008 : 16'h0080;
+            d.wb_part = 2; d.nt_slot = slot;
+            ntx_dispatch(d);
+          end
+        end
       end
     end
   endtask
@@ -1779,6 +1883,16 @@ module tb_gk_fill;
         fb_latency = 200;
         far_wr_pct = 100;
       end
+      "ntx": begin
+        tb_ways = 4;
+        tb_sets = 4;
+        ready_pct = 100;
+        far_latency = 4;
+        near_latency = 4;
+        fb_latency = 300;
+        far_wr_pct = 100;
+        ops_target = 200;
+      end
       "waw": begin
         tb_ways = 1;
         tb_sets = 2;
@@ -1803,6 +1917,8 @@ module tb_gk_fill;
 
     if (l2_mode) begin
       run_drain();
+    end else if (test_name == "ntx") begin
+      run_ntx();
     end else if (test_name == "reset") begin
       run_random();
       reset_midway();
