@@ -93,15 +93,19 @@ rule of the specification that it checks, and the builds it runs in.
      - No READY and no master transfer while INIT_BUSY reads 1, INIT_BUSY
        clear within the walk plus 8 cycles, APB served during the walk, and
        a read presented in the first cycle after reset completes on every
-       port
+       port. The first cycle after reset is the one that ends at the second
+       rising edge that samples rst_n high, because AXI lets a master raise
+       VALID at the first such edge at the earliest. The test checks that
+       ARVALID is high at that edge on every port
    * - Reset and initialization (reset under traffic)
      - reset_traffic
      - large, small
      - Two resets at random points of random traffic, outputs low during
        reset, no READY before the walk ends, INIT_BUSY limit, a write and a
-       read presented in the first cycle after each reset accepted only
-       after the walk and completed with the data that the model gives from
-       far memory, final image after traffic
+       read presented in the first cycle after each reset (AWVALID and
+       ARVALID checked at that edge) accepted only after the walk and
+       completed with the data that the model gives from far memory, final
+       image after traffic
    * - Outcome of a piece, sector order
      - read_hit_miss
      - large, small
@@ -400,7 +404,8 @@ cg_maint            Every maintenance operation in every scope, and the commit w
 cg_error            Every tag error kind of the error log, far read and write errors,
                     and a partition ID out of range
 cg_reset            Reset asserted within 256 cycles of a slave handshake, and an AR or
-                    AW presented in the first cycle after reset
+                    AW presented in the first cycle after reset (sampled at the second
+                    rising edge with rst_n high)
 cg_regulator        Far grants for reads and writes with and without tokens, and a
                     forced write batch
 =================== =====================================================================

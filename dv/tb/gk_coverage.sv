@@ -285,12 +285,17 @@ module gk_coverage (
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+  // A master may raise VALID at the first edge that samples rst_n high at
+  // the earliest, as AXI allows, so the first cycle after reset is the one
+  // that ends at the edge after that.
   logic rst_n_last = 1'b0;
+  logic released   = 1'b0;
 
   always @(posedge clk) begin
     rst_n_last <= rst_n;
+    released   <= rst_n && !rst_n_last;
     if (rst_n_last && !rst_n) reset_cg.sample(traffic, 1'b0);
-    if (!rst_n_last && rst_n) reset_cg.sample(1'b0, |(gk_tb_top.s_arvalid | gk_tb_top.s_awvalid));
+    if (released && rst_n) reset_cg.sample(1'b0, |(gk_tb_top.s_arvalid | gk_tb_top.s_awvalid));
   end
 
 endmodule

@@ -29,6 +29,20 @@ class gk_test;
     env.set_part(part, gk_model_pkg::GK_PART_SHARE, share);
   endtask
 
+  // The bursts queued for release by env.reset() must have VALID high at
+  // the edge after the first one that samples rst_n high
+  task automatic check_first_cycle(bit reads, bit writes);
+    wait (env.in_reset);
+    wait (!env.in_reset);
+    @(posedge env.ctrl.clk);
+    for (int port = 0; port < env.num_sp; port++) begin
+      if (reads && env.master[port].vif.arvalid !== 1'b1)
+        gk_tb::error($sformatf("port %0d: no AR presented in the first cycle after reset", port));
+      if (writes && env.master[port].vif.awvalid !== 1'b1)
+        gk_tb::error($sformatf("port %0d: no AW presented in the first cycle after reset", port));
+    end
+  endtask
+
   function int capacity();
     return env.sets * env.ways;
   endfunction

@@ -31,6 +31,7 @@ class gk_test_init_walk extends gk_test;
     env.sb.exact = 1'b0;
     fork
       watch_ready();
+      check_first_cycle(1'b1, 1'b0);
     join_none
     env.reset(16);
 

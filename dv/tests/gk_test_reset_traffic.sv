@@ -7,6 +7,7 @@ class gk_test_reset_traffic extends gk_test;
   longint    first_ready;
   longint    walk_end;
   gk_axi_txn first_txns [$];
+  int        gap_max;
 
   virtual function void configure();
     void'($value$plusargs("GK_COUNT=%d", count));
@@ -17,6 +18,7 @@ class gk_test_reset_traffic extends gk_test;
       env.gen[port].add_pool(-1, 200, 2, 5, 1, env.ways + 2);
       env.gen[port].add_pool(port, 300 + port * 4, 2, 1, 40, 4);
     end
+    gap_max = env.master[0].addr_gap_max;
   endfunction
 
   // First cycle after a reset with any slave READY high
@@ -47,10 +49,18 @@ class gk_test_reset_traffic extends gk_test;
                                            1, 2));
       end
       foreach (first_txns[index]) env.release_txns.push_back(first_txns[index]);
+
+      // A master keeps an address gap drawn before reset and spends it
+      // after, which would delay the first requests. The gaps are run out
+      // before the reset and restored after it.
+      for (int port = 0; port < env.num_sp; port++) env.master[port].addr_gap_max = 0;
+      env.wait_cycles(3);
       fork
         watch_ready();
+        check_first_cycle(1'b1, 1'b1);
       join_none
       env.reset(8 + $urandom_range(8));
+      for (int port = 0; port < env.num_sp; port++) env.master[port].addr_gap_max = gap_max;
 
       // The walk must end before any port accepts a transfer
       walk_end = -1;
