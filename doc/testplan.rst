@@ -356,6 +356,19 @@ rule of the specification that it checks, and the builds it runs in.
        ports or in the snapshots, so that race is not observed. The small
        build runs four rounds, and each large-build seed runs one (range
        scope with a margin of 1, partition scope with a margin of 2)
+   * - Victim class of a partition above its maximum, commit walk
+     - commit_over_max
+     - large, small
+     - Partition A fills every way of eight sets at the top of the set range
+       with dirty sectors, and a commit sets its minimum and maximum to half
+       of that. Partition B then streams read misses of new sectors into
+       those sets from every port while the commit walk runs. B's far write
+       bytes count the A sectors that its fills evicted and A's count the
+       sectors that the walk removed. A's occupancy must equal what it held
+       less both, lie at or below its new maximum after the walk, and B may
+       evict no more than A's excess. The run fails if B evicted none,
+       because the case was then not reached. Data, counters in any order
+       and the final image are checked
    * - Progress of misses waiting for busy victim ways, and of maintenance
        on a pinned NT entry
      - wait_bounds

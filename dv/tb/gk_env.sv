@@ -750,12 +750,21 @@ class gk_env;
   endtask
 
   task automatic commit();
-    bit [31:0] status;
-    int        expected;
-    longint    start = gk_tb::cycle;
+    int expected;
+    commit_start(expected);
+    commit_wait(expected);
+  endtask
+
+  // A commit in two halves, so that a test can act while its walk runs
+  task automatic commit_start(output int expected);
     expected = gk_model_pkg::gk_model_commit();
     collect_far_ops();
     apb.write(gk_reg_map::REG_COMMIT, 32'h1);
+  endtask
+
+  task automatic commit_wait(int expected);
+    bit [31:0] status;
+    longint    start = gk_tb::cycle;
     do begin
       apb.read(gk_reg_map::REG_STATUS, status);
       if (gk_tb::cycle - start > maint_limit) begin

@@ -59,6 +59,7 @@
 `include "gk_test_nt_clean_hit_race.sv"
 `include "gk_test_cap_drop_race.sv"
 `include "gk_test_wait_bounds.sv"
+`include "gk_test_commit_over_max.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -125,6 +126,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("nt_clean_hit_race", gk_test_nt_clean_hit_race)
     `GK_TEST_CASE("cap_drop_race", gk_test_cap_drop_race)
     `GK_TEST_CASE("wait_bounds", gk_test_wait_bounds)
+    `GK_TEST_CASE("commit_over_max", gk_test_commit_over_max)
     default: return null;
   endcase
 endfunction
