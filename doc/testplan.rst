@@ -369,6 +369,16 @@ rule of the specification that it checks, and the builds it runs in.
        evict no more than A's excess. The run fails if B evicted none,
        because the case was then not reached. Data, counters in any order
        and the final image are checked
+   * - Capacity approval beside a corrected tag error
+     - ce_approval
+     - large, small
+     - A read of bank 0 finds a corrected error in its row while partition
+       B's miss in bank 1, sent 0 to 5 cycles later, must take a way of
+       partition A. Each case runs twice on sets with the same history,
+       with and without the error, with memories at fixed latencies that
+       never stall. B's far read must follow its AR by the same number of
+       cycles in both, because only an uncorrectable error holds
+       approvals. ERR_CE_COUNT confirms every injected error
    * - Progress of misses waiting for busy victim ways, and of maintenance
        on a pinned NT entry
      - wait_bounds
@@ -381,8 +391,20 @@ rule of the specification that it checks, and the builds it runs in.
        the near read and far write latencies + 32 cycles, writes the entry
        back exactly once, and no read waits longer than that bound. The
        reads stop at the bound, so a late walk is reported with the cycles
-       it took once they stopped. The large build runs the two parts as
-       separate seeds
+       it took once they stopped. In a third part every port streams read
+       misses of new sectors into three sets of one bank, two thirds from a
+       partition confined to way 0 and the rest from one confined to the
+       other ways, with tags whose hint entries are all distinct so that
+       none goes to the NT buffer. At least three misses of the bank must
+       be seen waiting at once, and each read must complete within the
+       specification's wait bound n x 2 x (B + 64 + 8N) plus T_p and one
+       fill time. At the ports n is taken as the reads of the bank whose
+       lifetimes overlap the read's, N as the requests that the ports may
+       keep outstanding, and B as the far read, near read and near write
+       latencies plus eight beats, 16N cycles of queueing and 64 cycles of
+       pipeline, all upper bounds. The
+       large build runs the parts as separate seeds, and the small build
+       runs the third part as a seed of its own
 
 Coverage
 ========

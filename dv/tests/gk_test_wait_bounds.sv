@@ -16,6 +16,15 @@
 // read hits that can be ahead of the visit in the sector chain and the
 // write-back of the entry:
 //   time <= 2 * (SETS * WAYS / 4 + 64 * 10) + OUTSTANDING * HIT + LN + LF_WR + PIPELINE
+//
+// Part c: every port streams read misses of new sectors into three sets of
+// one bank, two thirds from a partition confined to way 0 and the rest from
+// one confined to the other ways, so that several misses of the bank wait for
+// busy ways at once and pass the bank's victim lock. Each read must
+// complete within the specification's wait bound for a miss that waits,
+//   W = n * 2 * (B + 64 + 8 * N),
+// plus the reserved-tracker bound ahead of its first lookup and one busy
+// time for its fill after the placement.
 class gk_test_wait_bounds extends gk_test;
 
   localparam int LF          = 120;
@@ -28,6 +37,11 @@ class gk_test_wait_bounds extends gk_test;
   localparam int MISS_SET    = 1500;
   localparam int NT_SET      = 1700;
   localparam int NT_PART     = 7;
+  localparam int LOCK_SET    = 1800;
+  localparam int LOCK_SETS   = 3;
+  localparam int LOCK_PART   = 5;
+  localparam int OTHER_PART  = 6;
+  localparam int LOCK_DEPTH  = 8;
 
   int        count          = 120;
   string     parts          = "ab";
@@ -36,6 +50,7 @@ class gk_test_wait_bounds extends gk_test;
   bit        watching;
   int        watch_threads;
   gk_axi_txn txns           [$];
+  bit [47:0] lock_addr      [4][$];
 
   virtual function void configure();
     void'($value$plusargs("GK_COUNT=%d", count));
@@ -250,17 +265,179 @@ class gk_test_wait_bounds extends gk_test;
     check_ages(maint_bound(), {what, ", reads"});
   endtask
 
+  // --------------------------------------------------------------------------
+  // Part c: misses of one bank passing the victim lock
+  // --------------------------------------------------------------------------
+  // Only reads of new sectors run, so no victim is dirty and a way is kept
+  // busy by one fill at a time. A fill may queue behind one far burst and
+  // one near write of every other outstanding request.
+  function longint lock_busy(int requests);
+    return LF + 4 + LN + LN_WR + 4 + 16 * requests + 2 * PIPELINE;
+  endfunction
+
+  function longint lock_turn(int requests);
+    return 2 * (lock_busy(requests) + 64 + 8 * requests);
+  endfunction
+
+  function longint lock_bound(int waiters, int requests);
+    return tracker_bound() + PIPELINE + waiters * lock_turn(requests) + lock_busy(requests) +
+        PIPELINE;
+  endfunction
+
+  function int set_of(gk_axi_txn txn);
+    return int'(txn.addr >> 12) & (env.sets - 1);
+  endfunction
+
+  function int lock_part(int index);
+    return (index % 3 == 2) ? OTHER_PART : LOCK_PART;
+  endfunction
+
+  // Evicted sectors that were never reused leave non-temporal hints, and a
+  // new sector that shares one would go to the NT buffer. Every sector of
+  // the stream therefore takes a tag whose hint entry no other one uses.
+  function void lock_addresses();
+    int used [int];
+    int tag = 100;
+    foreach (lock_addr[port]) lock_addr[port].delete();
+    for (int index = 0; index < count; index++)
+      for (int port = 0; port < env.num_sp; port++) begin
+        int        serial = index * env.num_sp + port;
+        int        set    = LOCK_SET + 4 * (serial % LOCK_SETS);
+        int        hint;
+        bit [47:0] addr;
+        do begin
+          addr = env.addr(set, tag, serial % 16, 32 * (serial % 8));
+          hint = gk_model_pkg::gk_model_hint_index(longint'(addr), lock_part(index));
+          tag++;
+        end while (used.exists(hint));
+        used[hint] = 1;
+        lock_addr[port].push_back(addr);
+      end
+  endfunction
+
+  task automatic lock_port(int port);
+    for (int index = 0; index < count; index++) begin
+      gk_axi_txn txn = env.make_read(port, lock_part(index), lock_addr[port][index], 0, 5, 1,
+                                     index % 256);
+      txns.push_back(txn);
+      env.master[port].send(txn);
+    end
+  endtask
+
+  // Every read of the stream is taken as a sector miss of the bank that may
+  // wait, so n counts the reads whose lifetime overlaps this one's
+  task automatic lock_waiters();
+    longint worst       = 0;
+    longint worst_bound = 0;
+    int     worst_txn   = 0;
+    int     overtaken   = 0;
+    int     requests    = env.num_sp * LOCK_DEPTH;
+    int     most        = 0;
+    for (int port = 0; port < env.num_sp; port++) env.master[port].max_outstanding = LOCK_DEPTH;
+    part_config(LOCK_PART, 0, capacity(), 1);
+    part_config(OTHER_PART, 0, capacity(), all_ways() & ~1);
+    env.commit();
+
+    lock_addresses();
+    start_watch(lock_bound(count * env.num_sp, requests), "misses passing the victim lock");
+    fork
+      begin
+        for (int port = 0; port < env.num_sp; port++) begin
+          automatic int p = port;
+          fork
+            lock_port(p);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    env.wait_idle();
+    stop_watch();
+
+    foreach (txns[index]) begin
+      int     waiters = 0;
+      longint age;
+      longint bound;
+      if (!txns[index].done) begin
+        gk_tb::error($sformatf("victim lock: %s never completed", txns[index].sprint()));
+        continue;
+      end
+      foreach (txns[other])
+        if (txns[other].t_addr <= txns[index].t_done && txns[other].t_done >= txns[index].t_addr)
+          waiters++;
+      age   = txns[index].t_done - txns[index].t_addr;
+      bound = lock_bound(waiters, requests);
+      if (waiters > most) most = waiters;
+      if (age > worst) begin
+        worst       = age;
+        worst_bound = bound;
+        worst_txn   = index;
+      end
+      if (age > bound)
+        gk_tb::error($sformatf("victim lock: %s took %0d cycles, bound %0d for n = %0d and N = %0d",
+                               txns[index].sprint(), age, bound, waiters, requests));
+    end
+    gk_tb::info($sformatf("victim lock: %0d reads, longest %0d cycles against %0d, n at most %0d, B taken as %0d",
+                          txns.size(), worst, worst_bound, most, lock_busy(requests)));
+
+    // Younger reads of the same one-way set that completed first were
+    // placed in its way ahead of the longest read. The bound allows this,
+    // so the count is reported and not checked.
+    foreach (txns[other])
+      if (txns[worst_txn].part == LOCK_PART && txns[other].part == LOCK_PART &&
+          set_of(txns[other]) == set_of(txns[worst_txn]) &&
+          txns[other].t_addr > txns[worst_txn].t_addr &&
+          txns[other].t_done < txns[worst_txn].t_done)
+        overtaken++;
+    gk_tb::info($sformatf("victim lock: the longest read, %s, was passed by %0d younger reads of its set",
+                          txns[worst_txn].sprint(), overtaken));
+
+    // The case needs three misses of the bank waiting at once. A read of
+    // the one-way partition that returns its last beat at t_done was placed
+    // no later than t_done - LF, and only one read of a set can be placed
+    // and not yet written at any time, so all but one of the reads of a set
+    // whose span [t_addr, t_done - LF] holds a cycle are waiting in it.
+    most = 0;
+    foreach (txns[index]) begin
+      int waiting = 0;
+      for (int set = 0; set < LOCK_SETS; set++) begin
+        int open = 0;
+        foreach (txns[other])
+          if (txns[other].part == LOCK_PART &&
+              set_of(txns[other]) == LOCK_SET + 4 * set &&
+              txns[other].t_addr <= txns[index].t_addr &&
+              txns[other].t_done - LF >= txns[index].t_addr)
+            open++;
+        if (open > 1) waiting += open - 1;
+      end
+      if (waiting > most) most = waiting;
+    end
+    gk_tb::info($sformatf("victim lock: at least %0d misses of the bank waiting at once", most));
+    if (most < 3)
+      gk_tb::error($sformatf("victim lock: at most %0d misses were seen waiting at once, the case needs 3",
+                             most));
+    $display("GK_FIGURE %-38s %8d cycles, bound %0d", "miss waiting for the victim lock", worst,
+             worst_bound);
+  endtask
+
+  function bit selected(string part);
+    for (int index = 0; index < parts.len(); index++)
+      if (parts.substr(index, index) == part) return 1'b1;
+    return 1'b0;
+  endfunction
+
   virtual task run();
     bring_up();
     part_config(NT_PART, 0, 0, all_ways());
     env.commit();
 
-    // The large build runs the two parts as separate seeds to keep each run
+    // The large build runs the parts as separate seeds to keep each run
     // short
-    if (parts != "b") same_set_misses();
-    if (parts != "a")
+    if (selected("a")) same_set_misses();
+    if (selected("b"))
       nt_maintenance(gk_tb::chance(50) ? gk_model_pkg::GK_MAINT_CLEAN :
                      gk_model_pkg::GK_MAINT_CLEAN_INV, gk_tb::chance(50));
+    if (selected("c")) lock_waiters();
     env.clean_and_check_image();
   endtask
 

@@ -60,6 +60,7 @@
 `include "gk_test_cap_drop_race.sv"
 `include "gk_test_wait_bounds.sv"
 `include "gk_test_commit_over_max.sv"
+`include "gk_test_ce_approval.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -127,6 +128,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("cap_drop_race", gk_test_cap_drop_race)
     `GK_TEST_CASE("wait_bounds", gk_test_wait_bounds)
     `GK_TEST_CASE("commit_over_max", gk_test_commit_over_max)
+    `GK_TEST_CASE("ce_approval", gk_test_ce_approval)
     default: return null;
   endcase
 endfunction
