@@ -395,16 +395,20 @@ rule of the specification that it checks, and the builds it runs in.
        misses of new sectors into three sets of one bank, two thirds from a
        partition confined to way 0 and the rest from one confined to the
        other ways, with tags whose hint entries are all distinct so that
-       none goes to the NT buffer. At least three misses of the bank must
-       be seen waiting at once, and each read must complete within the
-       specification's wait bound n x 2 x (B + 64 + 8N) plus T_p and one
-       fill time. At the ports n is taken as the reads of the bank whose
-       lifetimes overlap the read's, N as the requests that the ports may
-       keep outstanding, and B as the far read, near read and near write
-       latencies plus eight beats, 16N cycles of queueing and 64 cycles of
-       pipeline, all upper bounds. The
-       large build runs the parts as separate seeds, and the small build
-       runs the third part as a seed of its own
+       none goes to the NT buffer. A second small-build seed makes every
+       third request a full write of another subsector of the port's last
+       sector in way 0, so that writes meet the locked way and victims are
+       dirty, and only the reads are held to the bound. At least three
+       misses of the bank must be seen waiting at once, and each read must
+       complete within the specification's wait bound n x 2 x (B + 64 + 8N)
+       plus T_p and one fill time. At the ports n is taken as the requests
+       of the bank whose lifetimes overlap the read's, N as the requests
+       that the ports may keep outstanding, and B as the far read, near read
+       and near write latencies plus eight beats, 16N cycles of queueing and
+       64 cycles of pipeline, all upper bounds. The large build runs the
+       parts as separate seeds, and the small build runs the third part as
+       seeds of their own. The longest read and the number of younger reads
+       of its set that completed before it are reported
 
 Coverage
 ========

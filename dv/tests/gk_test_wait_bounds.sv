@@ -51,10 +51,12 @@ class gk_test_wait_bounds extends gk_test;
   int        watch_threads;
   gk_axi_txn txns           [$];
   bit [47:0] lock_addr      [4][$];
+  bit        lock_writes;
 
   virtual function void configure();
     void'($value$plusargs("GK_COUNT=%d", count));
     void'($value$plusargs("GK_PARTS=%s", parts));
+    lock_writes = $test$plusargs("GK_LOCK_WRITES");
     env.near.latency     = LN;
     env.near.wr_latency  = LN_WR;
     env.far.latency      = LF;
@@ -268,9 +270,9 @@ class gk_test_wait_bounds extends gk_test;
   // --------------------------------------------------------------------------
   // Part c: misses of one bank passing the victim lock
   // --------------------------------------------------------------------------
-  // Only reads of new sectors run, so no victim is dirty and a way is kept
-  // busy by one fill at a time. A fill may queue behind one far burst and
-  // one near write of every other outstanding request.
+  // A way is kept busy by one fill at a time, which may wait for the
+  // read-out of a dirty victim and queue behind one far burst and one near
+  // burst of every other outstanding request.
   function longint lock_busy(int requests);
     return LF + 4 + LN + LN_WR + 4 + 16 * requests + 2 * PIPELINE;
   endfunction
@@ -315,17 +317,27 @@ class gk_test_wait_bounds extends gk_test;
       end
   endfunction
 
+  // With GK_LOCK_WRITES the third request of each group is a full write of
+  // another subsector of the port's last sector in way 0, so that writes
+  // meet the locked way and victims are dirty
   task automatic lock_port(int port);
     for (int index = 0; index < count; index++) begin
-      gk_axi_txn txn = env.make_read(port, lock_part(index), lock_addr[port][index], 0, 5, 1,
-                                     index % 256);
+      gk_axi_txn txn;
+      if (lock_writes && index % 3 == 2) begin
+        bit [47:0] addr = lock_addr[port][index-1] & ~48'hfff;
+        txn = env.make_write(port, LOCK_PART, addr | (48'((index + port) % 16) << 8), 7, 5, 1,
+                             index % 256, 1'b1);
+      end else begin
+        txn = env.make_read(port, lock_part(index), lock_addr[port][index], 0, 5, 1, index % 256);
+      end
       txns.push_back(txn);
       env.master[port].send(txn);
     end
   endtask
 
-  // Every read of the stream is taken as a sector miss of the bank that may
-  // wait, so n counts the reads whose lifetime overlaps this one's
+  // Every request of the stream is taken as a sector miss of the bank that
+  // may wait, so n counts the requests whose lifetime overlaps a read's.
+  // Only the reads, which are all sector misses, are held to the bound.
   task automatic lock_waiters();
     longint worst       = 0;
     longint worst_bound = 0;
@@ -365,6 +377,7 @@ class gk_test_wait_bounds extends gk_test;
       foreach (txns[other])
         if (txns[other].t_addr <= txns[index].t_done && txns[other].t_done >= txns[index].t_addr)
           waiters++;
+      if (txns[index].is_write) continue;
       age   = txns[index].t_done - txns[index].t_addr;
       bound = lock_bound(waiters, requests);
       if (waiters > most) most = waiters;
@@ -377,7 +390,7 @@ class gk_test_wait_bounds extends gk_test;
         gk_tb::error($sformatf("victim lock: %s took %0d cycles, bound %0d for n = %0d and N = %0d",
                                txns[index].sprint(), age, bound, waiters, requests));
     end
-    gk_tb::info($sformatf("victim lock: %0d reads, longest %0d cycles against %0d, n at most %0d, B taken as %0d",
+    gk_tb::info($sformatf("victim lock: %0d requests, longest read %0d cycles against %0d, n at most %0d, B taken as %0d",
                           txns.size(), worst, worst_bound, most, lock_busy(requests)));
 
     // Younger reads of the same one-way set that completed first were
@@ -385,6 +398,7 @@ class gk_test_wait_bounds extends gk_test;
     // so the count is reported and not checked.
     foreach (txns[other])
       if (txns[worst_txn].part == LOCK_PART && txns[other].part == LOCK_PART &&
+          !txns[other].is_write &&
           set_of(txns[other]) == set_of(txns[worst_txn]) &&
           txns[other].t_addr > txns[worst_txn].t_addr &&
           txns[other].t_done < txns[worst_txn].t_done)
@@ -403,7 +417,7 @@ class gk_test_wait_bounds extends gk_test;
       for (int set = 0; set < LOCK_SETS; set++) begin
         int open = 0;
         foreach (txns[other])
-          if (txns[other].part == LOCK_PART &&
+          if (txns[other].part == LOCK_PART && !txns[other].is_write &&
               set_of(txns[other]) == LOCK_SET + 4 * set &&
               txns[other].t_addr <= txns[index].t_addr &&
               txns[other].t_done - LF >= txns[index].t_addr)
