@@ -93,15 +93,19 @@ rule of the specification that it checks, and the builds it runs in.
      - No READY and no master transfer while INIT_BUSY reads 1, INIT_BUSY
        clear within the walk plus 8 cycles, APB served during the walk, and
        a read presented in the first cycle after reset completes on every
-       port
+       port. The first cycle after reset is the one that ends at the second
+       rising edge that samples rst_n high, because AXI lets a master raise
+       VALID at the first such edge at the earliest. The test checks that
+       ARVALID is high at that edge on every port
    * - Reset and initialization (reset under traffic)
      - reset_traffic
      - large, small
      - Two resets at random points of random traffic, outputs low during
        reset, no READY before the walk ends, INIT_BUSY limit, a write and a
-       read presented in the first cycle after each reset accepted only
-       after the walk and completed with the data that the model gives from
-       far memory, final image after traffic
+       read presented in the first cycle after each reset (AWVALID and
+       ARVALID checked at that edge) accepted only after the walk and
+       completed with the data that the model gives from far memory, final
+       image after traffic
    * - Outcome of a piece, sector order
      - read_hit_miss
      - large, small
@@ -352,6 +356,29 @@ rule of the specification that it checks, and the builds it runs in.
        ports or in the snapshots, so that race is not observed. The small
        build runs four rounds, and each large-build seed runs one (range
        scope with a margin of 1, partition scope with a margin of 2)
+   * - Victim class of a partition above its maximum, commit walk
+     - commit_over_max
+     - large, small
+     - Partition A fills every way of eight sets at the top of the set range
+       with dirty sectors, and a commit sets its minimum and maximum to half
+       of that. Partition B then streams read misses of new sectors into
+       those sets from every port while the commit walk runs. B's far write
+       bytes count the A sectors that its fills evicted and A's count the
+       sectors that the walk removed. A's occupancy must equal what it held
+       less both, lie at or below its new maximum after the walk, and B may
+       evict no more than A's excess. The run fails if B evicted none,
+       because the case was then not reached. Data, counters in any order
+       and the final image are checked
+   * - Capacity approval beside a corrected tag error
+     - ce_approval
+     - large, small
+     - A read of bank 0 finds a corrected error in its row while partition
+       B's miss in bank 1, sent 0 to 5 cycles later, must take a way of
+       partition A. Each case runs twice on sets with the same history,
+       with and without the error, with memories at fixed latencies that
+       never stall. B's far read must follow its AR by the same number of
+       cycles in both, because only an uncorrectable error holds
+       approvals. ERR_CE_COUNT confirms every injected error
    * - Progress of misses waiting for busy victim ways, and of maintenance
        on a pinned NT entry
      - wait_bounds
@@ -364,8 +391,24 @@ rule of the specification that it checks, and the builds it runs in.
        the near read and far write latencies + 32 cycles, writes the entry
        back exactly once, and no read waits longer than that bound. The
        reads stop at the bound, so a late walk is reported with the cycles
-       it took once they stopped. The large build runs the two parts as
-       separate seeds
+       it took once they stopped. In a third part every port streams read
+       misses of new sectors into three sets of one bank, two thirds from a
+       partition confined to way 0 and the rest from one confined to the
+       other ways, with tags whose hint entries are all distinct so that
+       none goes to the NT buffer. A second small-build seed makes every
+       third request a full write of another subsector of the port's last
+       sector in way 0, so that writes meet the locked way and victims are
+       dirty, and only the reads are held to the bound. At least three
+       misses of the bank must be seen waiting at once, and each read must
+       complete within the specification's wait bound n x 2 x (B + 64 + 8N)
+       plus T_p and one fill time. At the ports n is taken as the requests
+       of the bank whose lifetimes overlap the read's, N as the requests
+       that the ports may keep outstanding, and B as the far read, near read
+       and near write latencies plus eight beats, 16N cycles of queueing and
+       64 cycles of pipeline, all upper bounds. The large build runs the
+       parts as separate seeds, and the small build runs the third part as
+       seeds of their own. The longest read and the number of younger reads
+       of its set that completed before it are reported
 
 Coverage
 ========
@@ -400,7 +443,8 @@ cg_maint            Every maintenance operation in every scope, and the commit w
 cg_error            Every tag error kind of the error log, far read and write errors,
                     and a partition ID out of range
 cg_reset            Reset asserted within 256 cycles of a slave handshake, and an AR or
-                    AW presented in the first cycle after reset
+                    AW presented in the first cycle after reset (sampled at the second
+                    rising edge with rst_n high)
 cg_regulator        Far grants for reads and writes with and without tokens, and a
                     forced write batch
 =================== =====================================================================
