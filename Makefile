@@ -30,7 +30,7 @@ export DV_LOCKS       ?= $(abspath $(BUILD)/locks)
 UNIT_TESTS  := lib regs port tracker tag fill nt far model
 
 .PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area gates clean \
-        test-top unit-model dv-build coverage
+        test-top test-long unit-model dv-build coverage
 
 all: lint test elab
 
@@ -76,7 +76,7 @@ unit-model:
 	bash dv/model/test/run.sh
 
 unit-%:
-	bash dv/unit/$*/run.sh
+	bash dv/unit/run.sh $*
 
 # Both top-level testbenches, built once for the runs and the mutants
 dv-build:
@@ -84,6 +84,10 @@ dv-build:
 
 test-top: dv-build
 	+bash dv/run_tests.sh -j $(JOBS)
+
+# Longer runs, extra seeds and large-build repeats of the runs in CI
+test-long: dv-build
+	+bash dv/run_tests.sh -j $(JOBS) -l dv/tests/list_long.txt
 
 # ----------------------------------------------------------------------------
 # Elaboration checks

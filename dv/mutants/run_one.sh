@@ -51,9 +51,11 @@ fi
 # The test command may carry arguments, so it is split on spaces. A test
 # that fails to build, fails lint or runs out of wall-clock time has not
 # caught the fault, so only a failing check counts as a kill. The test
-# stops at its first failure, which is all a kill needs. Its wall-clock limit
-# is MUTANT_WALL_LIMIT seconds, 1800 unless set for a loaded machine.
-(cd "${dir}" && GK_FIRST_FAIL=1 timeout "${MUTANT_WALL_LIMIT:-1800}" bash ${test} > mutant_test.log 2>&1)
+# stops at its first failure, which is all a kill needs, and a unit test
+# skips its lint steps, because a lint failure would not count. Its
+# wall-clock limit is MUTANT_WALL_LIMIT seconds, 1800 unless set for a
+# loaded machine.
+(cd "${dir}" && GK_FIRST_FAIL=1 GK_NO_LINT=1 timeout "${MUTANT_WALL_LIMIT:-1800}" bash ${test} > mutant_test.log 2>&1)
 code=$?
 if [ "${code}" -eq 0 ]; then
     echo "${id} SURVIVED"
