@@ -138,7 +138,8 @@ mutants: dv-build
 synth:
 	bash syn/synth.sh
 
-# Cells and flop bits per unit from a generic Yosys synthesis (outside CI)
+# Cells, flop bits and macros per unit and per child module, from a
+# generic Yosys synthesis that keeps the hierarchy (outside CI)
 area:
 	bash syn/area.sh
 
