@@ -145,7 +145,9 @@ area:
 
 # Layout of the units in PNR_UNITS, one after another, then one summary
 # row per unit. A failed unit does not stop the next one, so the summary
-# shows every unit, and any failure fails the target.
+# shows every unit, and any failure fails the target. Each unit's old
+# report is removed first, so a unit that stops early cannot be summarized
+# from an earlier run.
 PNR_UNITS ?= syn/pnr_units.txt
 PNR_CORES ?= 4
 
@@ -155,6 +157,7 @@ pnr:
 	    case "$$unit" in ""|\#*) continue ;; esac; \
 	    [ "$$params" = "-" ] && params=""; \
 	    [ "$$util" = "-" ] && util=""; \
+	    rm -f "build/syn/small_pnr/$$unit/pnr_report.txt"; \
 	    GK_TOP="$$unit" GK_PARAMS="$$params" GK_UTIL="$$util" NUM_CORES=$(PNR_CORES) \
 	        bash syn/pnr.sh finish < /dev/null || status=1; \
 	done < $(PNR_UNITS); \
