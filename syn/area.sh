@@ -33,15 +33,17 @@ else
 fi
 [ "${#units[@]}" -gt 0 ] || fail "no units found in rtl/top/gk_slc.v"
 
+# The stubs are written under a temporary name and moved into place, so
+# that two runs at once never read a half-written file
 stubs="${out}/macro_stubs.v"
-: > "${stubs}"
+: > "${stubs}.$$"
 for macro in fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
              fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39; do
     size="${macro#fakeram7_}"
     depth="${size%x*}"
     width="${size#*x}"
     abits=$(awk -v d="${depth}" 'BEGIN { n = 0; while (2 ^ n < d) n++; print n }')
-    cat >> "${stubs}" <<EOT
+    cat >> "${stubs}.$$" <<EOT
 (* blackbox *)
 module ${macro} (output [${width}-1:0] rd_out, input [${abits}-1:0] addr_in, input we_in,
                  input [${width}-1:0] wd_in, input clk, input ce_in);
@@ -53,7 +55,7 @@ for macro in fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64; do
     depth="${size%x*}"
     width="${size#*x}"
     abits=$(awk -v d="${depth}" 'BEGIN { n = 0; while (2 ^ n < d) n++; print n }')
-    cat >> "${stubs}" <<EOT
+    cat >> "${stubs}.$$" <<EOT
 (* blackbox *)
 module ${macro} (output [${width}-1:0] rdata_out, input [${abits}-1:0] raddr_in, input ren_in,
                  input [${width}-1:0] wdata_in, input [${abits}-1:0] waddr_in, input wen_in,
@@ -61,6 +63,7 @@ module ${macro} (output [${width}-1:0] rdata_out, input [${abits}-1:0] raddr_in,
 endmodule
 EOT
 done
+mv "${stubs}.$$" "${stubs}"
 
 # ----------------------------------------------------------------------------
 # Synthesis, AREA_JOBS units at a time
