@@ -145,17 +145,22 @@ fi
 # ----------------------------------------------------------------------------
 # Builds and runs through one make, longest runs first
 # ----------------------------------------------------------------------------
+# The builds run first and the runs start after both, in order. A run that
+# waited for its build would be passed over by make and started last, so
+# the longest runs would end the list. Under -x the small build runs its
+# tests before the large build starts, so a fault that they catch costs no
+# large build.
 mkdir -p "$build_dir/logs"
 rm -f "$build_dir"/logs/*.log "$build_dir"/logs/*.result "$build_dir"/logs/*.cpu "$build_dir"/logs/*.dat
+rm -f "$build_dir"/*.built
 runs_mk="$build_dir/runs.mk"
 mapfile -t ordered < <(printf '%s\n' "${entries[@]}" | sort -s -k1,1nr)
 {
-  echo ".PHONY: all ${!used[*]}"
+  echo ".PHONY: all builds ${!used[*]}"
   printf 'all:'
   for index in "${!ordered[@]}"; do printf ' run%d' "$index"; done
   echo
-  # Under -x the small build runs its tests first, so a fault that they
-  # catch costs no large build.
+  echo "builds: ${!used[*]}"
   small_runs=""
   for index in "${!ordered[@]}"; do
     [[ "${ordered[$index]}" == *" small "* ]] && small_runs+=" run$index"
@@ -166,13 +171,19 @@ mapfile -t ordered < <(printf '%s\n' "${entries[@]}" | sort -s -k1,1nr)
     else
       echo "$build:"
     fi
-    printf '\t+@$(MAKE) -s -f dv/dv.mk DV_BUILD=%s DV_JOBS=%s dv-build-%s || ' "$build_dir" "$jobs" "$build"
+    printf '\t+@$(MAKE) -s -f dv/dv.mk DV_BUILD=%s DV_JOBS=%s dv-build-%s && touch %s/%s.built || ' \
+      "$build_dir" "$jobs" "$build" "$build_dir" "$build"
     printf '{ echo "FAIL build %s (log in %s/%s.log)"; exit 1; }\n' "$build" "$build_dir" "$build"
   done
   for index in "${!ordered[@]}"; do
     read -r _ name build seed extra <<< "${ordered[$index]}"
-    echo "run$index: $build"
-    printf '\t@bash dv/run_tests.sh -r %s %s %s %s %s\n' "$name" "$build" "$seed" "$first_fail" "$extra"
+    if [ "$first_fail" = 1 ]; then
+      echo "run$index: $build"
+    else
+      echo "run$index:"
+    fi
+    printf '\t@if [ -e %s/%s.built ]; then bash dv/run_tests.sh -r %s %s %s %s %s; fi\n' \
+      "$build_dir" "$build" "$name" "$build" "$seed" "$first_fail" "$extra"
   done
 } > "$runs_mk"
 
@@ -184,6 +195,9 @@ else
 fi
 keep_going=(-k)
 [ "$first_fail" = 1 ] && keep_going=()
+if [ "$first_fail" != 1 ]; then
+  DV_BUILD="$build_dir" make --no-print-directory "${parallel[@]}" -k -f "$runs_mk" builds || true
+fi
 DV_BUILD="$build_dir" make --no-print-directory "${parallel[@]}" "${keep_going[@]}" -f "$runs_mk" all || true
 
 # ----------------------------------------------------------------------------
