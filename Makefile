@@ -29,19 +29,26 @@ export DV_LOCKS       ?= $(abspath $(BUILD)/locks)
 # ----------------------------------------------------------------------------
 UNIT_TESTS  := lib regs port tracker tag fill nt far model
 
-.PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area gates clean \
+.PHONY: all ci ci-build ci-checks lint format-check test elab model formal mutants synth pnr area gates clean \
         test-top test-long unit-model dv-build coverage
 
 all: lint test elab
 
-# Every check of CI shares one job server of JOBS slots. The proofs and
-# the top-level builds come first because they run longest and the runs
-# and the top-level mutants wait for the builds, and -k keeps every
-# failure in the output.
+# CI runs in two steps, each under one job server of JOBS slots, and -k
+# keeps every failure in the output. The top-level builds and the proofs
+# go first. The top-level runs, the mutants and the other checks follow,
+# longest first. In one step, make would pass over the runs and mutants
+# while their builds ran and start them after every unit test, so the
+# longest runs would come last.
 ci:
-	+$(MAKE) -k -j $(JOBS) ci-checks
+	@status=0; \
+	$(MAKE) -k -j $(JOBS) ci-build || status=1; \
+	$(MAKE) -k -j $(JOBS) ci-checks || status=1; \
+	exit $$status
 
-ci-checks: formal dv-build mutants test lint elab coverage
+ci-build: dv-build formal
+
+ci-checks: test-top mutants $(addprefix unit-,$(UNIT_TESTS)) lint elab coverage
 
 # ----------------------------------------------------------------------------
 # Lint
