@@ -43,7 +43,7 @@ all: lint test elab
 ci:
 	@status=0; \
 	$(MAKE) -k -j $(JOBS) ci-build || status=1; \
-	$(MAKE) -k -j $(JOBS) ci-checks || status=1; \
+	$(MAKE) -k -j $(JOBS) ci-checks DV_BUILT= || status=1; \
 	exit $$status
 
 ci-build: dv-build formal
@@ -85,11 +85,15 @@ unit-model:
 unit-%:
 	bash dv/unit/run.sh $*
 
-# Both top-level testbenches, built once for the runs and the mutants
+# Both top-level testbenches, built once for the runs and the mutants. The
+# second step of CI sets DV_BUILT empty, because a target that waits for
+# the build would be started last.
+DV_BUILT ?= dv-build
+
 dv-build:
 	+@$(MAKE) --no-print-directory -f dv/dv.mk DV_JOBS=$(JOBS) dv-build
 
-test-top: dv-build
+test-top: $(DV_BUILT)
 	+bash dv/run_tests.sh -j $(JOBS)
 
 # Longer runs, extra seeds and large-build repeats of the runs in CI
@@ -136,7 +140,7 @@ formal-%:
 # Mutants
 # ----------------------------------------------------------------------------
 # The top-level builds go first so that the mutated tops hit ccache
-mutants: dv-build
+mutants: $(DV_BUILT)
 	+JOBS=$(JOBS) bash dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
