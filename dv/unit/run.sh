@@ -49,14 +49,22 @@ done
 # ----------------------------------------------------------------------------
 # List
 # ----------------------------------------------------------------------------
-# Words with wildcards are expanded against the repository
-expand() {
-  local word
+# Words with wildcards are expanded against the repository, and one that
+# matches no file stops the run
+add_words() {
+  local -n target=$1
+  local word matches
+  shift
   for word in "$@"; do
     if [[ "$word" == *[*?]* ]]; then
-      compgen -G "$word" || { echo "FAIL setup: $list: $word matches no file" >&2; return 1; }
+      mapfile -t matches < <(compgen -G "$word")
+      if [ "${#matches[@]}" -eq 0 ]; then
+        echo "FAIL setup: $list: $word matches no file"
+        exit 1
+      fi
+      target+=("${matches[@]}")
     else
-      echo "$word"
+      target+=("$word")
     fi
   done
 }
@@ -72,8 +80,8 @@ while read -r key rest; do
   case "$key" in '' | '#'*) continue ;; esac
   read -ra words <<< "$rest"
   case "$key" in
-    files) mapfile -t -O "${#files[@]}" files < <(expand "${words[@]}") || exit 1 ;;
-    tb) mapfile -t -O "${#tb[@]}" tb < <(expand "${words[@]}") || exit 1 ;;
+    files) add_words files "${words[@]}" ;;
+    tb) add_words tb "${words[@]}" ;;
     slang) slang_flags+=("${words[@]}") ;;
     pass) pass=$rest ;;
     show) show=$rest ;;
