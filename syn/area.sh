@@ -181,7 +181,7 @@ for build in builds:
         if result is None:
             continue
         modules, memo, _ = result
-        print(f"\n{unit}, {build} build: instances, cells per instance, cells in total")
+        print(f"\n{unit}, {build} build: instances in one parent, cells per instance, cells in total")
 
         def walk(name, depth):
             # Instances of one module with the same cells share a row
