@@ -29,19 +29,26 @@ export DV_LOCKS       ?= $(abspath $(BUILD)/locks)
 # ----------------------------------------------------------------------------
 UNIT_TESTS  := lib regs port tracker tag fill nt far model
 
-.PHONY: all ci ci-checks lint format-check test elab model formal mutants synth pnr area gates clean \
-        test-top unit-model dv-build coverage
+.PHONY: all ci ci-build ci-checks lint format-check test elab model formal mutants synth pnr area gates clean \
+        test-top test-long unit-model dv-build coverage
 
 all: lint test elab
 
-# Every check of CI shares one job server of JOBS slots. The proofs and
-# the top-level builds come first because they run longest and the runs
-# and the top-level mutants wait for the builds, and -k keeps every
-# failure in the output.
+# CI runs in two steps, each under one job server of JOBS slots, and -k
+# keeps every failure in the output. The top-level builds and the proofs
+# go first. The top-level runs, the mutants and the other checks follow,
+# longest first. In one step, make would pass over the runs and mutants
+# while their builds ran and start them after every unit test, so the
+# longest runs would come last.
 ci:
-	+$(MAKE) -k -j $(JOBS) ci-checks
+	@status=0; \
+	$(MAKE) -k -j $(JOBS) ci-build || status=1; \
+	$(MAKE) -k -j $(JOBS) ci-checks DV_BUILT= || status=1; \
+	exit $$status
 
-ci-checks: formal dv-build mutants test lint elab coverage
+ci-build: dv-build formal
+
+ci-checks: test-top mutants $(addprefix unit-,$(UNIT_TESTS)) lint elab coverage
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -76,14 +83,22 @@ unit-model:
 	bash dv/model/test/run.sh
 
 unit-%:
-	bash dv/unit/$*/run.sh
+	bash dv/unit/run.sh $*
 
-# Both top-level testbenches, built once for the runs and the mutants
+# Both top-level testbenches, built once for the runs and the mutants. The
+# second step of CI sets DV_BUILT empty, because a target that waits for
+# the build would be started last.
+DV_BUILT ?= dv-build
+
 dv-build:
 	+@$(MAKE) --no-print-directory -f dv/dv.mk DV_JOBS=$(JOBS) dv-build
 
-test-top: dv-build
+test-top: $(DV_BUILT)
 	+bash dv/run_tests.sh -j $(JOBS)
+
+# Longer runs, extra seeds and large-build repeats of the runs in CI
+test-long: dv-build
+	+bash dv/run_tests.sh -j $(JOBS) -l dv/tests/list_long.txt
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
@@ -125,7 +140,7 @@ formal-%:
 # Mutants
 # ----------------------------------------------------------------------------
 # The top-level builds go first so that the mutated tops hit ccache
-mutants: dv-build
+mutants: $(DV_BUILT)
 	+JOBS=$(JOBS) bash dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
@@ -134,13 +149,16 @@ mutants: dv-build
 synth:
 	bash syn/synth.sh
 
-# Cells and flop bits per unit from a generic Yosys synthesis (outside CI)
+# Cells, flop bits and macros per unit and per child module, from a
+# generic Yosys synthesis that keeps the hierarchy (outside CI)
 area:
 	bash syn/area.sh
 
 # Layout of the units in PNR_UNITS, one after another, then one summary
 # row per unit. A failed unit does not stop the next one, so the summary
-# shows every unit, and any failure fails the target.
+# shows every unit, and any failure fails the target. Each unit's old
+# report is removed first, so a unit that stops early cannot be summarized
+# from an earlier run.
 PNR_UNITS ?= syn/pnr_units.txt
 PNR_CORES ?= 4
 
@@ -150,6 +168,7 @@ pnr:
 	    case "$$unit" in ""|\#*) continue ;; esac; \
 	    [ "$$params" = "-" ] && params=""; \
 	    [ "$$util" = "-" ] && util=""; \
+	    rm -f "build/syn/small_pnr/$$unit/pnr_report.txt"; \
 	    GK_TOP="$$unit" GK_PARAMS="$$params" GK_UTIL="$$util" NUM_CORES=$(PNR_CORES) \
 	        bash syn/pnr.sh finish < /dev/null || status=1; \
 	done < $(PNR_UNITS); \
