@@ -436,6 +436,12 @@ module gk_slc (
   wire [    NUM_NP*`GK_BEAT_W-1:0] nrr_beat;
   wire [        NUM_NP*DATA_W-1:0] nrr_data;
   wire [             NUM_NP*2-1:0] nrr_resp;
+  wire [               NUM_NP-1:0] near_nrr_valid;
+  wire [               NUM_NP-1:0] near_nrr_ready;
+  wire [NUM_NP*`GK_FILL_BUF_W-1:0] near_nrr_buf;
+  wire [    NUM_NP*`GK_BEAT_W-1:0] near_nrr_beat;
+  wire [        NUM_NP*DATA_W-1:0] near_nrr_data;
+  wire [             NUM_NP*2-1:0] near_nrr_resp;
   wire                             frd_valid;
   wire                             frd_ready;
   wire [       `GK_FILL_BUF_W-1:0] frd_buf;
@@ -1373,12 +1379,12 @@ module gk_slc (
       .nrd_ready     (nrd_ready),
       .nrd_addr      (nrd_addr),
       .nrd_buf       (nrd_buf),
-      .nrr_valid     (nrr_valid),
-      .nrr_ready     (nrr_ready),
-      .nrr_buf       (nrr_buf),
-      .nrr_beat      (nrr_beat),
-      .nrr_data      (nrr_data),
-      .nrr_resp      (nrr_resp),
+      .nrr_valid     (near_nrr_valid),
+      .nrr_ready     (near_nrr_ready),
+      .nrr_buf       (near_nrr_buf),
+      .nrr_beat      (near_nrr_beat),
+      .nrr_data      (near_nrr_data),
+      .nrr_resp      (near_nrr_resp),
       .m_near_awvalid(m_near_awvalid),
       .m_near_awready(m_near_awready),
       .m_near_awid   (m_near_awid),
@@ -1410,6 +1416,46 @@ module gk_slc (
       .m_near_rlast  (m_near_rlast),
       .idle          (near_idle)
   );
+
+  // ------------------------------------------------------------------------
+  // Read-out return register
+  // ------------------------------------------------------------------------
+  // Read-out beats pass the near return buffers' release choice and then the
+  // fill store's write choice. The two together do not fit one cycle, so a
+  // slice splits them, at one cycle more per read-out beat.
+  localparam NRR_W = `GK_FILL_BUF_W + `GK_BEAT_W + DATA_W + 2;
+
+  generate
+    for (np_index = 0; np_index < NUM_NP; np_index = np_index + 1) begin : g_nrr_slice
+      wire [NRR_W-1:0] near_beat;
+      wire [NRR_W-1:0] fill_beat;
+
+      assign near_beat = {
+        near_nrr_buf[np_index*`GK_FILL_BUF_W+:`GK_FILL_BUF_W],
+        near_nrr_beat[np_index*`GK_BEAT_W+:`GK_BEAT_W],
+        near_nrr_data[np_index*DATA_W+:DATA_W],
+        near_nrr_resp[np_index*2+:2]
+      };
+
+      assign {nrr_buf[np_index*`GK_FILL_BUF_W+:`GK_FILL_BUF_W], nrr_beat[np_index*`GK_BEAT_W+:`GK_BEAT_W],
+              nrr_data[np_index*DATA_W+:DATA_W], nrr_resp[np_index*2+:2]} = fill_beat;
+
+      gk_reg_slice #(
+          .WIDTH(NRR_W)
+      ) u_slice (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid    (near_nrr_valid[np_index]),
+          .in_ready    (near_nrr_ready[np_index]),
+          .in_data     (near_beat),
+          .out_valid   (nrr_valid[np_index]),
+          .out_ready   (nrr_ready[np_index]),
+          .out_data    (fill_beat),
+          .second_valid(),
+          .second_data ()
+      );
+    end
+  endgenerate
 
   // ------------------------------------------------------------------------
   // Far-memory scheduler
