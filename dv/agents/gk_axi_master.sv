@@ -128,6 +128,7 @@ class gk_axi_master;
       if (!vif.rst_n) begin
         vif.arvalid <= 1'b0;
         current = null;
+        gap     = 0;
         continue;
       end
       if (current != null && vif.arvalid && vif.arready) begin
@@ -173,6 +174,7 @@ class gk_axi_master;
       if (!vif.rst_n) begin
         vif.awvalid <= 1'b0;
         current = null;
+        gap     = 0;
         continue;
       end
       if (current != null && vif.awvalid && vif.awready) begin
