@@ -600,5 +600,8 @@ victim way through the tag bank and the tracker's replay order.
        o3_read_hit_evict, worked_sequences, random_traffic, exact_random,
        nt_all_busy, corner_evict_filling, maint_traffic and cap_drop_race
        pass with the hand-off, and every other small-build run of the list
-       passes or fails only as its listed known issue. The large-build runs
-       of the hand-off have not been made.
+       passes or fails only as its listed known issue. In the large build
+       the same runs pass except exact_random and maint_traffic, which
+       were not run there. The longest wait in wait_bounds rose from 1,460
+       to 2,626 cycles in the large build (bound 12,220) and fell from
+       1,294 to 1,233 in the small build (bound 6,016).
