@@ -1068,5 +1068,17 @@ from ``m_near_rdata`` and the other near inputs, whose 40 ps minimum
 input delay falls inside the clock insertion delay, and the resizer left
 them at -243 ps after its limit of 6,403 hold buffers. With the R and B
 slices every R and B input bit of the unit loads one flop. The AR, AW
-and W ready inputs still load several flops each. The layout has not
-been rerun on this RTL.
+and W ready inputs still load several flops each, and so do the unit's
+inputs from the tag banks and the fill and eviction engine, which fill the
+hit and write queues.
+
+Rerun on this RTL (``GK_TOP=gk_near_sched bash syn/pnr.sh cts``), the unit
+synthesizes to 34,994 cells, of which 5,192 are the R slice, and still
+stops at clock tree synthesis. The resizer found 3,070 hold endpoints at
+up to -328.7 ps and left them at -173.8 ps after its limit of 7,658 hold
+buffers. Most of the worst endpoints are the slice's front register,
+whose inputs still arrive 40 ps after the clock edge, well inside the
+clock insertion delay at the flops. One flop per input bit therefore lowers
+the endpoint count but not the delay each endpoint needs, and the unit
+will not pass hold at layout until its minimum input delays include the
+launching register's insertion delay.
