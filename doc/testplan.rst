@@ -408,7 +408,9 @@ rule of the specification that it checks, and the builds it runs in.
        64 cycles of pipeline, all upper bounds. The large build runs the
        parts as separate seeds, and the small build runs the third part as
        seeds of their own. The longest read and the number of younger reads
-       of its set that completed before it are reported
+       of its set that completed before it are reported, because n grows
+       with every miss that waits, so the bound is met even by a read that
+       younger reads of its set pass one after another
 
 Coverage
 ========
