@@ -1049,7 +1049,7 @@ gk_maint       Final       3,970  33.4 %      1,537.7  9.2      1,835.0  19.2   
 gk_rsp_mux     Final       4,354  13.9 %      530.1    27.4     861.3    30.6     Pass
 gk_nt_route    Final       2,813  2.2 %       573.7    32.5     870.3    26.0     Pass
 gk_regs        Clock tree  36,636 32.4 %      456.5    71.2     972.7    0.1      Fail
-gk_near_sched  Placement   29,350 30.3 %      383.7    32.5     817.0    26.0     Fail
+gk_near_sched  Placement   35,253 30.1 %      383.6    32.5     819.3    26.0     Fail
 ============== =========== ====== =========== ======== ======== ======== ======== ======
 
 Every finished unit has all signal nets routed and no violation left by
@@ -1061,24 +1061,24 @@ detailed routing was stopped by the memory limit after 49 minutes in its
 first pass at 10.6 GB, while other jobs shared the machine, so their
 routed figures are not known.
 
-The near scheduler row is from the RTL before the boundary registers of
-Section 3. That layout stopped at clock tree synthesis. Its 5,147 hold
-endpoints were mostly return buffer and read order flops loaded directly
-from ``m_near_rdata`` and the other near inputs, whose 40 ps minimum
-input delay falls inside the clock insertion delay, and the resizer left
-them at -243 ps after its limit of 6,403 hold buffers. With the R and B
-slices every R and B input bit of the unit loads one flop. The AR, AW
-and W ready inputs still load several flops each, and so do the unit's
-inputs from the tag banks and the fill and eviction engine, which fill the
-hit and write queues.
+The near scheduler row is from the RTL with the boundary registers of
+Section 3, reported after placement by ``GK_TOP=gk_near_sched bash
+syn/pnr.sh place``. Before those registers its layout stopped at clock
+tree synthesis with 5,147 hold endpoints, mostly return buffer and read
+order flops loaded directly from ``m_near_rdata`` and the other near
+inputs, and the resizer left them at -243 ps after its limit of 6,403
+hold buffers. With the R and B slices every R and B input bit of the
+unit loads one flop. The AR, AW and W ready inputs still load several
+flops each, and so do the unit's inputs from the tag banks and the fill
+and eviction engine, which fill the hit and write queues.
 
-Rerun on this RTL (``GK_TOP=gk_near_sched bash syn/pnr.sh cts``), the unit
-synthesizes to 34,994 cells, of which 5,192 are the R slice, and still
-stops at clock tree synthesis. The resizer found 3,070 hold endpoints at
-up to -328.7 ps and left them at -173.8 ps after its limit of 7,658 hold
+The unit synthesizes to 34,994 cells, of which 5,192 are the R slice,
+and it still stops at clock tree synthesis (``GK_TOP=gk_near_sched bash
+syn/pnr.sh cts``). The resizer found 3,070 hold endpoints at up to
+-328.7 ps and left them at -173.8 ps after its limit of 7,658 hold
 buffers. Most of the worst endpoints are the slice's front register,
-whose inputs still arrive 40 ps after the clock edge, well inside the
-clock insertion delay at the flops. One flop per input bit therefore lowers
+whose inputs arrive 40 ps after the clock edge, well inside the clock
+insertion delay at the flops. One flop per input bit therefore lowers
 the endpoint count but not the delay each endpoint needs, and the unit
 will not pass hold at layout until its minimum input delays include the
 launching register's insertion delay.
