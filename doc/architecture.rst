@@ -1011,7 +1011,7 @@ gk_capacity                8,192      0         15,000 (1)   Laid out
 gk_maint                   3,405      0         15,000 (1)   Laid out
 gk_rsp_mux (per port)      2,480      0         15,000 (1)   Laid out, SOURCES=3, SRC_W=2
 gk_regs                    33,763     0         30,000       Over budget, listed
-gk_near_sched              28,705     2         30,000       Listed
+gk_near_sched              34,994     2         30,000       Over budget, listed
 gk_nt_route                2,543      0         60,000 (2)   Listed
 gk_tag_bank (one bank)     49,410     37        40,000       Over budget, not laid out
 gk_tracker                 74,263     0         40,000       Over budget, not laid out
