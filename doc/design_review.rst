@@ -610,3 +610,89 @@ victim way through the tag bank and the tracker's replay order.
        were not run there. The longest wait in wait_bounds rose from 1,460
        to 2,626 cycles in the large build (bound 12,220) and fell from
        1,294 to 1,233 in the small build (bound 6,016).
+
+Review of the tracker and fill engine table organisation
+========================================================
+
+The table organisations that were to bring the request tracker and the
+fill and eviction engine to their cell budgets were read before their RTL
+was written, by a reviewer who had no part in them, against the
+specification and the RTL of the time. For each restructured table the
+reviewer worked a payload written and read in one cycle, back-to-back
+reads of one entry and a replay while its entry is rewritten, and also a
+chain whose head leaves, a full table, a reset in mid-operation and the
+read-hit latency path. The RAM wrapper returns the old word when one
+address is written and read in one cycle. The slave port, tag bank and NT
+buffer were not restructured and were not part of this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Dirty Y.3 (sector Y in bank 2) is evicted and its write-back record
+       waits for a write batch. A full write puts new data for Y.3 in an NT
+       entry, and an NT walk visit through bank 0 (or an NT fill in bank 0
+       that displaces the entry) creates a second record of Y.3. With the
+       record compare limited to the head of the record's own bank, the
+       second record gets no link, its far write overtakes the first, and
+       far memory ends with the older data.
+     - Data corruption
+     - The link of a new record is found against every live tail record,
+       whatever its bank. Bank selection is kept only for the far read
+       holds, where the compared set carries the bank bits.
+     - Fill unit test ntx (main-array and NT write-backs of one
+       subsector, the NT ones through banks 0 and 1 while the sector is in
+       bank 2) and the fill engine checker's one-tail assertion, which a
+       planted missing NT link fails (applied to a copy)
+   * - A2
+     - Two NT fills in banks 0 and 1 displace dirty Y.3 and Y.7 in
+       consecutive cycles. The second record's compare was registered
+       before the first record became live, so both records are tails of
+       Y, and a later record of Y.3 links to Y.7 only and can reach far
+       memory before the older record of Y.3.
+     - Data corruption
+     - The link is resolved in the cycle after allocation, from a
+       registered copy of the new record's sector compared with every live
+       tail record, and the record's far write waits until then. A checker
+       assertion allows at most one tail record per sector.
+     - Fill unit tests tight (record allocated behind a live record of its
+       sector, read-out in the first cycle after the write, reads of one
+       record in consecutive cycles) and waw, and the one-tail assertion in
+       every run
+   * - A3
+     - A write-around is popped into one buffer in the same cycle in which
+       a read-out takes another. Both write far-write fields, and a
+       two-port RAM takes one write per cycle, so one buffer's far write
+       uses the other's address.
+     - Data corruption
+     - No fix needed in this version, because the buffer table was not
+       moved to RAMs. The rule stands for that change: read-out buffers
+       keep their far-write fields apart from the fills, so every table
+       RAM takes at most one write per cycle.
+     - Not applicable until the buffer table is restructured
+   * - A4
+     - The fill engine's modules add up to about 194,000 generic cells in
+       the small build. With every saving the plan expected, about 133,000
+       remain against the budget of 100,000, and the data store,
+       forwarding, data slots and reports have no plan.
+     - Area
+     - Not fixed. The record table was restructured (one link per record,
+       payload in a RAM), which took the small engine from 203,744 to
+       188,681 generic cells. The excess is listed among the known issues.
+     - ``make area`` (generic cells, hierarchy kept)
+   * - A5
+     - The tracker changes save about 24,000 generic cells in the large
+       build and 4,000 in the small build, which leaves both far above
+       120,000 and 40,000.
+     - Area
+     - Not fixed. The tracker was split into kept modules (the largest is
+       an entry group of 24,856 generic cells in the large build) and its
+       entries were narrowed. The suggested link from the T3 sector search
+       was not built, and the excess is listed among the known issues.
+     - ``make area`` and the tracker's share of ``make synth``
