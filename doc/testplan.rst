@@ -192,17 +192,21 @@ rule of the specification that it checks, and the builds it runs in.
        distance from 1 to 12 cycles and checks that it never goes to the
        NT buffer
    * - Misses of one set racing for a busy way, review D10
-     - tag bank unit test (victim_lock)
+     - tag bank unit test (victim_lock, lock_rows, lock_yield,
+       lock_keeps_way), wait_bounds
      - large, small
-     - In a one-way partition the first miss to wait for the fill of the
-       way locks it. Two later misses and a write hit to the filled sector
-       meet the lock and replay, and the losers look up again before the
-       holder once the fill has ended. The holder is placed first and the
-       lock passes to the next miss that waits. In a four-way partition a
-       read hit beside the locked way moves the pseudo-LRU choice, and the
-       holder still places in its locked way. Decisions and arrays are
-       checked against the bench's model, and the checker asserts that no
-       other lookup acts on a locked way
+     - In a one-way partition four misses wait on one set and three more
+       arrive. The first to wait holds the lock, the others set their
+       waiting bits, and each placement hands the lock to the next waiting
+       entry in rotating entry order. Six misses wait in three rows at
+       once, and a miss waits behind the holder right after it in its set.
+       In a four-way partition a read hit beside the locked way moves the
+       pseudo-LRU choice, and the holder still places in its locked way.
+       Decisions and arrays are checked against the bench's model, and the
+       checker asserts that no other lookup acts on a locked way, that the
+       lock passes in order and that no waiter passes the wait bound of
+       the specification. At the top level, wait_bounds checks every
+       waiting miss against that bound
    * - Memory errors, poison, partition ID out of range, interrupt
      - errors
      - large, small

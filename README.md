@@ -131,19 +131,24 @@ The features below are built and run at the top level in `make test`.
   codewords, tree pseudo-LRU in a two-port array, same-set forwarding of
   rows, pseudo-LRU accesses and capacity requests into victim choice, and
   the victim classes of the specification. A miss whose chosen way is busy
-  waits for that way, so placement does not depend on when fills end. The
-  first miss of a bank to wait locks its way, and no other request
-  streams from, writes, fills or places into a locked way until the
-  holder is placed (design review D10). The
+  waits for that way, so placement does not depend on when fills end. A
+  waiting miss takes its bank's victim lock or sets a waiting bit for its
+  tracker entry, and the holder's last decision hands the lock to the next
+  waiting entry in rotating entry order, so every waiting miss has the
+  bound that the specification states (Busy victim ways). No other
+  request streams from, writes, fills or places into a locked way until
+  the holder is placed (design review D10). The
   tag and pseudo-LRU RAMs are read from the T2 register, so their outputs
   serve as T3, and the row-write queue is a two-port RAM.
 - Capacity approval at T5 against registered rooms that already count the
   unit's grants of the last cycle, by a parallel rule over the four banks
   in rotating order, so no bank's charge reaches a grant in its own cycle.
   Banks announce every occupancy drop at T5, where it counts against the
-  approvals of its own cycle and the rooms of the next, and no take from
-  another partition is approved while an uncorrectable tag error is
-  pending (design review D6).
+  approvals of its own cycle and the rooms of the next. A bank that
+  announces a drop is refused approval in that cycle by the capacity unit
+  itself, and takes are held only while a tag error repair that drops a
+  counted sector has not yet landed, so corrected errors hold nothing
+  (design review D6).
 - The temporality predictor and the NT buffer: a 4,096-entry hint table
   written at eviction from the reuse bit and read at every sector miss,
   with up to four displacement hints held per slice so none is lost, and a
@@ -166,13 +171,20 @@ The features below are built and run at the top level in `make test`.
 - Near-memory read ordering by sequence number, a read routing table in a
   two-port RAM, near return buffers of four entries per near port that
   take returned beats directly and release them out of order by
-  destination port, and an output register per slave port.
+  destination port, and an output register per slave port. The R and B
+  channels of the near and far ports and the W channel of every slave
+  port enter through two-entry register slices with a registered ready,
+  so each of those input bits loads one flop, at one cycle more of read
+  return. Near read-out beats pass one more slice between the near return
+  buffers and the fill store.
 - Far-memory regulation: a token bucket and a deficit round robin per
   partition, work-conserving service of partitions without tokens, a
   pending-fill table with one list per partition so a fill that waits for
   tokens holds no buffer, 64 fill entries over 48 data slots with a slot
   released when its data has left, and read and write batching with forced
-  write batches.
+  write batches. Write-back records of one sector are ordered by a link
+  from each record to the previous one, resolved a cycle after allocation
+  against every live record, with their payload in a two-port RAM.
 - Tag ECC that keeps occupancy equal to the tag rows: the identity word
   holds a present bit and the state word a copy of the partition ID, so
   either word alone tells whether a way is counted and for whom. Far read
