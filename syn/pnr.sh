@@ -43,6 +43,7 @@ done
 # one unit to lay out alone, with the small build parameters, GK_PARAMS
 # its parameter overrides (SOURCES=3,SRC_W=2) and GK_UTIL its core
 # utilization in percent where it differs from the configuration's.
+# PNR_CORES or NUM_CORES limits the flow's threads.
 mkdir -p "${out}"
 flow=(make -f "${FLOW_HOME}/Makefile"
       DESIGN_CONFIG="${root}/syn/config.mk"
@@ -53,6 +54,13 @@ flow=(make -f "${FLOW_HOME}/Makefile"
       WORK_HOME="${out}/work")
 if [ -n "${GK_UTIL:-}" ]; then
     flow+=(CORE_UTILIZATION="${GK_UTIL}")
+fi
+
+# NUM_CORES comes from make pnr, PNR_CORES from a direct run
+cores="${NUM_CORES:-${PNR_CORES:-}}"
+if [ -n "${cores}" ]; then
+    [[ "${cores}" =~ ^[1-9][0-9]*$ ]] || fail "core count ${cores} is not a positive number"
+    flow+=(NUM_CORES="${cores}")
 fi
 
 echo "pnr: running the flow to ${stage}, log in ${out}/flow.log"
