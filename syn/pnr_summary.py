@@ -66,7 +66,9 @@ def parse_report(path):
             continue
 
         if section == "stage":
-            match = re.fullmatch(r"(stage|parasitics)\s+(.+)", text)
+            match = (re.fullmatch(r"(stage|parasitics|port reference)\s+(.+)", text)
+                     or re.fullmatch(r"(reference clock|register clocks) \(ps\)\s+("
+                                     + NUMBER + r" to " + NUMBER + r")", text))
             if not match:
                 raise ReportError(f"{where}: unparsed line: {text}")
             values[match.group(1)] = match.group(2)
@@ -99,6 +101,9 @@ def parse_report(path):
     missing -= values.get("sections", set())
     if missing:
         raise ReportError(f"{path}: sections missing: {', '.join(sorted(missing))}")
+    for name in ("stage", "parasitics", "port reference", "reference clock", "register clocks"):
+        if name not in values:
+            raise ReportError(f"{path}: no {name} line")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check, "wns") not in values:

@@ -37,9 +37,36 @@ if {$stage == "finish" && [file exists $spef]} {
   set parasitics "estimated from placement"
 }
 
+# ----------------------------------------------------------------------------
+# Clock arrival at the port delay reference
+# ----------------------------------------------------------------------------
+# The port delays are taken from the clock arrival at one register clock
+# pin. Its arrival and the spread over every register clock pin are the
+# figures that top-level timing checks against the neighbouring units.
+set sdc_file $::env(RESULTS_DIR)/$::env(GK_STAGE_SDC)
+set channel [open $sdc_file r]
+set sdc_text [read $channel]
+close $channel
+if {![regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $sdc_text -> reference_name]} {
+  puts "report_pnr: no port delay reference pin in $sdc_file"
+  exit 1
+}
+set reference_pin [get_pins $reference_name]
+
+set clock_early 1e30
+set clock_late -1e30
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set clock_early [expr {min($clock_early, [get_property $pin arrival_min_rise])}]
+  set clock_late [expr {max($clock_late, [get_property $pin arrival_max_rise])}]
+}
+
 emit "== stage"
 emit [format "%-24s %s" "stage" $stage]
 emit [format "%-24s %s" "parasitics" $parasitics]
+emit [format "%-24s %s" "port reference" $reference_name]
+emit [format "%-24s %.1f to %.1f" "reference clock (ps)" \
+    [get_property $reference_pin arrival_min_rise] [get_property $reference_pin arrival_max_rise]]
+emit [format "%-24s %.1f to %.1f" "register clocks (ps)" $clock_early $clock_late]
 
 # ----------------------------------------------------------------------------
 # Cells and area
