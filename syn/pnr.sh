@@ -21,9 +21,10 @@ case "${stage}" in
     floorplan) stage_db="2_floorplan.odb"; stage_sdc="2_floorplan.sdc" ;;
     place)     stage_db="3_place.odb";     stage_sdc="3_place.sdc" ;;
     cts)       stage_db="4_cts.odb";       stage_sdc="4_cts.sdc" ;;
+    grt)       stage_db="5_1_grt.odb";     stage_sdc="5_1_grt.sdc" ;;
     route)     stage_db="5_route.odb";     stage_sdc="5_route.sdc" ;;
     finish)    stage_db="6_final.odb";     stage_sdc="6_final.sdc" ;;
-    *)         fail "unknown stage ${stage}, expected synth, floorplan, place, cts, route or finish" ;;
+    *)         fail "unknown stage ${stage}, expected synth, floorplan, place, cts, grt, route or finish" ;;
 esac
 
 # ----------------------------------------------------------------------------
