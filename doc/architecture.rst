@@ -1101,6 +1101,24 @@ detailed router leaves no violation, and no setup or hold slack is
 negative at the slow (WC) or fast (BC) corner on the extracted
 parasitics.
 
+The port delays are measured from the clock arrival at one register
+clock pin of the unit, the first in name order, and not from the ideal
+clock edge. This assumes that the register launching each input and the
+register capturing each output are on the same balanced clock tree as
+the unit, so that their clock arrives within the tree's skew of the
+unit's own registers. Top-level timing must confirm this. Measured from
+the ideal edge, the 40 ps input hold lies about 300 ps inside the
+insertion delay at the capturing flops, and the resizer would have to
+delay every input bit by that much. Before clock tree synthesis the
+reference arrival is the ideal edge.
+
+OpenSTA keeps one reference per port and clock, so the maximum delays
+are measured from the same arrival. Against the ideal edge, an input
+path loses the insertion delay and an output path gains it, and the sum
+of the two halves of a path between units is unchanged. The layout
+report gives the reference pin, its clock arrival, and the range of
+clock arrivals over every register clock pin.
+
 10.1 Cell counts
 ----------------
 
@@ -1121,7 +1139,7 @@ gk_capacity                8,192      0         15,000 (1)   Laid out
 gk_maint                   3,405      0         15,000 (1)   Laid out
 gk_rsp_mux (per port)      2,480      0         15,000 (1)   Laid out, SOURCES=3, SRC_W=2
 gk_regs                    33,763     0         30,000       Over budget, listed
-gk_near_sched              28,705     2         30,000       Listed
+gk_near_sched              34,992     2         30,000       Over budget, listed
 gk_nt_route                2,543      0         60,000 (2)   Listed
 gk_tag_bank (one bank)     49,410     37        40,000       Over budget, not laid out
 gk_tracker                 74,263     0         40,000       Over budget, not laid out
@@ -1144,23 +1162,27 @@ hours in ABC.
 ------------
 
 The table below gives the last stage reached by each listed unit, as
-printed by ``syn/pnr_summary.py`` at the end of ``make pnr``. Each unit
-was run by ``syn/pnr.sh`` on the current RTL. Slack is in ps, and total
-negative slack is 0 in every row. The response mux and the NT route unit
-are placed at 10% and 2% core utilization, because their 2,106 and
-3,486 pins need a longer die edge than their cells give at 30%.
+printed by ``syn/pnr_summary.py``. Each unit was run by ``syn/pnr.sh``.
+The maintenance engine and the near scheduler were run with the port
+delays of Section 10 referenced to their own register clock. The other
+rows are from earlier layouts with the port delays measured from the
+ideal clock edge, and those units have not been rerun with the current
+constraints. Slack is in ps, and total negative slack is 0 in every row.
+The response mux and the NT route unit are placed at 10% and 2% core
+utilization, because their 2,106 and 3,486 pins need a longer die edge
+than their cells give at 30%.
 
-============== =========== ====== =========== ======== ======== ======== ======== ======
-Unit           Stage       Cells  Utilization WC setup WC hold  BC setup BC hold  Result
-============== =========== ====== =========== ======== ======== ======== ======== ======
-gk_far_sched   Final       18,291 30.7 %      442.1    32.5     799.3    21.7     Pass
-gk_capacity    Final       8,571  31.5 %      306.7    12.8     789.2    13.8     Pass
-gk_maint       Final       3,970  33.4 %      1,537.7  9.2      1,835.0  19.2     Pass
-gk_rsp_mux     Final       4,354  13.9 %      530.1    27.4     861.3    30.6     Pass
-gk_nt_route    Final       2,813  2.2 %       573.7    32.5     870.3    26.0     Pass
-gk_regs        Clock tree  36,636 32.4 %      456.5    71.2     972.7    0.1      Fail
-gk_near_sched  Placement   29,350 30.3 %      383.7    32.5     817.0    26.0     Fail
-============== =========== ====== =========== ======== ======== ======== ======== ======
+============== ============ ====== =========== ======== ======== ======== ======== ======
+Unit           Stage        Cells  Utilization WC setup WC hold  BC setup BC hold  Result
+============== ============ ====== =========== ======== ======== ======== ======== ======
+gk_far_sched   Final        18,291 30.7 %      442.1    32.5     799.3    21.7     Pass
+gk_capacity    Final        8,571  31.5 %      306.7    12.8     789.2    13.8     Pass
+gk_maint       Final        3,524  31.3 %      1,514.9  76.3     1,842.7  43.2     Pass
+gk_rsp_mux     Final        4,354  13.9 %      530.1    27.4     861.3    30.6     Pass
+gk_nt_route    Final        2,813  2.2 %       573.7    32.5     870.3    26.0     Pass
+gk_regs        Clock tree   36,636 32.4 %      456.5    71.2     972.7    0.1      Fail
+gk_near_sched  Global route 36,026 31.4 %      382.1    32.5     818.8    18.5     Fail
+============== ============ ====== =========== ======== ======== ======== ======== ======
 
 Every finished unit has all signal nets routed and no violation left by
 the detailed router. The far scheduler's worst setup path runs from
@@ -1171,24 +1193,27 @@ detailed routing was stopped by the memory limit after 49 minutes in its
 first pass at 10.6 GB, while other jobs shared the machine, so their
 routed figures are not known.
 
-The near scheduler row is from the RTL before the boundary registers of
-Section 3. That layout stopped at clock tree synthesis. Its 5,147 hold
-endpoints were mostly return buffer and read order flops loaded directly
-from ``m_near_rdata`` and the other near inputs, whose 40 ps minimum
-input delay falls inside the clock insertion delay, and the resizer left
-them at -243 ps after its limit of 6,403 hold buffers. With the R and B
-slices every R and B input bit of the unit loads one flop. The AR, AW
-and W ready inputs still load several flops each, and so do the unit's
-inputs from the tag banks and the fill and eviction engine, which fill the
-hit and write queues.
+With the port delays measured from the ideal clock edge, the near
+scheduler stopped at clock tree synthesis. The resizer found 3,070 hold
+endpoints at up to -328.7 ps, most of them the R slice's front register,
+and stopped at its limit of 7,658 hold buffers with -173.8 ps left.
 
-Rerun on this RTL (``GK_TOP=gk_near_sched bash syn/pnr.sh cts``), the unit
-synthesizes to 34,994 cells, of which 5,192 are the R slice, and still
-stops at clock tree synthesis. The resizer found 3,070 hold endpoints at
-up to -328.7 ps and left them at -173.8 ps after its limit of 7,658 hold
-buffers. Most of the worst endpoints are the slice's front register,
-whose inputs still arrive 40 ps after the clock edge, well inside the
-clock insertion delay at the flops. One flop per input bit therefore lowers
-the endpoint count but not the delay each endpoint needs, and the unit
-will not pass hold at layout until its minimum input delays include the
-launching register's insertion delay.
+With the referenced port delays the near scheduler was run to global
+routing on three cores (``NUM_CORES=3 GK_TOP=gk_near_sched bash
+syn/pnr.sh`` with ``cts`` and then ``grt``), and the maintenance engine
+was run to the final database in the same way.
+Clock tree synthesis and global routing found no hold violation, so no
+hold buffer was inserted, and global routing left no overflow. Its row
+gives the slack on placement parasitics. On global-route parasitics the
+flow's own report gives 345.5 ps of setup slack at the slow corner. The
+detailed route had not finished when this table was written.
+
+The clock arrivals that the referenced delays rest on are given in the
+table below, over both corners, in ps after the ideal clock edge.
+
+============== ============================== ============== ===============
+Unit           Reference pin                  Reference      Register clocks
+============== ============================== ============== ===============
+gk_maint       ``_5623_/CLK``                 66.0 to 139.1  62.7 to 141.6
+gk_near_sched  ``g_np[0].u_port/_39100_/CLK`` 267.7 to 412.6 210.9 to 421.6
+============== ============================== ============== ===============
