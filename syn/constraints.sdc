@@ -28,20 +28,21 @@ set output_delay_min  -20
 # rst_n is synchronous, so it is timed as one more data input.
 set data_inputs [all_inputs -no_clocks]
 
-# Every port delay is referenced to the clock arrival at one of the
-# unit's own registers instead of the ideal clock edge. This assumes that
-# the launching register of every input and the capturing register of
-# every output sit on the same balanced clock tree as the unit, so their
-# clock arrives within the tree's skew of this unit's registers, and the
-# top-level timing must confirm it. Taken from the ideal edge, the 40 ps
-# input hold falls about 300 ps inside the insertion delay of the unit's
-# tree, and the resizer buffers every input bit by that much. Before clock
-# tree synthesis the reference arrival is the ideal edge.
+# Every port delay is referenced to the clock arrival at one register
+# clock pin of the unit (the first in name order) instead of the ideal
+# clock edge. This assumes that the launching register of every input and
+# the capturing register of every output sit on the same balanced clock
+# tree as the unit, so their clock arrives within the tree's skew of this
+# unit's registers. Top-level timing must confirm it. Taken from the ideal
+# edge, the 40 ps input hold falls about 300 ps inside the insertion delay
+# of the unit's tree, and the resizer would have to delay every input bit
+# by that much. Before clock tree synthesis the reference arrival is the
+# ideal edge.
 #
 # OpenSTA keeps one reference per port and clock, so the maximum delays
-# move with the minimum ones. Their values are unchanged, but an input
-# path now loses the insertion delay that it gained from the ideal edge,
-# and an output path gets it back.
+# take the same reference. Their values are unchanged. Against the ideal
+# edge an input path loses the insertion delay and an output path gains
+# it, and the sum of the two halves of a boundary path is unchanged.
 set reference_pin  {}
 set reference_name {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
@@ -52,7 +53,7 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
     }
 }
 if {$reference_pin eq {}} {
-    error "constraints.sdc: no register clock pin for the minimum port delays"
+    error "constraints.sdc: no register clock pin to reference the port delays to"
 }
 
 set_input_delay  -clock clk -max $input_delay_max  -reference_pin $reference_pin $data_inputs
