@@ -1139,7 +1139,7 @@ gk_capacity                8,192      0         15,000 (1)   Laid out
 gk_maint                   3,405      0         15,000 (1)   Laid out
 gk_rsp_mux (per port)      2,480      0         15,000 (1)   Laid out, SOURCES=3, SRC_W=2
 gk_regs                    33,763     0         30,000       Over budget, listed
-gk_near_sched              34,992     2         30,000       Over budget, listed
+gk_near_sched              34,992     2         30,000       Over budget, laid out
 gk_nt_route                2,543      0         60,000 (2)   Listed
 gk_tag_bank (one bank)     49,410     37        40,000       Over budget, not laid out
 gk_tracker                 74,263     0         40,000       Over budget, not laid out
@@ -1181,7 +1181,7 @@ gk_maint       Final        3,524  31.3 %      1,514.9  76.3     1,842.7  43.2  
 gk_rsp_mux     Final        4,354  13.9 %      530.1    27.4     861.3    30.6     Pass
 gk_nt_route    Final        2,813  2.2 %       573.7    32.5     870.3    26.0     Pass
 gk_regs        Clock tree   36,636 32.4 %      456.5    71.2     972.7    0.1      Fail
-gk_near_sched  Global route 36,026 31.4 %      382.1    32.5     818.8    18.5     Fail
+gk_near_sched  Final        36,026 31.4 %      385.7    32.5     850.0    26.0     Pass
 ============== ============ ====== =========== ======== ======== ======== ======== ======
 
 Every finished unit has all signal nets routed and no violation left by
@@ -1198,22 +1198,22 @@ scheduler stopped at clock tree synthesis. The resizer found 3,070 hold
 endpoints at up to -328.7 ps, most of them the R slice's front register,
 and stopped at its limit of 7,658 hold buffers with -173.8 ps left.
 
-With the referenced port delays the near scheduler was run to global
-routing on three cores (``NUM_CORES=3 GK_TOP=gk_near_sched bash
-syn/pnr.sh`` with ``cts`` and then ``grt``), and the maintenance engine
-was run to the final database in the same way.
-Clock tree synthesis and global routing found no hold violation, so no
-hold buffer was inserted, and global routing left no overflow. Its row
-gives the slack on placement parasitics. On global-route parasitics the
-flow's own report gives 345.5 ps of setup slack at the slow corner. The
-detailed route had not finished when this table was written.
+With the referenced port delays the near scheduler and the maintenance
+engine were laid out to the final database on three cores
+(``NUM_CORES=3 GK_TOP=<unit> bash syn/pnr.sh <stage>``, the near
+scheduler in the stages ``synth``, ``cts``, ``grt`` and ``finish``).
+Clock tree synthesis and global routing found no hold violation in the
+near scheduler, so no hold buffer was inserted. Global routing left no
+overflow, and the detailed router reached no violations after seven
+iterations, in 36 minutes at a peak of 13.4 GB.
 
 The clock arrivals that the referenced delays rest on are given in the
-table below, over both corners, in ps after the ideal clock edge.
+table below for the final databases, over both corners, in ps after the
+ideal clock edge.
 
 ============== ============================== ============== ===============
 Unit           Reference pin                  Reference      Register clocks
 ============== ============================== ============== ===============
 gk_maint       ``_5623_/CLK``                 66.0 to 139.1  62.7 to 141.6
-gk_near_sched  ``g_np[0].u_port/_39100_/CLK`` 267.7 to 412.6 210.9 to 421.6
+gk_near_sched  ``g_np[0].u_port/_39100_/CLK`` 170.3 to 298.9 154.4 to 321.0
 ============== ============================== ============== ===============
