@@ -1158,6 +1158,30 @@ latest changes to those units (59,614 cells for the tracker by
 ``syn/synth.sh``). The fill engine's synthesis was stopped after two
 hours in ABC.
 
+The large build is synthesized whole by ``make synth``, which keeps
+every module's hierarchy. The table below gives each unit's standard
+cells per instance from that run, counted by instance path in the
+synthesized database, against the large-build budget of Section 9.1 Area.
+The figures are from the version with the boundary register slices, the
+victim lock hand-off and the split tracker. Logic that sits in the top
+module itself, such as the near read-out slices, is counted apart.
+
+============================== ========= ======= =========
+Unit (instances)               Cells     Macros  Budget
+============================== ========= ======= =========
+gk_slave_port (4)              122,481   18      60,000
+gk_tracker                     259,887   4       120,000
+gk_tag_bank (4)                99,799    77      60,000
+gk_nt_buffer and gk_nt_route   77,591    16      60,000
+gk_fill_engine                 326,887   38      120,000
+gk_near_sched                  62,811    4       50,000
+gk_far_sched                   31,947    0       30,000
+gk_regs                        68,599    0       50,000
+Capacity, maintenance, muxes   33,147    0       20,000
+Top module logic               14,855    0       none
+Whole block                    1,764,848 442     1,000,000
+============================== ========= ======= =========
+
 10.2 Results
 ------------
 
