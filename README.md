@@ -426,16 +426,17 @@ NT buffer have no gate-level check.
 ## Release status
 
 Release 1.0 is not made. The requirements make a release pass `make pnr`,
-with `make synth` run to the end, and this version does not yet pass
-them. Every feature listed above is built and runs at the top level, and
+with `make synth` run to the end. `make synth` now runs to the end, and
+`make pnr` does not yet pass. Every feature listed above is built and runs at the top level, and
 no data corruption or hang is known within the conditions that the
 specification states. A release still needs the following.
 
 - `make pnr` passing on every unit of the small build at 256 sets, each
-  unit laid out whole or by its child modules: the near scheduler's hold
-  at clock tree synthesis, the registers' detailed routing, and the
-  tag bank, tracker, NT buffer, slave port and fill engine, which are
-  not laid out at all.
+  unit laid out whole or by its child modules: the far scheduler,
+  capacity unit, response mux and NT route again with the referenced
+  port delays, the registers' detailed routing, and the tag bank,
+  tracker, NT buffer, slave port and fill engine, which are not laid out
+  at all.
 - Setup slack of zero or more at 3,000 ps in `make synth` of the large
   build, which now runs to the end (see Synthesis and area).
 - The units inside their cell budgets, which the layout of the large
@@ -489,9 +490,10 @@ failing it.
   cells to the small near scheduler (34,994 against 30,000 at 256 sets).
   In the small build the tracker's two payload RAMs are flops, because
   they are below the size at which the wrapper uses a macro.
-- `make pnr` fails. The near scheduler still stops at clock tree
-  synthesis with the boundary registers in place (see Layout). The
-  registers' last run was stopped in detailed routing by the memory
+- `make pnr` fails. The near scheduler and the maintenance engine pass
+  with the referenced port delays (see Layout), and the far scheduler,
+  capacity unit, response mux and NT route passed only on the previous
+  version with delays from the ideal edge. The registers' last run was stopped in detailed routing by the memory
   limit and was not repeated on a quiet machine. The tag bank, tracker,
   NT buffer, slave port and fill engine are past 40,000 cells, no layout
   of them or of their child modules was run, and `syn/pnr_units.txt`
