@@ -493,12 +493,12 @@ failing it.
 - `make pnr` fails. The near scheduler and the maintenance engine pass
   with the referenced port delays (see Layout), and the far scheduler,
   capacity unit, response mux and NT route passed only on the previous
-  version with delays from the ideal edge. The registers' last run was stopped in detailed routing by the memory
-  limit and was not repeated on a quiet machine. The tag bank, tracker,
-  NT buffer, slave port and fill engine are past 40,000 cells, no layout
-  of them or of their child modules was run, and `syn/pnr_units.txt`
-  does not yet list child modules for them. The five units that pass
-  were laid out on the previous version's RTL.
+  version with delays from the ideal edge. The registers' last run was
+  stopped in detailed routing by the memory limit and was not repeated
+  on a quiet machine. The tag bank, tracker, NT buffer, slave port and
+  fill engine are past 40,000 cells, no layout of them or of their child
+  modules was run, and `syn/pnr_units.txt` does not yet list child
+  modules for them. The whole `make pnr` was not run on this version.
 - `make gates` was not run on this version. It checks the slave port,
   tracker, fill engine and NT buffer at gate level not at all, and the tag
   bank only from X.
