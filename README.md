@@ -118,6 +118,9 @@ issues, 32 mutant rows were killed, 2 proved equivalent and 1 waived,
 and coverage reached 99.6% of lines and 99.4% of branches with all 114
 cover points hit. `dv/tests/durations.txt` holds each run's processor
 seconds from an earlier two-core run, so the longest runs start first.
+A third `.ci/run` on a clean clone of this version, alone on the idle
+machine, passed on eight cores in 12.0 minutes (`make ci` 720 s) with
+the same results.
 
 ## Features
 
