@@ -28,9 +28,10 @@ Response merge              gk_rsp_mux                   Near, fill and NT buffe
 The common library (rtl/lib) holds the RAM wrappers gk_ram_1rw and
 gk_ram_1r1w, the FIFO, the two-entry register slice, the round-robin,
 weighted round-robin and priority encoders, and the SECDED encoder and
-decoder. A RAM wrapper keeps an array
-of up to 4,096 bits in flops and builds a larger one from ASAP7 macros in
-synthesis. A macro-built RAM keeps the last word read in a hold register,
+decoder. A RAM wrapper keeps an array of up to FLOP_BITS bits (4,096 by
+default) in flops and builds a larger one from ASAP7 macros in synthesis.
+An instance lowers FLOP_BITS where a smaller table costs fewer cells on a
+register-file macro than in flops. A macro-built RAM keeps the last word read in a hold register,
 except where its HOLD parameter is 0 because the word is taken only in the
 cycle after the read (the tag RAM).
 

@@ -2,9 +2,10 @@
 // gk_ram_1r1w.v : two-port RAM wrapper, one read and one write
 // ============================================================================
 module gk_ram_1r1w #(
-    parameter WIDTH  = 32,
-    parameter DEPTH  = 64,
-    parameter ADDR_W = 6
+    parameter WIDTH     = 32,
+    parameter DEPTH     = 64,
+    parameter ADDR_W    = 6,
+    parameter FLOP_BITS = 4096
 ) (
     input  wire              clk,
     input  wire              re,
@@ -18,7 +19,6 @@ module gk_ram_1r1w #(
   // ==========================================================================
   // Implementation choice
   // ==========================================================================
-  localparam FLOP_BITS = 4096;
 `ifdef SYNTHESIS
   localparam MACROS = 1;
 `elsif GK_RAM_MACROS

@@ -2,10 +2,11 @@
 // gk_ram_1rw.v : one-port RAM wrapper
 // ============================================================================
 module gk_ram_1rw #(
-    parameter WIDTH  = 32,
-    parameter DEPTH  = 64,
-    parameter ADDR_W = 6,
-    parameter HOLD   = 1
+    parameter WIDTH     = 32,
+    parameter DEPTH     = 64,
+    parameter ADDR_W    = 6,
+    parameter HOLD      = 1,
+    parameter FLOP_BITS = 4096
 ) (
     input  wire              clk,
     input  wire              en,
@@ -18,7 +19,6 @@ module gk_ram_1rw #(
   // ==========================================================================
   // Implementation choice
   // ==========================================================================
-  localparam FLOP_BITS = 4096;
 `ifdef SYNTHESIS
   localparam MACROS = 1;
 `elsif GK_RAM_MACROS
