@@ -303,6 +303,84 @@ module gk_tag_bank_chk #(
   end
 
   // ==========================================================================
+  // One turn per entry while a miss waits
+  // ==========================================================================
+  // Kept from the T5 decisions and the lock alone, apart from the hand-off
+  // model above. A miss waits from its first waiting decision until a
+  // decision that does not keep it. The rotating order lets every other
+  // tracker entry hold the lock at most once in that time, however many new
+  // misses wait behind it, so a second turn of one entry is an error.
+  logic                 in_wait         [ENTRIES];
+  logic   [ENTRIES-1:0] turns_of        [ENTRIES];
+  int                   turns_before    [ENTRIES];
+  logic                 lock_valid_q;
+  logic                 release_q;
+  logic                 turn_begins;
+  int                   waits_checked;
+  int                   most_turns;
+
+  assign turn_begins = lock_valid && (!lock_valid_q || release_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_valid_q  <= 1'b0;
+      release_q     <= 1'b0;
+      waits_checked <= 0;
+      most_turns    <= 0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        in_wait[entry]      <= 1'b0;
+        turns_of[entry]     <= '0;
+        turns_before[entry] <= 0;
+      end
+    end else begin
+      lock_valid_q <= lock_valid;
+      release_q    <= release_now;
+
+      // New turn, checked against every miss that waits
+      if (turn_begins) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (in_wait[entry] && (entry != int'(lock_entry))) begin
+            a_one_turn_per_entry :
+            assert (!turns_of[entry][lock_entry])
+            else
+              $error(
+                  "entry %0d holds the victim lock a second time while entry %0d waits",
+                  lock_entry,
+                  entry
+              );
+            turns_of[entry][lock_entry] <= 1'b1;
+            turns_before[entry]         <= turns_before[entry] + 1;
+          end
+        end
+      end
+
+      // First wait, counting the turn already running
+      if (t5_port && t5_waits && !in_wait[t5_entry]) begin
+        in_wait[t5_entry]      <= 1'b1;
+        turns_of[t5_entry]     <= '0;
+        turns_before[t5_entry] <= 0;
+        if (lock_valid && (lock_entry != t5_entry)) begin
+          turns_of[t5_entry][lock_entry] <= 1'b1;
+          turns_before[t5_entry]         <= 1;
+        end
+      end else if (leave_now && in_wait[t5_entry]) begin
+        in_wait[t5_entry] <= 1'b0;
+        waits_checked     <= waits_checked + 1;
+        if (turns_before[t5_entry] > most_turns) most_turns <= turns_before[t5_entry];
+      end
+    end
+  end
+
+  final begin
+    if (waits_checked != 0)
+      $display(
+          "%m: %0d waiting misses checked for one turn per entry, at most %0d turns before one",
+          waits_checked,
+          most_turns
+      );
+  end
+
+  // ==========================================================================
   // Row queue and error reports
   // ==========================================================================
   a_queue_room :
