@@ -205,8 +205,12 @@ rule of the specification that it checks, and the builds it runs in.
        Decisions and arrays are checked against the bench's model, and the
        checker asserts that no other lookup acts on a locked way, that the
        lock passes in order and that no waiter passes the wait bound of
-       the specification. At the top level, wait_bounds checks every
-       waiting miss against that bound
+       the specification. The checker also follows every waiting miss from
+       its first waiting decision to the decision that ends its wait, and
+       fails when another tracker entry begins a second turn with the lock
+       in that time, which the rotating order rules out however many new
+       misses wait. At the top level, wait_bounds checks every waiting miss
+       against the bound
    * - Memory errors, poison, partition ID out of range, interrupt
      - errors
      - large, small
@@ -414,7 +418,12 @@ rule of the specification that it checks, and the builds it runs in.
        seeds of their own. The longest read and the number of younger reads
        of its set that completed before it are reported, because n grows
        with every miss that waits, so the bound is met even by a read that
-       younger reads of its set pass one after another
+       younger reads of its set pass one after another. What tells the
+       hand-off apart is the tag bank checker's rule that no other tracker
+       entry holds the lock twice while one miss waits, checked on every
+       waiting miss of every run. Mutant M44, which frees the lock at the
+       holder's last decision for whichever waiting miss reaches T5 first,
+       meets the bound and fails that rule
 
 Coverage
 ========
