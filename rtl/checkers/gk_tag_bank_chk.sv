@@ -310,14 +310,14 @@ module gk_tag_bank_chk #(
   // decision that does not keep it. The rotating order lets every other
   // tracker entry hold the lock at most once in that time, however many new
   // misses wait behind it, so a second turn of one entry is an error.
-  logic                 in_wait         [ENTRIES];
-  logic   [ENTRIES-1:0] turns_of        [ENTRIES];
-  int                   turns_before    [ENTRIES];
-  logic                 lock_valid_q;
-  logic                 release_q;
-  logic                 turn_begins;
-  int                   waits_checked;
-  int                   most_turns;
+  logic               in_wait       [ENTRIES];
+  logic [ENTRIES-1:0] turns_of      [ENTRIES];
+  int                 turns_before  [ENTRIES];
+  logic               lock_valid_q;
+  logic               release_q;
+  logic               turn_begins;
+  int                 waits_checked;
+  int                 most_turns;
 
   assign turn_begins = lock_valid && (!lock_valid_q || release_q);
 
