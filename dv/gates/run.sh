@@ -48,15 +48,10 @@ while IFS= read -r line; do
   fi
 done < dv/gates/units.txt
 
-# The units that make pnr lays out also replace their RTL in the top-level
-# build, with the parameters that they are laid out with
-laid_out=()
-while read -r name value _; do
-  case "$name" in '' | '#'*) continue ;; esac
-  [ "${params[$name]:-}" = "$value" ] ||
-    { echo "FAIL gates: $name is laid out with $value but listed with ${params[$name]:-nothing}"; exit 1; }
-  laid_out+=("$name")
-done < syn/pnr_units.txt
+# Every module that gk_slc instantiates must be listed
+for name in $(sed -n 's/^ *\(gk_[a-z0-9_]*\) #($/\1/p' rtl/top/gk_slc.v | sort -u); do
+  [ -n "${params[$name]:-}" ] || { echo "FAIL gates: $name is instantiated by gk_slc but not listed in dv/gates/units.txt"; exit 1; }
+done
 
 selected=("${order[@]}")
 [ $# -eq 0 ] || selected=("$@")
@@ -70,7 +65,7 @@ selected=("${order[@]}")
 synthesize() {
   local unit=$1 module=$2 values=$3 out=$build/$1 results
   local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" GK_BUILD=small
-    GK_PNR_SETS=1 GK_TOP="$unit" WORK_HOME="$root/$out/work/$module")
+    GK_PNR_SETS=1 GK_TOP="$unit" WORK_HOME="$root/$out/work/$module" NUM_CORES=1)
   [ "$values" = - ] || flow+=(VERILOG_TOP_PARAMS="${values//[=,]/ }")
   rm -rf "$out/work/$module"
   mkdir -p "$out"
@@ -146,37 +141,99 @@ EOT
 }
 
 # ----------------------------------------------------------------------------
+# Wrapper over the netlists of a value list
+# ----------------------------------------------------------------------------
+# The wrapper takes the unit's name and ports and picks the netlist of the
+# value that its instance in gk_slc passes (BANK=1 selects gk_tag_bank_BANK1).
+wrapper() {
+  local unit=$1 name=$2 values=$3
+  awk -v unit="$unit" -v name="$name" -v values="$values" '
+    $0 ~ "^module " unit "_" name { inside = 1; header = 1; sub(unit "_" name "[0-9]*", unit) }
+    inside && header { print; if (/\);/) { header = 0; printf "  parameter %s = 0;\n", name }; next }
+    inside && ($1 == "input" || $1 == "output") { print }
+    inside && /^endmodule/ {
+      count = split(values, value, " ")
+      printf "  generate\n"
+      for (i = 1; i <= count; i++)
+        printf "    %sif (%s == %s) begin : g_%s%s\n      %s_%s%s u_netlist (.*);\n    end\n", \
+          (i > 1 ? "else " : ""), name, value[i], name, value[i], unit, name, value[i]
+      printf "  endgenerate\nendmodule\n"
+      exit
+    }' "$build/$unit/${unit}_${name}${values%% *}.v"
+}
+
+# ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
+# Each netlist is synthesized and checked as its own job, JOBS at a time,
+# with its messages kept apart and printed in list order. A reset check
+# that fails does not keep the netlist out of the top-level tests.
+check_netlist() {
+  failures=0
+  synthesize "$1" "$2" "$3" && reset_check "$2" "$1" "${controls[$1]}"
+  return "$failures"
+}
+
 start=$(date +%s)
-netlists=()
+tasks=()
 for unit in "${selected[@]}"; do
   [ -n "${params[$unit]:-}" ] || { fail "$unit is not in dv/gates/units.txt"; continue; }
   variant=$(tr ',' '\n' <<< "${params[$unit]}" | grep '/' || true)
   if [ -z "$variant" ]; then
-    synthesize "$unit" "$unit" "${params[$unit]}" && reset_check "$unit" "$unit" "${controls[$unit]}"
-    [[ " ${laid_out[*]} " == *" $unit "* ]] && netlists+=("$build/$unit/$unit.v")
+    tasks+=("$unit $unit ${params[$unit]}")
     continue
   fi
-  [[ " ${laid_out[*]} " != *" $unit "* ]] || { fail "$unit is laid out with a value list"; continue; }
   for value in $(tr '/' ' ' <<< "${variant#*=}"); do
-    module=${unit}_${variant%%=*}$value
-    synthesize "$unit" "$module" "${params[$unit]/"$variant"/${variant%%=*}=$value}" &&
-      reset_check "$module" "$unit" "${controls[$unit]}"
+    tasks+=("$unit ${unit}_${variant%%=*}$value ${params[$unit]/"$variant"/${variant%%=*}=$value}")
   done
 done
 
+for task in "${tasks[@]}"; do
+  read -r unit module values <<< "$task"
+  mkdir -p "$build/$unit"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 5; done
+  check_netlist "$unit" "$module" "$values" > "$build/$unit/$module.out" 2>&1 &
+done
+wait
+
+# A unit replaces its RTL when every one of its netlists was written
+netlists=()
+declare -A missing
+for task in "${tasks[@]}"; do
+  read -r unit module _ <<< "$task"
+  cat "$build/$unit/$module.out"
+  failures=$((failures + $(grep -c '^FAIL' "$build/$unit/$module.out")))
+  if grep -q "^PASS $module synthesis" "$build/$unit/$module.out"; then
+    netlists+=("$build/$unit/$module.v")
+  else
+    missing[$unit]=1
+  fi
+done
+replaced=()
+for unit in "${selected[@]}"; do
+  [ -n "${params[$unit]:-}" ] && [ -z "${missing[$unit]:-}" ] || continue
+  variant=$(tr ',' '\n' <<< "${params[$unit]}" | grep '/' || true)
+  if [ -n "$variant" ]; then
+    wrapper "$unit" "${variant%%=*}" "$(tr '/' ' ' <<< "${variant#*=}")" > "$build/$unit/$unit.v" || continue
+    netlists+=("$build/$unit/$unit.v")
+  fi
+  replaced+=("$unit")
+done
+
 # ----------------------------------------------------------------------------
-# Top-level tests with the netlists of the laid-out units
+# Top-level tests with the unit netlists
 # ----------------------------------------------------------------------------
 # The unit RTL and its bound checkers leave the small-build file list, and
 # the netlists, cell models and macro models take their place. The testbench
-# makefile does not track the netlists, so the build starts afresh.
-if [ ${#netlists[@]} -gt 0 ]; then
+# makefile does not track the netlists, so the build starts afresh. The
+# tests run only when every selected unit has a netlist.
+units=$(printf '%s\n' "${selected[@]}" | paste -sd '|')
+if [ ${#replaced[@]} -ne ${#selected[@]} ]; then
+  fail "top-level tests not run, no netlist of $(printf '%s\n' "${selected[@]}" "${replaced[@]}" | sort | uniq -u | xargs)"
+else
   out=$build/top
   rm -rf "$out"
   mkdir -p "$out"
-  units=$(basename -a "${netlists[@]}" | sed 's/\.v$//' | paste -sd '|')
   {
     printf '%s\n' -Wno-PINNOTFOUND +define+GK_PNR_SETS +define+GK_GATES
     while read -r file; do
