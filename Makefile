@@ -155,24 +155,28 @@ area:
 	bash syn/area.sh
 
 # Layout of the units in PNR_UNITS, one after another, then one summary
-# row per unit. A failed unit does not stop the next one, so the summary
-# shows every unit, and any failure fails the target. Each unit's old
-# report is removed first, so a unit that stops early cannot be summarized
-# from an earlier run.
+# row per unit. syn/pnr_check.sh first confirms that every module of the
+# small build lies in a listed unit. A failed unit does not stop the next
+# one, so the summary shows every unit, and any failure fails the target.
+# Each unit's old report is removed first, so a unit that stops early
+# cannot be summarized from an earlier run. PNR_DRY=echo prints the runs
+# without starting them.
 PNR_UNITS ?= syn/pnr_units.txt
 PNR_CORES ?= 4
+PNR_DRY   ?=
 
 pnr:
-	@status=0; \
-	while read -r unit params util reason; do \
-	    case "$$unit" in ""|\#*) continue ;; esac; \
+	@bash syn/pnr_check.sh $(PNR_UNITS) || exit 1; \
+	runs=$$(python3 syn/pnr_summary.py --units $(PNR_UNITS) --runs) || { echo "$$runs"; exit 1; }; \
+	status=0; \
+	while read -r run unit params util; do \
 	    [ "$$params" = "-" ] && params=""; \
 	    [ "$$util" = "-" ] && util=""; \
-	    rm -f "build/syn/small_pnr/$$unit/pnr_report.txt"; \
-	    GK_TOP="$$unit" GK_PARAMS="$$params" GK_UTIL="$$util" NUM_CORES=$(PNR_CORES) \
+	    $(PNR_DRY) rm -f "build/syn/small_pnr/$$run/pnr_report.txt"; \
+	    $(PNR_DRY) env GK_RUN="$$run" GK_TOP="$$unit" GK_PARAMS="$$params" GK_UTIL="$$util" NUM_CORES=$(PNR_CORES) \
 	        bash syn/pnr.sh finish < /dev/null || status=1; \
-	done < $(PNR_UNITS); \
-	python3 syn/pnr_summary.py --units $(PNR_UNITS) || status=1; \
+	done <<< "$$runs"; \
+	$(PNR_DRY) python3 syn/pnr_summary.py --units $(PNR_UNITS) || status=1; \
 	exit $$status
 
 # Unit netlists from reset out of X in Icarus and in the top-level

@@ -8,7 +8,7 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 stage="${1:-finish}"
 top="${GK_TOP:-gk_slc}"
 params="$(echo "${GK_PARAMS:-}" | tr '=,' '  ')"
-out="${root}/build/syn/small_pnr/${top}"
+out="${root}/build/syn/small_pnr/${GK_RUN:-${top}}"
 report="${out}/pnr_report.txt"
 
 fail() {
@@ -44,6 +44,8 @@ done
 # one unit to lay out alone, with the small build parameters, GK_PARAMS
 # its parameter overrides (SOURCES=3,SRC_W=2) and GK_UTIL its core
 # utilization in percent where it differs from the configuration's.
+# GK_RUN names the run's folder where one unit is laid out with several
+# parameter values (gk_tag_front_BANK1).
 # PNR_CORES or NUM_CORES limits the flow's threads.
 mkdir -p "${out}"
 flow=(make -f "${FLOW_HOME}/Makefile"

@@ -35,15 +35,29 @@ class ReportError(Exception):
 
 
 def read_units(path):
-    units = []
+    # One layout run per unit laid out whole, and per value of a value list
+    runs = []
     for line in pathlib.Path(path).read_text().splitlines():
         words = line.split()
         if not words or words[0].startswith("#"):
             continue
-        if len(words) < 3:
-            raise ReportError(f"{path}: unit line without parameters or utilization: {line}")
-        units.append(words[0])
-    return units
+        if len(words) < 4 or words[3] not in ("whole", "children"):
+            raise ReportError(f"{path}: unit line without parameters, utilization and layout: {line}")
+        if words[3] == "children":
+            continue
+        unit, params, util = words[:3]
+        pairs = [] if params == "-" else params.split(",")
+        lists = [pair for pair in pairs if "/" in pair]
+        if len(lists) > 1:
+            raise ReportError(f"{path}: more than one value list: {line}")
+        if not lists:
+            runs.append((unit, unit, params, util))
+            continue
+        name, values = lists[0].split("=")
+        for value in values.split("/"):
+            chosen = ",".join(f"{name}={value}" if pair == lists[0] else pair for pair in pairs)
+            runs.append((f"{unit}_{name}{value}", unit, chosen, util))
+    return runs
 
 
 def parse_report(path):
@@ -122,16 +136,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default=ROOT / "syn" / "pnr_units.txt")
     parser.add_argument("--build", default=ROOT / "build" / "syn" / "small_pnr")
+    parser.add_argument("--runs", action="store_true",
+                        help="print the layout runs (name, unit, parameters, utilization) and stop")
     args = parser.parse_args()
 
     try:
-        units = read_units(args.units)
+        runs = read_units(args.units)
     except (OSError, ReportError) as error:
         print(f"pnr summary: FAIL: {error}")
         return 1
-    if not units:
+    if not runs:
         print(f"pnr summary: FAIL: no units in {args.units}")
         return 1
+    if args.runs:
+        for run in runs:
+            print(" ".join(run))
+        return 0
+    units = [run[0] for run in runs]
 
     columns = ["unit", "stage", "cells", "area um2", "util %", "macros"]
     for corner in CORNERS:
