@@ -111,15 +111,15 @@ def walk(name, path):
         if kind not in tree or tree[kind].get("attributes", {}).get("blackbox"):
             continue
         module, where = base(kind), f"{path}.{cell.lstrip(chr(92))}"
+        given = values(tree[kind])
+        shown = ",".join(f"{key}={value}" for key, value in sorted(given.items())
+                         if defaults[module].get(key) != value) or "-"
         if module not in units:
-            failures.append(f"{module} ({where}) lies in no listed unit")
+            failures.append(f"{module} ({where}, parameters {shown}) lies in no listed unit")
             continue
         used.add(module)
         allowed, layout = units[module]
-        given = values(tree[kind])
         if any(given.get(key) not in allowed.get(key, {defaults[module].get(key)}) for key in set(given) | set(allowed)):
-            shown = ",".join(f"{key}={value}" for key, value in sorted(given.items())
-                             if defaults[module].get(key) != value) or "-"
             failures.append(f"{module} ({where}) has the parameters {shown}")
         if layout == "children":
             own = sum(count for kind_name, count in cells[kind].items() if kind_name.startswith("$"))

@@ -117,6 +117,7 @@ END {
     if (dir[name] != "output" || (valid != "" && dir[valid] != "output")) { print "no output " control[i] > "/dev/stderr"; bad = 1; continue }
     if (valid == "") { printf "      if (^%s === 1'bx) report_unknown(\"%s\");\n", name, name; continue }
     if (width[name] % width[valid] != 0) { print control[i] " has no whole field per valid bit" > "/dev/stderr"; bad = 1; continue }
+    if (range[valid] == "") { printf "      if (%s === 1'b1 && ^%s === 1'bx) report_unknown(\"%s\");\n", valid, name, control[i]; continue }
     lane = width[name] / width[valid]
     for (j = 0; j < width[valid]; j++)
       printf "      if (%s[%d] === 1'b1 && ^%s[%d:%d] === 1'bx) report_unknown(\"%s[%d]\");\n", valid, low[valid] + j, name, low[name] + (j + 1) * lane - 1, low[name] + j * lane, control[i], j
