@@ -17,10 +17,15 @@ module gk_nt_buffer_chk #(
     input logic [        BANKS-1:0] take_valid,
     input logic [ BANKS*SLOT_W-1:0] t5_slot,
     input logic [ BANKS*ADDR_W-1:0] fill_ssaddr,
-    input logic [       ADDR_W-1:0] addr_reg         [ENTRIES],
+    input logic [       ADDR_W-1:0] addr_reg          [ENTRIES],
     input logic [      LEAVING-1:0] leaving_valid_reg,
-    input logic [       SLOT_W-1:0] leaving_slot_reg [LEAVING],
-    input logic [       ADDR_W-1:0] leaving_addr_reg [LEAVING],
+    input logic [       SLOT_W-1:0] leaving_slot_reg  [LEAVING],
+    input logic [       ADDR_W-1:0] leaving_addr_reg  [LEAVING],
+    input logic [ BANKS*ADDR_W-1:0] probe_ssaddr,
+    input logic [        BANKS-1:0] probe_match,
+    input logic [ BANKS*SLOT_W-1:0] probe_slot,
+    input logic [        BANKS-1:0] probe_sector_match,
+    input logic [ BANKS*SLOT_W-1:0] probe_sector_slot,
     input logic [BANKS*ENTRIES-1:0] probe_hits,
     input logic [BANKS*LEAVING-1:0] leaving_hits,
     input logic                     use_full,
@@ -115,6 +120,78 @@ module gk_nt_buffer_chk #(
                          (leaving_slot_reg[leaving] != leaving_slot_reg[other]))
         else $error("NT buffer: leaving table entries %0d and %0d name one slot", leaving, other);
       end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Probes against a compare of every entry with every probe
+  // ==========================================================================
+  // The buffer compares an entry only with the probe of its own bank bits.
+  // That gives the full compare's answer for every probe that carries an
+  // address of its own bank, which every port lookup does.
+  localparam int BANK_W = $clog2(BANKS);
+
+  logic [BANKS-1:0] full_match;
+  logic [BANKS-1:0] full_sector_match;
+  logic [BANKS*SLOT_W-1:0] full_slot;
+  logic [BANKS*SLOT_W-1:0] full_sector_slot;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic [ADDR_W-1:0] probe;
+      logic entry_sector;
+      logic left_sector;
+      logic [SLOT_W-1:0] left_slot;
+      probe = probe_ssaddr[bank*ADDR_W+:ADDR_W];
+      full_match[bank] = 1'b0;
+      full_slot[bank*SLOT_W+:SLOT_W] = '0;
+      entry_sector = 1'b0;
+      left_sector = 1'b0;
+      left_slot = '0;
+      full_sector_slot[bank*SLOT_W+:SLOT_W] = '0;
+      for (int slot = ENTRIES - 1; slot >= 0; slot--) begin
+        if (valid_reg[slot] && addr_reg[slot][ADDR_W-1:SUB_W] == probe[ADDR_W-1:SUB_W]) begin
+          entry_sector = 1'b1;
+          full_sector_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+          if (addr_reg[slot][SUB_W-1:0] == probe[SUB_W-1:0]) begin
+            full_match[bank] = 1'b1;
+            full_slot[bank*SLOT_W+:SLOT_W] |= SLOT_W'(slot);
+          end
+        end
+      end
+      for (int leaving = LEAVING - 1; leaving >= 0; leaving--) begin
+        if (leaving_valid_reg[leaving] &&
+            leaving_addr_reg[leaving][ADDR_W-1:SUB_W] == probe[ADDR_W-1:SUB_W]) begin
+          left_sector = 1'b1;
+          left_slot   = leaving_slot_reg[leaving];
+          if (leaving_addr_reg[leaving][SUB_W-1:0] == probe[SUB_W-1:0]) begin
+            full_match[bank] = 1'b1;
+            full_slot[bank*SLOT_W+:SLOT_W] |= leaving_slot_reg[leaving];
+          end
+        end
+      end
+      full_sector_match[bank] = entry_sector || left_sector;
+      if (!entry_sector) full_sector_slot[bank*SLOT_W+:SLOT_W] = left_slot;
+    end
+  end
+
+  generate
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_probe
+      wire own_bank = probe_ssaddr[bank*ADDR_W+SUB_W+:BANK_W] == BANK_W'(bank);
+
+      assert property (own_bank |->
+                       (probe_match[bank] == full_match[bank]) &&
+                       (!full_match[bank] ||
+                        (probe_slot[bank*SLOT_W+:SLOT_W] == full_slot[bank*SLOT_W+:SLOT_W])) &&
+                       (probe_sector_match[bank] == full_sector_match[bank]) &&
+                       (!full_sector_match[bank] ||
+                        (probe_sector_slot[bank*SLOT_W+:SLOT_W] ==
+                         full_sector_slot[bank*SLOT_W+:SLOT_W])))
+      else $error("NT buffer: bank %0d probe differs from the compare of every entry", bank);
+
+      assert property (fill_grant[bank] |->
+                       (fill_ssaddr[bank*ADDR_W+SUB_W+:BANK_W] == BANK_W'(bank)))
+      else $error("NT buffer: bank %0d filled a subsector of another bank", bank);
     end
   endgenerate
 
@@ -319,40 +396,45 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .SLOT_W (`GK_NT_W),
     .ADDR_W (`GK_SSADDR_W)
 ) u_nt_buffer_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .fill_grant       (fill_grant),
-    .grant_slot       (grant_slot),
-    .hint_ready       (hint_ready),
-    .take_valid       (take_valid),
-    .t5_slot          (t5_slot),
-    .fill_ssaddr      (fill_ssaddr),
-    .addr_reg         (u_tags.addr_reg),
-    .leaving_valid_reg(u_tags.leaving_valid_reg),
-    .leaving_slot_reg (u_tags.leaving_slot_reg),
-    .leaving_addr_reg (u_tags.leaving_addr_reg),
-    .probe_hits       (u_tags.probe_hits),
-    .leaving_hits     (u_tags.leaving_hits),
-    .use_full         (u_tags.use_full),
-    .maint_slot       (maint_slot),
-    .maint_take       (maint_take),
-    .probed_reg       (u_tags.probed_reg),
-    .valid_reg        (u_tags.valid_reg),
-    .dirty_reg        (u_tags.dirty_reg),
-    .poison_reg       (u_tags.poison_reg),
-    .pin_reg          (u_tags.pin_reg),
-    .leave_reg        (u_tags.leave_reg),
-    .changed_reg      (u_tags.changed_reg),
-    .maint_busy       (maint_busy),
-    .walk_visit       (u_tags.walk_visit),
-    .walk_acts        (u_tags.walk_acts),
-    .hold_valid_reg   (u_tags.hold_valid_reg),
-    .hold_slot_reg    (u_tags.hold_slot_reg),
-    .hold_lapse       (u_tags.hold_lapse),
-    .merge_valid      (u_store.merge_valid_reg),
-    .merge_row        (u_store.merge_row_reg),
-    .read_out_start   (u_store.rq_pop),
-    .read_out_slot    (u_store.rq_slot),
-    .read_hit_start   (u_store.hq_pop),
-    .read_hit_slot    (u_store.hq_slot)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fill_grant        (fill_grant),
+    .grant_slot        (grant_slot),
+    .hint_ready        (hint_ready),
+    .take_valid        (take_valid),
+    .t5_slot           (t5_slot),
+    .fill_ssaddr       (fill_ssaddr),
+    .probe_ssaddr      (probe_ssaddr),
+    .probe_match       (probe_match),
+    .probe_slot        (probe_slot),
+    .probe_sector_match(probe_sector_match),
+    .probe_sector_slot (probe_sector_slot),
+    .addr_reg          (u_tags.addr_reg),
+    .leaving_valid_reg (u_tags.leaving_valid_reg),
+    .leaving_slot_reg  (u_tags.leaving_slot_reg),
+    .leaving_addr_reg  (u_tags.leaving_addr_reg),
+    .probe_hits        (u_tags.probe_hits),
+    .leaving_hits      (u_tags.leaving_hits),
+    .use_full          (u_tags.use_full),
+    .maint_slot        (maint_slot),
+    .maint_take        (maint_take),
+    .probed_reg        (u_tags.probed_reg),
+    .valid_reg         (u_tags.valid_reg),
+    .dirty_reg         (u_tags.dirty_reg),
+    .poison_reg        (u_tags.poison_reg),
+    .pin_reg           (u_tags.pin_reg),
+    .leave_reg         (u_tags.leave_reg),
+    .changed_reg       (u_tags.changed_reg),
+    .maint_busy        (maint_busy),
+    .walk_visit        (u_tags.walk_visit),
+    .walk_acts         (u_tags.walk_acts),
+    .hold_valid_reg    (u_tags.hold_valid_reg),
+    .hold_slot_reg     (u_tags.hold_slot_reg),
+    .hold_lapse        (u_tags.hold_lapse),
+    .merge_valid       (u_store.merge_valid_reg),
+    .merge_row         (u_store.merge_row_reg),
+    .read_out_start    (u_store.rq_pop),
+    .read_out_slot     (u_store.rq_slot),
+    .read_hit_start    (u_store.hq_pop),
+    .read_hit_slot     (u_store.hq_slot)
 );

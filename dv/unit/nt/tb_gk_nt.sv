@@ -283,6 +283,18 @@ module tb_gk_nt;
     return -1;
   endfunction
 
+  // A subsector is looked up only in the bank of PA[13:12]
+  function automatic int bank_of(bit [SSADDR_W-1:0] addr);
+    return int'(addr[5:4]);
+  endfunction
+
+  // A walk visit names its entry in set bits [7:2], ssaddr bits [11:6]
+  function automatic bit [SSADDR_W-1:0] walk_addr(int slot);
+    bit [SSADDR_W-1:0] addr = '0;
+    addr[11:6] = SLOT_W'(slot);
+    return addr;
+  endfunction
+
   // ==========================================================================
   // Drivers
   // ==========================================================================
@@ -455,15 +467,21 @@ module tb_gk_nt;
 
     // A dirty victim keeps its address until its read-out
     if (victim_dirty) begin
-      probe_ssaddr[0+:SSADDR_W] = model[slot].addr;
+      int old_bank = bank_of(model[slot].addr);
+      int new_bank = bank_of(addr);
+      probe_ssaddr[old_bank*SSADDR_W+:SSADDR_W] = model[slot].addr;
       #0.1;
-      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(slot), "leaving entry still matched");
+      check(probe_match[old_bank] && probe_slot[old_bank*SLOT_W+:SLOT_W] == SLOT_W'(slot),
+            "leaving entry still matched");
       check(state_busy[slot], "leaving entry busy");
       // The incoming subsector and its sector find the entry as well
-      probe_ssaddr[0+:SSADDR_W] = addr;
+      probe_ssaddr = '0;
+      probe_ssaddr[new_bank*SSADDR_W+:SSADDR_W] = addr;
       #0.1;
-      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(slot), "incoming subsector matched");
-      check(probe_sector_match[0], "incoming sector matched");
+      check(probe_match[new_bank] && probe_slot[new_bank*SLOT_W+:SLOT_W] == SLOT_W'(slot),
+            "incoming subsector matched");
+      check(probe_sector_match[new_bank], "incoming sector matched");
+      probe_ssaddr = '0;
       store_read_out(slot, old_data);
       cycles(1);
     end
@@ -513,8 +531,11 @@ module tb_gk_nt;
   task automatic clean(int slot, bit inval);
     bit [511:0] old_data[4];
     bit wb;
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
     maint_slot = SLOT_W'(slot);
     #0.1;
+    probe_ssaddr = '0;
     check(maint_valid == model[slot].valid, "maintenance view valid");
     if (!model[slot].valid) return;
     check(maint_ssaddr == model[slot].addr, "maintenance view address");
@@ -541,12 +562,15 @@ module tb_gk_nt;
     int slot = model_victim();
     bit [511:0] old_data[4];
     bit wb;
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    probe_ssaddr = '0;
     maint_slot = SLOT_W'(slot);
-    fill_req[0] = 1'b1;
-    fill_ssaddr[0+:SSADDR_W] = addr;
-    fill_part[0+:4] = 4'(addr[3:0]);
-    fill_write[0] = 1'b0;
-    t5_entry[0+:ENTRY_W] = ENTRY_W'(92);
+    fill_req[bank_of(addr)] = 1'b1;
+    fill_ssaddr[bank_of(addr)*SSADDR_W+:SSADDR_W] = addr;
+    fill_part[bank_of(addr)*4+:4] = 4'(addr[3:0]);
+    fill_write[bank_of(addr)] = 1'b0;
+    t5_entry[bank_of(addr)*ENTRY_W+:ENTRY_W] = ENTRY_W'(92);
     wb = model[slot].dirty || model[slot].poison;
     maint_take = 1'b1;
     maint_clean = 1'b1;
@@ -569,7 +593,11 @@ module tb_gk_nt;
   // The walk visits an entry in the cycle that another bank's lookup in T5
   // matches it. The visit must wait, and a later clean writes back the
   // lookup's write.
-  task automatic visit_race(int slot, int bank, int entry);
+  task automatic visit_race(int slot, int entry);
+    int bank = bank_of(model[slot].addr);
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    probe_ssaddr = '0;
     maint_slot = SLOT_W'(slot);
     t5_match[bank] = 1'b1;
     t5_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
@@ -605,6 +633,8 @@ module tb_gk_nt;
     int takes = 0;
     int cycle;
 
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
     for (cycle = 0; cycle < STARVE_LIMIT && !taken && !(leave && takes > 1); cycle++) begin
       // Let a write completing in this cycle update the model first
       #0.05;
@@ -673,6 +703,7 @@ module tb_gk_nt;
     t5_slot = '0;
     t5_entry = '0;
     maint_slot = '0;
+    probe_ssaddr = '0;
     check(takes > 0, "no lookup took the entry");
 
     $display("Entry %0d: %0d lookup takes, free at cycle %0d, taken by the walk at cycle %0d", slot,
@@ -745,7 +776,7 @@ module tb_gk_nt;
     for (int slot = 0; slot < ENTRIES; slot++) begin
       addr = {$urandom(), $urandom()};
       addr[5:4] = 2'b00;
-      fill(slot % BANKS, addr, 1'b0, slot % 16);
+      fill(0, addr, 1'b0, slot % 16);
       update_valid[0] = 1'b1;
       update_sector[0] = addr[SSADDR_W-1:4];
       update_part[0] = addr[3:0];
@@ -762,6 +793,7 @@ module tb_gk_nt;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (!asking[bank] && fill_count + $countones(asking) < 24) begin
           wanted[bank] = {$urandom(), $urandom()};
+          wanted[bank][5:4] = 2'(bank);
           asking[bank] = 1'b1;
         end
         fill_req[bank] = asking[bank];
@@ -851,7 +883,8 @@ module tb_gk_nt;
 
     for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot % 16);
 
-    for (int bank = 0; bank < BANKS; bank++) wanted[bank] = pool[next_addr++];
+    for (int bank = 0; bank < BANKS; bank++) wanted[bank] = pool[next_addr + bank];
+    next_addr += BANKS;
     for (int cycle = 0; cycle < 12; cycle++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         fill_req[bank] = 1'b1;
@@ -873,7 +906,8 @@ module tb_gk_nt;
         new_addr.push_back(wanted[bank]);
         model[slot].pin = 1'b1;
         model[slot].stamp = ++clock_count;
-        wanted[bank] = pool[next_addr++];
+        wanted[bank] = pool[next_addr + bank];
+        next_addr += BANKS;
         displaced++;
       end else begin
         withheld++;
@@ -885,13 +919,14 @@ module tb_gk_nt;
                                              leaving.size(), MOVES));
     check(withheld > 0, "no grant waited for a move entry");
 
-    // Every bank finds both subsectors of each leaving entry
+    // The banks of both subsectors find each leaving entry
     foreach (leaving[index]) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = (index + bank) % 2 ? old_addr[index] : new_addr[index];
-      end
-      #0.1;
-      for (int bank = 0; bank < BANKS; bank++) begin
+      for (int step = 0; step < 2; step++) begin
+        bit [SSADDR_W-1:0] addr = step ? old_addr[index] : new_addr[index];
+        int bank = bank_of(addr);
+        probe_ssaddr = '0;
+        probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+        #0.1;
         check(probe_match[bank] && probe_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(leaving[index]),
               $sformatf("bank %0d probe of leaving slot %0d", bank, leaving[index]));
         check(probe_sector_match[bank], $sformatf("bank %0d sector probe of leaving slot %0d",
@@ -908,12 +943,15 @@ module tb_gk_nt;
       model[leaving[index]].addr = new_addr[index];
       model[leaving[index]].dirty = 1'b0;
       model[leaving[index]].poison = 1'b0;
-      probe_ssaddr[0+:SSADDR_W] = old_addr[index];
+      probe_ssaddr[bank_of(old_addr[index])*SSADDR_W+:SSADDR_W] = old_addr[index];
       #0.1;
-      check(!probe_match[0], $sformatf("slot %0d still matches its old subsector", leaving[index]));
-      probe_ssaddr[0+:SSADDR_W] = new_addr[index];
+      check(!probe_match[bank_of(old_addr[index])],
+            $sformatf("slot %0d still matches its old subsector", leaving[index]));
+      probe_ssaddr = '0;
+      probe_ssaddr[bank_of(new_addr[index])*SSADDR_W+:SSADDR_W] = new_addr[index];
       #0.1;
-      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(leaving[index]),
+      check(probe_match[bank_of(new_addr[index])] &&
+            probe_slot[bank_of(new_addr[index])*SLOT_W+:SLOT_W] == SLOT_W'(leaving[index]),
             $sformatf("slot %0d does not match its new subsector", leaving[index]));
       probe_ssaddr = '0;
     end
@@ -945,14 +983,17 @@ module tb_gk_nt;
       model[slot].pin = 1'b0;
       model[slot].stamp = 0;
     end
-    foreach (pool[index]) pool[index] = {$urandom(), $urandom()};
+    foreach (pool[index]) begin
+      pool[index] = {$urandom(), $urandom()};
+      pool[index][5:4] = 2'(index % BANKS);
+    end
     cycles(3);
     rst_n = 1'b1;
     cycles(3);
 
     if (test == "pair") begin
       for (int round = 0; round < 8; round++) begin
-        fill_pair(pool[2*round], pool[2*round+1]);
+        fill_pair(pool[4*round], pool[4*round+1]);
         for (int slot = 0; slot < ENTRIES; slot++) begin
           if (state_busy[slot]) begin
             fe_done_valid = 1'b1;
@@ -971,7 +1012,7 @@ module tb_gk_nt;
       for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
       cycles(4);
       for (int round = 0; round < 8; round++) begin
-        visit_race((round * 7) % ENTRIES, 1 + round % (BANKS - 1), 60 + round);
+        visit_race((round * 8 + 1 + round % (BANKS - 1)) % ENTRIES, 60 + round);
       end
     end else if (test == "visit_starve") begin
       for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
@@ -989,7 +1030,7 @@ module tb_gk_nt;
       cycles(4);
       for (int round = 0; round < 4; round++) begin
         clean_race(pool[ENTRIES+round]);
-        fill(0, pool[ENTRIES+round], 1'b0, 95);
+        fill(bank_of(pool[ENTRIES+round]), pool[ENTRIES+round], 1'b0, 95);
       end
     end else begin
       for (int step = 0; step < 1500; step++) begin
@@ -998,8 +1039,8 @@ module tb_gk_nt;
         bit [SSADDR_W-1:0] addr;
         int slot;
         choice = $urandom_range(0, 99);
-        bank = $urandom_range(0, BANKS - 1);
         addr = pool[$urandom_range(0, 95)];
+        bank = bank_of(addr);
         slot = model_find(addr);
         if (choice < 8) begin
           clean($urandom_range(0, ENTRIES - 1), $urandom_range(0, 1));
