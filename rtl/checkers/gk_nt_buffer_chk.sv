@@ -39,6 +39,10 @@ module gk_nt_buffer_chk #(
     input logic [      ENTRIES-1:0] leave_reg,
     input logic [      ENTRIES-1:0] changed_reg,
     input logic [        BANKS-1:0] maint_busy,
+    input logic [ BANKS*ADDR_W-1:0] maint_ssaddr,
+    input logic [       ADDR_W-1:0] grant_wb_ssaddr,
+    input logic [       SLOT_W-1:0] tree_slot,
+    input logic [       SLOT_W-1:0] walk_read_reg,
     input logic                     walk_visit,
     input logic                     walk_acts,
     input logic                     hold_valid_reg,
@@ -214,6 +218,17 @@ module gk_nt_buffer_chk #(
                        (t5_slot[bank*SLOT_W+:SLOT_W] != grant_slot))
       else $error("NT buffer: bank %0d hit the entry granted to a fill", bank);
 
+      // Every visit that acts sees the address held in the compare key
+      assert property (maint_take[bank] |->
+                       (maint_ssaddr[bank*ADDR_W+:ADDR_W] ==
+                        addr_reg[maint_slot[bank*SLOT_W+:SLOT_W]]))
+      else
+        $error(
+            "NT buffer: bank %0d acted on entry %0d with a stale address",
+            bank,
+            maint_slot[bank*SLOT_W+:SLOT_W]
+        );
+
       // A bank other than 0 takes only the entry its last probe found by
       // sector, so the sector in its view is that probe's
       if (bank > 0) begin : g_visit
@@ -235,6 +250,22 @@ module gk_nt_buffer_chk #(
       end
     end
   endgenerate
+
+  // ==========================================================================
+  // Payload RAMs
+  // ==========================================================================
+  // The victim RAM is read at the tree's choice, which leaves out the only
+  // entry that a grant writes, and its word is the victim's address
+  assert property ((|fill_grant) |-> (tree_slot != grant_slot))
+  else $error("NT buffer: victim RAM read of entry %0d while a grant writes it", grant_slot);
+
+  assert property ((|fill_grant) && valid_reg[grant_slot] |->
+                   (grant_wb_ssaddr == addr_reg[grant_slot]))
+  else $error("NT buffer: victim address of entry %0d differs from its key", grant_slot);
+
+  // A walk visit finds its view read at T4 with the entry number
+  assert property (walk_visit |-> (walk_read_reg == maint_slot[0+:SLOT_W]))
+  else $error("NT buffer: walk visit of entry %0d without its T4 read", maint_slot[0+:SLOT_W]);
 
   // ==========================================================================
   // Entry state
@@ -426,6 +457,10 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .leave_reg         (u_tags.leave_reg),
     .changed_reg       (u_tags.changed_reg),
     .maint_busy        (maint_busy),
+    .maint_ssaddr      (maint_ssaddr),
+    .grant_wb_ssaddr   (grant_wb_ssaddr),
+    .tree_slot         (u_tags.tree_slot),
+    .walk_read_reg     (u_tags.walk_read_reg),
     .walk_visit        (u_tags.walk_visit),
     .walk_acts         (u_tags.walk_acts),
     .hold_valid_reg    (u_tags.hold_valid_reg),

@@ -115,7 +115,6 @@ module gk_nt_tags #(
   reg     [ ENTRIES-1:0] new_dirty_reg;
   reg     [ ENTRIES-1:0] new_poison_reg;
   reg     [SSADDR_W-1:0] addr_reg       [0:ENTRIES-1];
-  reg     [  PART_W-1:0] part_reg       [0:ENTRIES-1];
   reg     [ ENTRY_W-1:0] owner_reg      [0:ENTRIES-1];
   wire    [ ENTRIES-1:0] use_pending;
   wire                   use_full;
@@ -280,31 +279,32 @@ module gk_nt_tags #(
   // whose rank is carried along in cand_rank. A candidate chosen as a free
   // entry carries no rank, because an invalid entry becomes valid only
   // through a grant, which pins it.
-  reg                oldest_valid_reg;
-  reg  [ SLOT_W-1:0] oldest_slot_reg;
-  reg  [ SLOT_W-1:0] oldest_rank_reg;
-  reg                other_valid_reg;
-  reg  [ SLOT_W-1:0] other_slot_reg;
-  reg  [ SLOT_W-1:0] other_rank_reg;
-  reg                granted_reg;
-  reg                granted;
-  wire [ENTRIES-1:0] one_hot = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+  reg                        oldest_valid_reg;
+  reg  [         SLOT_W-1:0] oldest_slot_reg;
+  reg  [         SLOT_W-1:0] oldest_rank_reg;
+  reg                        other_valid_reg;
+  reg  [         SLOT_W-1:0] other_slot_reg;
+  reg  [         SLOT_W-1:0] other_rank_reg;
+  reg                        granted_reg;
+  reg                        granted;
+  wire [        ENTRIES-1:0] one_hot = {{(ENTRIES - 1) {1'b0}}, 1'b1};
 
-  wire               cand_valid = granted_reg ? other_valid_reg : oldest_valid_reg;
-  wire [ SLOT_W-1:0] cand_slot = granted_reg ? other_slot_reg : oldest_slot_reg;
-  wire [ SLOT_W-1:0] cand_rank = granted_reg ? other_rank_reg : oldest_rank_reg;
-  wire [ENTRIES-1:0] cand_onehot = cand_valid ? (one_hot << cand_slot) : {ENTRIES{1'b0}};
+  wire                       cand_valid = granted_reg ? other_valid_reg : oldest_valid_reg;
+  wire [         SLOT_W-1:0] cand_slot = granted_reg ? other_slot_reg : oldest_slot_reg;
+  wire [         SLOT_W-1:0] cand_rank = granted_reg ? other_rank_reg : oldest_rank_reg;
+  wire [        ENTRIES-1:0] cand_onehot = cand_valid ? (one_hot << cand_slot) : {ENTRIES{1'b0}};
+  wire [SSADDR_W+PART_W-1:0] victim_payload;
 
-  wire [ENTRIES-1:0] open_vec = ~pin_reg & ~leave_reg & ~use_pending & ~hold_hot;
-  wire [ENTRIES-1:0] free_vec = ~valid_reg & open_vec;
-  wire [ENTRIES-1:0] lru_vec = valid_reg & open_vec;
-  wire               cand_free = cand_valid && free_vec[cand_slot];
-  wire               cand_lru = cand_valid && lru_vec[cand_slot];
-  wire               free_found;
-  wire [ SLOT_W-1:0] free_slot;
-  wire               lru_found;
-  wire [ SLOT_W-1:0] lru_slot;
-  wire [ SLOT_W-1:0] lru_rank;
+  wire [        ENTRIES-1:0] open_vec = ~pin_reg & ~leave_reg & ~use_pending & ~hold_hot;
+  wire [        ENTRIES-1:0] free_vec = ~valid_reg & open_vec;
+  wire [        ENTRIES-1:0] lru_vec = valid_reg & open_vec;
+  wire                       cand_free = cand_valid && free_vec[cand_slot];
+  wire                       cand_lru = cand_valid && lru_vec[cand_slot];
+  wire                       free_found;
+  wire [         SLOT_W-1:0] free_slot;
+  wire                       lru_found;
+  wire [         SLOT_W-1:0] lru_slot;
+  wire [         SLOT_W-1:0] lru_rank;
 
   gk_prio_enc #(
       .N    (ENTRIES),
@@ -318,6 +318,7 @@ module gk_nt_tags #(
   reg  [       BANKS-1:0] use_valid;
   reg  [BANKS*SLOT_W-1:0] use_slot;
   reg                     oldest_valid;
+  reg                     oldest_kept;
   reg  [      SLOT_W-1:0] oldest_slot;
   reg  [      SLOT_W-1:0] oldest_rank;
   wire [    2*SLOT_W-1:0] aged_rank;
@@ -344,7 +345,9 @@ module gk_nt_tags #(
 
   // A free entry wins by the lowest number, then the oldest valid one
   always @(*) begin
+    oldest_kept = 1'b0;
     if (cand_free && (!free_found || (cand_slot < free_slot))) begin
+      oldest_kept  = 1'b1;
       oldest_valid = 1'b1;
       oldest_slot  = cand_slot;
       oldest_rank  = cand_rank;
@@ -353,6 +356,7 @@ module gk_nt_tags #(
       oldest_slot  = free_slot;
       oldest_rank  = lru_rank;
     end else if (cand_lru && (!lru_found || (cand_rank < lru_rank))) begin
+      oldest_kept  = 1'b1;
       oldest_valid = 1'b1;
       oldest_slot  = cand_slot;
       oldest_rank  = cand_rank;
@@ -431,7 +435,7 @@ module gk_nt_tags #(
 
   assign grant_slot      = cand_slot;
   assign grant_wb        = victim_dirty;
-  assign grant_wb_ssaddr = addr_reg[cand_slot];
+  assign grant_wb_ssaddr = victim_payload[PART_W+:SSADDR_W];
   assign grant_wb_poison = poison_reg[cand_slot];
 
   always @(posedge clk) begin
@@ -440,6 +444,54 @@ module gk_nt_tags #(
     end else if (granted) begin
       rotate_reg <= grant_bank + 1'b1;
     end
+  end
+
+  // ==========================================================================
+  // Victim payload
+  // ==========================================================================
+  // Address and partition are kept in RAMs for the readers that name one
+  // entry, and the flops hold only the compare key. The victim RAM is read
+  // each cycle at the tree's choice, the entry that other_slot_reg takes at
+  // the edge, and the next candidate is either that entry or the current
+  // one, whose payload is kept. The tree leaves out the candidate, the only
+  // entry a grant writes, so no read meets a write of its own entry.
+  localparam PAYLOAD_W = SSADDR_W + PART_W;
+
+  wire [PAYLOAD_W-1:0] grant_payload = {
+    fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W], fill_part[grant_bank*PART_W+:PART_W]
+  };
+  wire [SLOT_W-1:0] tree_slot = free_found ? free_slot : lru_slot;
+  wire [PAYLOAD_W-1:0] victim_read;
+  reg [PAYLOAD_W-1:0] victim_kept_reg;
+  reg victim_fresh_reg;
+
+  assign victim_payload = victim_fresh_reg ? victim_read : victim_kept_reg;
+
+  gk_ram_1r1w #(
+      .WIDTH    (PAYLOAD_W),
+      .DEPTH    (ENTRIES),
+      .ADDR_W   (SLOT_W),
+      .FLOP_BITS(0)
+  ) u_victim (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(tree_slot),
+      .rdata(victim_read),
+      .we   (granted),
+      .waddr(cand_slot),
+      .wdata(grant_payload)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victim_fresh_reg <= 1'b0;
+    end else begin
+      victim_fresh_reg <= granted || !oldest_kept;
+    end
+  end
+
+  always @(posedge clk) begin
+    victim_kept_reg <= victim_payload;
   end
 
   // ==========================================================================
@@ -505,13 +557,15 @@ module gk_nt_tags #(
   // Visit view
   // ==========================================================================
   // Only bank 0 visits for maintenance and a bank writes back only entries of
-  // its own sets, so a lower bank wins when two visits name one entry. Bank
-  // 0 reads its view from the entries. The other banks visit only the entry
-  // that their last probe found by sector, so their view takes the sector
-  // from that probe, and the subsector and partition come from a copy read
-  // at the probe. An entry whose address changed since the probe is pinned,
-  // leaving or just changed, and the visit sees it busy. A visit of any
-  // other entry also sees it busy. An entry matched by another bank's lookup
+  // its own sets, so a lower bank wins when two visits name one entry. A
+  // walk visit names its entry in the set field, which bank 0's probe
+  // address carries at T4, so the walk view is read there from a copy of
+  // the payload. Every bank also visits the entry that its last probe found
+  // by sector, and that view takes the sector from the probe, and the
+  // subsector and partition from a copy read at the probe. An entry whose
+  // address changed since its read is pinned, leaving or just changed, and
+  // the visit sees it busy. A visit of an entry that neither read named also
+  // sees it busy. An entry matched by another bank's lookup
   // in T5 is busy as well, because that lookup may pin and write it in this
   // cycle while the visit cleans it. A held entry is the exception for the
   // walk visit that holds it, since no lookup can take it.
@@ -523,17 +577,34 @@ module gk_nt_tags #(
   reg     [BANKS*SSADDR_W-1:0] probed_reg;
   reg     [  BANKS*SLOT_W-1:0] view_read_reg;
   wire    [  BANKS*VIEW_W-1:0] view_copy;
+  wire    [     PAYLOAD_W-1:0] walk_view;
+  reg     [        SLOT_W-1:0] walk_read_reg;
+  wire    [        SLOT_W-1:0] walk_read = probe_ssaddr[SUB_W+BANK_W+:SLOT_W];
   integer                      other;
 
   always @(posedge clk) begin
     probed_reg    <= probe_ssaddr;
     view_read_reg <= probe_sector_slot;
+    walk_read_reg <= walk_read;
   end
 
-  assign view_copy[0+:VIEW_W] = {VIEW_W{1'b0}};
+  gk_ram_1r1w #(
+      .WIDTH    (PAYLOAD_W),
+      .DEPTH    (ENTRIES),
+      .ADDR_W   (SLOT_W),
+      .FLOP_BITS(0)
+  ) u_walk_view (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(walk_read),
+      .rdata(walk_view),
+      .we   (granted),
+      .waddr(cand_slot),
+      .wdata(grant_payload)
+  );
 
   generate
-    for (gbank = 1; gbank < BANKS; gbank = gbank + 1) begin : g_view
+    for (gbank = 0; gbank < BANKS; gbank = gbank + 1) begin : g_view
       gk_ram_1r1w #(
           .WIDTH (VIEW_W),
           .DEPTH (ENTRIES),
@@ -557,9 +628,9 @@ module gk_nt_tags #(
       maint_dirty[bank] = dirty_reg[view_slot];
       maint_poison[bank] = poison_reg[view_slot];
       maint_busy[bank] = pin_reg[view_slot] || leave_reg[view_slot] || changed_reg[view_slot];
-      if (bank == 0) begin
-        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr_reg[view_slot];
-        maint_part[bank*PART_W+:PART_W] = part_reg[view_slot];
+      if ((bank == 0) && (walk_read_reg == view_slot)) begin
+        maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = walk_view[PART_W+:SSADDR_W];
+        maint_part[bank*PART_W+:PART_W] = walk_view[0+:PART_W];
       end else begin
         maint_ssaddr[bank*SSADDR_W+:SSADDR_W] = {
           probed_reg[bank*SSADDR_W+SUB_W+:SSADDR_W-SUB_W], view_copy[bank*VIEW_W+PART_W+:SUB_W]
@@ -688,7 +759,7 @@ module gk_nt_tags #(
     end
   end
 
-  // Address and partition change only at a grant
+  // The compare key changes only at a grant
   always @(posedge clk) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (use_valid[bank]) begin
@@ -697,7 +768,6 @@ module gk_nt_tags #(
     end
     if (granted) begin
       addr_reg[cand_slot] <= fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W];
-      part_reg[cand_slot] <= fill_part[grant_bank*PART_W+:PART_W];
     end
   end
 
@@ -740,7 +810,7 @@ module gk_nt_tags #(
 
   always @(posedge clk) begin
     hint_sector <= grant_wb_ssaddr[`GK_SUB_W+:`GK_SECTOR_W];
-    hint_part   <= part_reg[cand_slot];
+    hint_part   <= victim_payload[0+:PART_W];
   end
 
 endmodule
