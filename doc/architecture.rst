@@ -604,26 +604,33 @@ at one.
 4.1 Entries and probes
 ----------------------
 
-gk_nt_tags holds the 64 entries in flops. The fields of an entry are
-listed below.
+gk_nt_tags holds the 64 entries. Only the bits that choose an entry are
+kept in flops, and the payload that a single reader needs is kept in RAMs
+written at the grant. The fields of an entry are listed below.
 
-=====================  ====  ==================================================
-Field                  Bits  Meaning
-=====================  ====  ==================================================
-Address                40    Subsector address, compared by the probes
-Partition              4     Partition of the fill that placed the subsector
-Valid, dirty, poison   3     State of the held subsector
-Pin                    1     Held by a hit or fill until its access is done
-Owner                  7     Tracker entry that holds the pin
-Leave                  1     Read-out of the old data pending
-New state              3     Valid, dirty and poison taken when the read-out ends
-Changed                1     Address or validity changed at the last edge
-Rank                   6     LRU rank, 0 for the least recently used entry
-=====================  ====  ==================================================
+=====================  ====  =======  ====================================================
+Field                  Bits  Held in  Meaning
+=====================  ====  =======  ====================================================
+Address                40    Flops    Subsector address, compared by the probes
+Address, partition     44    RAMs     Payload of the victim and visit views
+Valid, dirty, poison   3     Flops    State of the held subsector
+Pin                    1     Flops    Held by a hit or fill until its access is done
+Owner                  7     Flops    Tracker entry that holds the pin
+Leave                  1     Flops    Read-out of the old data pending
+New state              3     Flops    Valid, dirty and poison taken when the read-out ends
+Changed                1     Flops    Address or validity changed at the last edge
+Rank                   6     Flops    LRU rank, 0 for the least recently used entry
+=====================  ====  =======  ====================================================
 
-Every bank compares the address of its T4 lookup with all 64 entries
-through one sector comparator per entry, whose result also gates the
-subsector compare, and the match and entry number are registered into T5
+A bank looks up only subsectors of its own bank (PA[13:12], address bits
+[5:4]), and an NT fill carries the address of its own lookup, so an entry
+can only be matched by the probe of the bank named in its address. Each
+entry therefore has one sector comparator, fed through a 4:1 multiplexer
+by the T4 probe address of that bank, and its result also gates the
+subsector compare. The bank bits are still compared, so a probe that
+carries an address of another bank matches nothing. A checker assertion
+compares every probe of a bank's own address with a compare of every
+entry against it. The match and entry number are registered into T5
 beside the tag compare, so the read-hit path gains no stage. The probe
 address is taken straight from the bank's T4 register and the results
 enter its T5 registers, so the probe has the whole cycle at the top level.
@@ -677,16 +684,21 @@ was chosen over moving it into the new way: a move needs a copy from the
 NT store into near memory and a second subsector update in the installing
 row write, while the write-back reuses the maintenance path, and the
 refill's far read already waits for the record. Bank 0's maintenance visit
-wins over another bank's visit of the same entry. Only bank 0 visits for
-maintenance, so the other banks visit only the entry that their T4 probe
-found by sector. Their view of the entry takes the sector from that probe,
-which avoids three 64-way selectors of the sector address, and the
-subsector and partition from a copy of those fields per bank (a 64 x 8-bit
-gk_ram_1r1w written at every grant), read at T4 at the entry that the
-sector match names. A visit of another entry than the one read finds it
-busy. An entry whose address changed since the probe is pinned, leaving or
-just changed, so the visit finds it busy, and a checker assertion fails
-any visit of another bank that takes an entry of a different sector.
+wins over another bank's visit of the same entry. Every bank visits the
+entry that its T4 probe found by sector. That view takes the sector from
+the probe, and the subsector and partition from a copy of those fields
+per bank (a 64 x 8-bit gk_ram_1r1w written at every grant), read at T4 at
+the entry that the sector match names. Only bank 0 visits for
+maintenance, and a walk visit names its entry in the set field, which is
+bit 11 to bit 6 of bank 0's T4 probe address. The walk view is therefore
+read at T4 at that entry from a 64 x 44-bit gk_ram_1r1w of address and
+partition, on a register-file macro. A visit of an entry that neither read
+named finds it busy, and a checker assertion fails a walk visit without
+its read. A grant in the cycle of the read gives the old word, but the
+entry is then pinned and changed or leaving at T5, so the visit finds it
+busy and its retry reads the new word. Checker assertions fail a visit
+that acts with an address other than the entry's compare key, and a visit
+of another bank that takes an entry of a different sector.
 
 A visit waits while its entry is pinned, leaving or just changed, and
 while another bank's lookup in T5 matches the entry, because that lookup
@@ -741,6 +753,17 @@ A clean victim is replaced at once. A dirty or poisoned victim sets its
 leave bit, so lookups of both subsectors replay, and the fill's dispatch
 carries a write-back record of one subsector that reads the slot out. When
 the read-out ends the entry takes the state of the new subsector.
+
+The victim's address and partition, needed in the grant cycle for its
+write-back record and its displaced hint, come from a second 64 x 44-bit
+gk_ram_1r1w on a register-file macro. It is read every cycle at the
+entry that the tree chooses for the second candidate. In the next cycle
+the candidate is either that entry (after a grant, or when the tree's
+entry beat the current candidate) or the current candidate, whose payload
+is kept in a register. The tree leaves out the current candidate, which
+is the only entry that a grant writes, so the RAM never reads an entry in
+the cycle in which it is written, and a checker assertion fails a grant
+whose victim address differs from the entry's compare key.
 
 The hint entry of a displaced sector is written temporal in the slice of
 its own bank. The slice holds up to four displacements until a cycle with
