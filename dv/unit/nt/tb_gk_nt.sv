@@ -44,6 +44,7 @@ module tb_gk_nt;
   logic [3:0] hint_part;
   logic [BANKS-1:0] hint_ready;
   logic [SLOT_W-1:0] maint_slot;
+  logic [(BANKS-1)*SLOT_W-1:0] other_slot;
   logic maint_valid;
   logic [SSADDR_W-1:0] maint_ssaddr;
   logic [3:0] maint_part;
@@ -129,7 +130,7 @@ module tb_gk_nt;
       .hint_ready     (hint_ready),
       .probe_sector_match(probe_sector_match),
       .probe_sector_slot (probe_sector_slot),
-      .maint_slot     ({{((BANKS - 1) * SLOT_W){1'b0}}, maint_slot}),
+      .maint_slot     ({other_slot, maint_slot}),
       .maint_visit    ({{(BANKS - 1){1'b0}}, maint_visit || maint_take}),
       .maint_valid    (view_valid),
       .maint_ssaddr   (view_ssaddr),
@@ -311,6 +312,7 @@ module tb_gk_nt;
     fill_part = '0;
     fill_write = '0;
     maint_slot = '0;
+    other_slot = '0;
     maint_visit = 1'b0;
     maint_take = 1'b0;
     maint_clean = 1'b0;
@@ -968,6 +970,263 @@ module tb_gk_nt;
   endtask
 
   // ==========================================================================
+  // Payload reads
+  // ==========================================================================
+  // Every entry filled, the second half sharing the sectors of the first
+  // half, so sector probes find two entries
+  task automatic fill_sectors(bit write);
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      bit [SSADDR_W-1:0] addr = pool[slot%(ENTRIES/2)];
+      if (slot >= ENTRIES / 2) addr[3:0] = addr[3:0] ^ 4'h9;
+      fill(bank_of(addr), addr, write, slot % 16);
+    end
+  endtask
+
+  // All four banks probe in one cycle, each a subsector of its own bank
+  task automatic probe_banks();
+    fill_sectors(1'b0);
+    for (int round = 0; round < 200; round++) begin
+      bit [SSADDR_W-1:0] addr[BANKS];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int pick = $urandom_range(0, ENTRIES / 2 - 1);
+        pick = (pick & ~(BANKS - 1)) | bank;
+        addr[bank] = pool[pick];
+        case ($urandom_range(0, 3))
+          0: addr[bank][3:0] = addr[bank][3:0] ^ 4'h9;
+          1: addr[bank][3:0] = addr[bank][3:0] ^ 4'h6;
+          2: addr[bank][SSADDR_W-1:12] = $urandom();
+          default: ;
+        endcase
+        probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr[bank];
+      end
+      #0.1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int slot = model_find(addr[bank]);
+        int sector_slot = -1;
+        for (int entry = ENTRIES - 1; entry >= 0; entry--)
+          if (model[entry].valid && model[entry].addr[SSADDR_W-1:4] == addr[bank][SSADDR_W-1:4])
+            sector_slot = entry;
+        check(probe_match[bank] == (slot >= 0), $sformatf("round %0d bank %0d probe match", round, bank));
+        if (slot >= 0)
+          check(probe_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(slot),
+                $sformatf("round %0d bank %0d probe slot", round, bank));
+        check(probe_sector_match[bank] == (sector_slot >= 0),
+              $sformatf("round %0d bank %0d sector match", round, bank));
+        if (sector_slot >= 0)
+          check(probe_sector_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(sector_slot),
+                $sformatf("round %0d bank %0d sector slot", round, bank));
+      end
+      cycles(1);
+    end
+    probe_ssaddr = '0;
+  endtask
+
+  // A walk visit of entry X at T5, its view read at T4 in the cycle in which
+  // a fill was granted X. The view read the old word, so the visit must find
+  // X busy, and its retry after the fill must read the new address.
+  task automatic walk_same_cycle(int round);
+    int slot = model_victim();
+    bit [SSADDR_W-1:0] addr = pool[ENTRIES+round];
+    int bank = bank_of(addr);
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    fill_req[bank] = 1'b1;
+    fill_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+    fill_part[bank*4+:4] = 4'(addr[3:0]);
+    fill_write[bank] = 1'b0;
+    t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(93);
+    #0.1;
+    check(fill_grant == BANKS'(1 << bank) && int'(grant_slot) == slot, "same-cycle fill not granted");
+    check(!grant_wb, "clean victim written back");
+    cycles(1);
+    fill_req = '0;
+    model[slot].valid = 1'b1;
+    model[slot].addr = addr;
+    model[slot].dirty = 1'b0;
+    model[slot].poison = 1'b0;
+    model[slot].pin = 1'b1;
+    model[slot].stamp = ++clock_count;
+    maint_slot = SLOT_W'(slot);
+    maint_visit = 1'b1;
+    maint_clean = 1'b1;
+    maint_inval = 1'b1;
+    t5_entry[0+:ENTRY_W] = ENTRY_W'(MAINT_ENTRY);
+    #0.1;
+    check(maint_busy, $sformatf("walk visit of entry %0d read with its grant not busy", slot));
+    cycles(1);
+    maint_visit = 1'b0;
+    probe_ssaddr = '0;
+    store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
+    done(93, slot);
+    fills++;
+
+    // Retry: T4 read, then the visit, which invalidates the clean entry
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    maint_slot = SLOT_W'(slot);
+    maint_visit = 1'b1;
+    #0.1;
+    check(!maint_busy && maint_valid, $sformatf("walk retry of entry %0d busy", slot));
+    check(maint_ssaddr == addr, $sformatf("walk retry of entry %0d read the old address", slot));
+    check(maint_part == 4'(addr[3:0]), "walk retry partition");
+    maint_take = 1'b1;
+    cycles(1);
+    maint_take = 1'b0;
+    maint_visit = 1'b0;
+    probe_ssaddr = '0;
+    t5_entry = '0;
+    model[slot].valid = 1'b0;
+    cycles(2);
+    check(!state_valid[slot], "entry after the walk's invalidate");
+    cleans++;
+  endtask
+
+  // Slot presented to one bank's visit view
+  task automatic view_slot_drive(int bank, int slot);
+    if (bank == 0) maint_slot = SLOT_W'(slot);
+    else other_slot[(bank-1)*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+  endtask
+
+  // A sector visit of entry X whose probe at T4 met the grant of X
+  task automatic sector_same_cycle(int round);
+    int slot = model_victim();
+    bit [SSADDR_W-1:0] old_addr = model[slot].addr;
+    bit [SSADDR_W-1:0] probe = old_addr ^ 40'h5;
+    bit [SSADDR_W-1:0] addr = pool[ENTRIES+round];
+    int probe_bank = bank_of(old_addr);
+    int bank = bank_of(addr);
+    probe_ssaddr[probe_bank*SSADDR_W+:SSADDR_W] = probe;
+    fill_req[bank] = 1'b1;
+    fill_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+    fill_part[bank*4+:4] = 4'(addr[3:0]);
+    fill_write[bank] = 1'b0;
+    t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(94);
+    #0.1;
+    check(probe_sector_match[probe_bank], "sector probe of the victim");
+    check(fill_grant == BANKS'(1 << bank) && int'(grant_slot) == slot, "same-cycle fill not granted");
+    cycles(1);
+    fill_req = '0;
+    probe_ssaddr = '0;
+    model[slot].valid = 1'b1;
+    model[slot].addr = addr;
+    model[slot].dirty = 1'b0;
+    model[slot].poison = 1'b0;
+    model[slot].pin = 1'b1;
+    model[slot].stamp = ++clock_count;
+    view_slot_drive(probe_bank, slot);
+    #0.1;
+    check(view_busy[probe_bank], $sformatf("bank %0d sector visit of regranted entry %0d not busy",
+                                           probe_bank, slot));
+    cycles(1);
+    view_slot_drive(probe_bank, 0);
+    store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
+    done(94, slot);
+    fills++;
+  endtask
+
+  // Visits of one entry in consecutive cycles, through the walk view and
+  // through a bank's sector view
+  task automatic visit_back_to_back(int slot);
+    bit [SSADDR_W-1:0] addr = model[slot].addr;
+    int bank = bank_of(addr);
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    for (int visit = 0; visit < 3; visit++) begin
+      maint_slot = SLOT_W'(slot);
+      #0.1;
+      check(!maint_busy && maint_valid && maint_ssaddr == addr &&
+            maint_part == 4'(addr[3:0]),
+            $sformatf("walk view of entry %0d, visit %0d", slot, visit));
+      cycles(1);
+    end
+    probe_ssaddr = '0;
+    maint_slot = '0;
+    probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr ^ 40'h3;
+    cycles(1);
+    for (int visit = 0; visit < 3; visit++) begin
+      view_slot_drive(bank, slot);
+      #0.1;
+      check(!view_busy[bank] && view_valid[bank] &&
+            view_ssaddr[bank*SSADDR_W+:SSADDR_W] == addr &&
+            view_part[bank*4+:4] == 4'(addr[3:0]),
+            $sformatf("bank %0d sector view of entry %0d, visit %0d", bank, slot, visit));
+      cycles(1);
+    end
+    view_slot_drive(bank, 0);
+    probe_ssaddr = '0;
+    cycles(1);
+  endtask
+
+  // The victim kept as candidate for several cycles, then two fills granted
+  // in consecutive cycles, the second taking the RAM's fresh read
+  task automatic victim_kept();
+    for (int round = 0; round < 4; round++) begin
+      int first_slot;
+      int second_slot;
+      bit [SSADDR_W-1:0] first_addr = pool[ENTRIES+4*round];
+      bit [SSADDR_W-1:0] second_addr = pool[ENTRIES+4*round+1];
+      bit [511:0] first_data[4];
+      bit [511:0] second_data[4];
+      bit [SSADDR_W-1:0] first_old;
+      bit [SSADDR_W-1:0] second_old;
+      int first_bank;
+      cycles(5 + round);
+      fill_req = BANKS'(3);
+      fill_ssaddr[0+:SSADDR_W] = first_addr;
+      fill_ssaddr[SSADDR_W+:SSADDR_W] = second_addr;
+      fill_part[0+:4] = 4'(first_addr[3:0]);
+      fill_part[4+:4] = 4'(second_addr[3:0]);
+      fill_write = '0;
+      t5_entry[0+:ENTRY_W] = ENTRY_W'(90);
+      t5_entry[ENTRY_W+:ENTRY_W] = ENTRY_W'(91);
+      #0.1;
+      check($countones(fill_grant) == 1, "one fill granted");
+      first_slot = int'(grant_slot);
+      first_bank = $clog2(fill_grant);
+      check(first_slot == model_victim(), "kept victim");
+      check(grant_wb && grant_wb_ssaddr == model[first_slot].addr, "kept victim address");
+      first_data = model[first_slot].data;
+      first_old = model[first_slot].addr;
+      model[first_slot].pin = 1'b1;
+      model[first_slot].stamp = ++clock_count;
+      cycles(1);
+      fill_req[first_bank] = 1'b0;
+      #0.1;
+      check(hint_valid && hint_sector == first_old[SSADDR_W-1:4], "kept victim hint");
+      check(hint_part == first_old[3:0], "kept victim hint partition");
+      check(fill_grant != '0, "second fill granted in the next cycle");
+      second_slot = int'(grant_slot);
+      check(second_slot == model_victim(), "fresh victim");
+      check(grant_wb && grant_wb_ssaddr == model[second_slot].addr, "fresh victim address");
+      second_data = model[second_slot].data;
+      second_old = model[second_slot].addr;
+      model[second_slot].pin = 1'b1;
+      model[second_slot].stamp = ++clock_count;
+      cycles(1);
+      fill_req = '0;
+      check(hint_valid && hint_sector == second_old[SSADDR_W-1:4], "fresh victim hint");
+      check(hint_part == second_old[3:0], "fresh victim hint partition");
+      store_read_out(first_slot, first_data);
+      store_read_out(second_slot, second_data);
+      cycles(1);
+      model[first_slot].addr = first_bank == 0 ? first_addr : second_addr;
+      model[second_slot].addr = first_bank == 0 ? second_addr : first_addr;
+      model[first_slot].dirty = 1'b0;
+      model[second_slot].dirty = 1'b0;
+      fe_done_valid = 1'b1;
+      fe_done_entry = ENTRY_W'(90);
+      cycles(1);
+      fe_done_entry = ENTRY_W'(91);
+      cycles(1);
+      fe_done_valid = 1'b0;
+      model[first_slot].pin = 1'b0;
+      model[second_slot].pin = 1'b0;
+      cycles(2);
+      fills += 2;
+      displaced += 2;
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   bit [SSADDR_W-1:0] pool[96];
@@ -1021,6 +1280,20 @@ module tb_gk_nt;
         visit_starve((round * 11 + 5) % ENTRIES, 1 + round % (BANKS - 1), 4 + round, round == 8,
                      70 + round);
       end
+    end else if (test == "probe_banks") begin
+      probe_banks();
+    end else if (test == "same_cycle") begin
+      fill_sectors(1'b0);
+      cycles(4);
+      for (int round = 0; round < 4; round++) sector_same_cycle(4 + round);
+      for (int round = 0; round < 4; round++) walk_same_cycle(round);
+    end else if (test == "back_to_back") begin
+      fill_sectors(1'b0);
+      cycles(4);
+      for (int round = 0; round < 8; round++) visit_back_to_back((round * 9 + 3) % (ENTRIES / 2));
+    end else if (test == "victim_kept") begin
+      fill_sectors(1'b1);
+      victim_kept();
     end else if (test == "move_burst") begin
       move_burst();
     end else if (test == "hint_burst") begin
