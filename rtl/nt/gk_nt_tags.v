@@ -565,10 +565,10 @@ module gk_nt_tags #(
   // subsector and partition from a copy read at the probe. An entry whose
   // address changed since its read is pinned, leaving or just changed, and
   // the visit sees it busy. A visit of an entry that neither read named also
-  // sees it busy. An entry matched by another bank's lookup
-  // in T5 is busy as well, because that lookup may pin and write it in this
-  // cycle while the visit cleans it. A held entry is the exception for the
-  // walk visit that holds it, since no lookup can take it.
+  // sees it busy. An entry matched by another bank's lookup in T5 is busy as
+  // well, because that lookup may pin and write it in this cycle while the
+  // visit cleans it. A held entry is the exception for the walk visit that
+  // holds it, since no lookup can take it.
   localparam VIEW_W = SUB_W + PART_W;
 
   reg     [        SLOT_W-1:0] view_slot;
