@@ -622,22 +622,17 @@ Changed                1     Flops    Address or validity changed at the last ed
 Rank                   6     Flops    LRU rank, 0 for the least recently used entry
 =====================  ====  =======  ====================================================
 
-A bank looks up only subsectors of its own bank (PA[13:12], address bits
-[5:4]), and an NT fill carries the address of its own lookup, so an entry
-can only be matched by the probe of the bank named in its address. Each
-entry therefore has one sector comparator, fed through a 4:1 multiplexer
-by the T4 probe address of that bank, and its result also gates the
-subsector compare. The bank bits are still compared, so a probe that
-carries an address of another bank matches nothing. A checker assertion
-compares every probe of a bank's own address with a compare of every
-entry against it. The match and entry number are registered into T5
+Every bank compares the address of its T4 lookup with all 64 entries
+through one sector comparator per entry, whose result also gates the
+subsector compare, and the match and entry number are registered into T5
 beside the tag compare, so the read-hit path gains no stage. The probe
 address is taken straight from the bank's T4 register and the results
 enter its T5 registers, so the probe has the whole cycle at the top level.
 A subsector is held by at most one entry, so the probe returns the OR of
 the numbers of the matching entries instead of a priority choice, and a
-checker assertion fails any probe that matches twice. The sector match
-takes the lowest matching entry.
+checker assertion fails any probe that matches twice, or whose answer
+differs from a compare of every entry and leaving table entry. The sector
+match takes the lowest matching entry.
 
 A fill that displaces a dirty or poisoned entry writes its own address and
 partition into the entry at the grant and moves the old address into one

@@ -130,9 +130,6 @@ module gk_nt_buffer_chk #(
   // ==========================================================================
   // Probes against a compare of every entry with every probe
   // ==========================================================================
-  // The buffer compares an entry only with the probe of its own bank bits.
-  // That gives the full compare's answer for every probe that carries an
-  // address of its own bank, which every port lookup does.
   localparam int BANK_W = $clog2(BANKS);
 
   logic [BANKS-1:0] full_match;
@@ -181,10 +178,7 @@ module gk_nt_buffer_chk #(
 
   generate
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_probe
-      wire own_bank = probe_ssaddr[bank*ADDR_W+SUB_W+:BANK_W] == BANK_W'(bank);
-
-      assert property (own_bank |->
-                       (probe_match[bank] == full_match[bank]) &&
+      assert property ((probe_match[bank] == full_match[bank]) &&
                        (!full_match[bank] ||
                         (probe_slot[bank*SLOT_W+:SLOT_W] == full_slot[bank*SLOT_W+:SLOT_W])) &&
                        (probe_sector_match[bank] == full_sector_match[bank]) &&
@@ -193,6 +187,7 @@ module gk_nt_buffer_chk #(
                          full_sector_slot[bank*SLOT_W+:SLOT_W])))
       else $error("NT buffer: bank %0d probe differs from the compare of every entry", bank);
 
+      // An NT fill carries an address of its own bank
       assert property (fill_grant[bank] |->
                        (fill_ssaddr[bank*ADDR_W+SUB_W+:BANK_W] == BANK_W'(bank)))
       else $error("NT buffer: bank %0d filled a subsector of another bank", bank);

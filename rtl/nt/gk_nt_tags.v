@@ -161,12 +161,9 @@ module gk_nt_tags #(
   // ==========================================================================
   // Probes
   // ==========================================================================
-  // A bank looks up only subsectors whose bank bits (ssaddr[5:4]) name it,
-  // and an NT fill carries its own lookup's address, so an entry can match
-  // only the probe of the bank in its own address. Each entry and leaving
-  // table entry therefore has one comparator, fed by that bank's probe. The
-  // bank bits are still compared, so a probe carrying another bank's address
-  // matches nothing. The sector comparator also gates the subsector compare.
+  // One sector comparator per entry and bank also gates the subsector
+  // compare. The sector match finds the buffered subsectors of a sector
+  // about to be installed in the main array.
   localparam SUB_W = `GK_SUB_W;
   localparam BANK_W = `GK_BANK_W;
 
@@ -174,32 +171,25 @@ module gk_nt_tags #(
   reg [BANKS*ENTRIES-1:0] sector_hits;
   reg [BANKS*LEAVING-1:0] leaving_hits;
   reg [BANKS*LEAVING-1:0] leaving_sector_hits;
-  reg [     SSADDR_W-1:0] key;
-  reg [     SSADDR_W-1:0] own_probe;
+  reg [     SSADDR_W-1:0] probe_addr;
   reg                     same_sector;
-  reg                     same_sub;
 
   always @(*) begin
-    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
-      key         = addr_reg[slot];
-      own_probe   = probe_ssaddr[key[SUB_W+:BANK_W]*SSADDR_W+:SSADDR_W];
-      same_sector = valid_reg[slot] && (key[SSADDR_W-1:SUB_W] == own_probe[SSADDR_W-1:SUB_W]);
-      same_sub    = key[SUB_W-1:0] == own_probe[SUB_W-1:0];
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        sector_hits[bank*ENTRIES+slot] = same_sector && (key[SUB_W+:BANK_W] == bank[BANK_W-1:0]);
-        probe_hits[bank*ENTRIES+slot]  = sector_hits[bank*ENTRIES+slot] && same_sub;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      probe_addr = probe_ssaddr[bank*SSADDR_W+:SSADDR_W];
+      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+        same_sector = valid_reg[slot] &&
+            (addr_reg[slot][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
+        sector_hits[bank*ENTRIES+slot] = same_sector;
+        probe_hits[bank*ENTRIES+slot] = same_sector &&
+            (addr_reg[slot][SUB_W-1:0] == probe_addr[SUB_W-1:0]);
       end
-    end
-    for (leaving = 0; leaving < LEAVING; leaving = leaving + 1) begin
-      key = leaving_addr_reg[leaving];
-      own_probe = probe_ssaddr[key[SUB_W+:BANK_W]*SSADDR_W+:SSADDR_W];
-      same_sector = leaving_valid_reg[leaving] &&
-          (key[SSADDR_W-1:SUB_W] == own_probe[SSADDR_W-1:SUB_W]);
-      same_sub = key[SUB_W-1:0] == own_probe[SUB_W-1:0];
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        leaving_sector_hits[bank*LEAVING+leaving] = same_sector &&
-            (key[SUB_W+:BANK_W] == bank[BANK_W-1:0]);
-        leaving_hits[bank*LEAVING+leaving] = leaving_sector_hits[bank*LEAVING+leaving] && same_sub;
+      for (leaving = 0; leaving < LEAVING; leaving = leaving + 1) begin
+        same_sector = leaving_valid_reg[leaving] &&
+            (leaving_addr_reg[leaving][SSADDR_W-1:SUB_W] == probe_addr[SSADDR_W-1:SUB_W]);
+        leaving_sector_hits[bank*LEAVING+leaving] = same_sector;
+        leaving_hits[bank*LEAVING+leaving] = same_sector &&
+            (leaving_addr_reg[leaving][SUB_W-1:0] == probe_addr[SUB_W-1:0]);
       end
     end
   end
