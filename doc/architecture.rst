@@ -682,8 +682,9 @@ refill's far read already waits for the record. Bank 0's maintenance visit
 wins over another bank's visit of the same entry. Every bank visits the
 entry that its T4 probe found by sector. That view takes the sector from
 the probe, and the subsector and partition from a copy of those fields
-per bank (a 64 x 8-bit gk_ram_1r1w written at every grant), read at T4 at
-the entry that the sector match names. Only bank 0 visits for
+per bank (a 64 x 8-bit gk_ram_1r1w written at every grant and placed on
+a register-file macro, which is smaller than 512 flops and their
+multiplexers), read at T4 at the entry that the sector match names. Only bank 0 visits for
 maintenance, and a walk visit names its entry in the set field, which is
 bit 11 to bit 6 of bank 0's T4 probe address. The walk view is therefore
 read at T4 at that entry from a 64 x 44-bit gk_ram_1r1w of address and
@@ -752,10 +753,12 @@ the read-out ends the entry takes the state of the new subsector.
 The victim's address and partition, needed in the grant cycle for its
 write-back record and its displaced hint, come from a second 64 x 44-bit
 gk_ram_1r1w on a register-file macro. It is read every cycle at the
-entry that the tree chooses for the second candidate. In the next cycle
-the candidate is either that entry (after a grant, or when the tree's
-entry beat the current candidate) or the current candidate, whose payload
-is kept in a register. The tree leaves out the current candidate, which
+oldest valid entry that the rank tree finds with the current candidate
+left out. In the next cycle the candidate is either that entry, a free
+entry whose payload is not needed, or the current candidate, whose
+payload is kept in a register. Free entries are left out of the read
+address, which keeps the free-entry choice off the rank tree's critical
+path. The tree leaves out the current candidate, which
 is the only entry that a grant writes, so the RAM never reads an entry in
 the cycle in which it is written, and a checker assertion fails a grant
 whose victim address differs from the entry's compare key.

@@ -441,16 +441,17 @@ module gk_nt_tags #(
   // ==========================================================================
   // Address and partition are kept in RAMs for the readers that name one
   // entry, and the flops hold only the compare key. The victim RAM is read
-  // each cycle at the tree's choice, the entry that other_slot_reg takes at
-  // the edge, and the next candidate is either that entry or the current
-  // one, whose payload is kept. The tree leaves out the candidate, the only
-  // entry a grant writes, so no read meets a write of its own entry.
+  // each cycle at the oldest valid entry that the tree finds, and the next
+  // candidate is either that entry, a free entry whose payload is not used,
+  // or the current candidate, whose payload is kept. The tree leaves out
+  // the candidate, the only entry a grant writes, so no read meets a write
+  // of its own entry. The free entry is left out of the read address to
+  // keep it off the rank tree's critical path.
   localparam PAYLOAD_W = SSADDR_W + PART_W;
 
   wire [PAYLOAD_W-1:0] grant_payload = {
     fill_ssaddr[grant_bank*SSADDR_W+:SSADDR_W], fill_part[grant_bank*PART_W+:PART_W]
   };
-  wire [SLOT_W-1:0] tree_slot = free_found ? free_slot : lru_slot;
   wire [PAYLOAD_W-1:0] victim_read;
   reg [PAYLOAD_W-1:0] victim_kept_reg;
   reg victim_fresh_reg;
@@ -465,7 +466,7 @@ module gk_nt_tags #(
   ) u_victim (
       .clk  (clk),
       .re   (1'b1),
-      .raddr(tree_slot),
+      .raddr(lru_slot),
       .rdata(victim_read),
       .we   (granted),
       .waddr(cand_slot),
@@ -593,12 +594,15 @@ module gk_nt_tags #(
       .wdata(grant_payload)
   );
 
+  // The copies sit on register-file macros, which take less area than 512
+  // flops with their write decode and read multiplexer
   generate
     for (gbank = 0; gbank < BANKS; gbank = gbank + 1) begin : g_view
       gk_ram_1r1w #(
-          .WIDTH (VIEW_W),
-          .DEPTH (ENTRIES),
-          .ADDR_W(SLOT_W)
+          .WIDTH    (VIEW_W),
+          .DEPTH    (ENTRIES),
+          .ADDR_W   (SLOT_W),
+          .FLOP_BITS(0)
       ) u_copy (
           .clk  (clk),
           .re   (1'b1),
