@@ -17,10 +17,15 @@ module gk_nt_buffer_chk #(
     input logic [        BANKS-1:0] take_valid,
     input logic [ BANKS*SLOT_W-1:0] t5_slot,
     input logic [ BANKS*ADDR_W-1:0] fill_ssaddr,
-    input logic [       ADDR_W-1:0] addr_reg         [ENTRIES],
+    input logic [       ADDR_W-1:0] addr_reg          [ENTRIES],
     input logic [      LEAVING-1:0] leaving_valid_reg,
-    input logic [       SLOT_W-1:0] leaving_slot_reg [LEAVING],
-    input logic [       ADDR_W-1:0] leaving_addr_reg [LEAVING],
+    input logic [       SLOT_W-1:0] leaving_slot_reg  [LEAVING],
+    input logic [       ADDR_W-1:0] leaving_addr_reg  [LEAVING],
+    input logic [ BANKS*ADDR_W-1:0] probe_ssaddr,
+    input logic [        BANKS-1:0] probe_match,
+    input logic [ BANKS*SLOT_W-1:0] probe_slot,
+    input logic [        BANKS-1:0] probe_sector_match,
+    input logic [ BANKS*SLOT_W-1:0] probe_sector_slot,
     input logic [BANKS*ENTRIES-1:0] probe_hits,
     input logic [BANKS*LEAVING-1:0] leaving_hits,
     input logic                     use_full,
@@ -34,6 +39,10 @@ module gk_nt_buffer_chk #(
     input logic [      ENTRIES-1:0] leave_reg,
     input logic [      ENTRIES-1:0] changed_reg,
     input logic [        BANKS-1:0] maint_busy,
+    input logic [ BANKS*ADDR_W-1:0] maint_ssaddr,
+    input logic [       ADDR_W-1:0] grant_wb_ssaddr,
+    input logic [       SLOT_W-1:0] victim_read_slot,
+    input logic [       SLOT_W-1:0] walk_read_reg,
     input logic                     walk_visit,
     input logic                     walk_acts,
     input logic                     hold_valid_reg,
@@ -118,6 +127,73 @@ module gk_nt_buffer_chk #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Probes against a compare of every entry with every probe
+  // ==========================================================================
+  localparam int BANK_W = $clog2(BANKS);
+
+  logic [BANKS-1:0] full_match;
+  logic [BANKS-1:0] full_sector_match;
+  logic [BANKS*SLOT_W-1:0] full_slot;
+  logic [BANKS*SLOT_W-1:0] full_sector_slot;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic [ADDR_W-1:0] probe;
+      logic entry_sector;
+      logic left_sector;
+      logic [SLOT_W-1:0] left_slot;
+      probe = probe_ssaddr[bank*ADDR_W+:ADDR_W];
+      full_match[bank] = 1'b0;
+      full_slot[bank*SLOT_W+:SLOT_W] = '0;
+      entry_sector = 1'b0;
+      left_sector = 1'b0;
+      left_slot = '0;
+      full_sector_slot[bank*SLOT_W+:SLOT_W] = '0;
+      for (int slot = ENTRIES - 1; slot >= 0; slot--) begin
+        if (valid_reg[slot] && addr_reg[slot][ADDR_W-1:SUB_W] == probe[ADDR_W-1:SUB_W]) begin
+          entry_sector = 1'b1;
+          full_sector_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+          if (addr_reg[slot][SUB_W-1:0] == probe[SUB_W-1:0]) begin
+            full_match[bank] = 1'b1;
+            full_slot[bank*SLOT_W+:SLOT_W] |= SLOT_W'(slot);
+          end
+        end
+      end
+      for (int leaving = LEAVING - 1; leaving >= 0; leaving--) begin
+        if (leaving_valid_reg[leaving] &&
+            leaving_addr_reg[leaving][ADDR_W-1:SUB_W] == probe[ADDR_W-1:SUB_W]) begin
+          left_sector = 1'b1;
+          left_slot   = leaving_slot_reg[leaving];
+          if (leaving_addr_reg[leaving][SUB_W-1:0] == probe[SUB_W-1:0]) begin
+            full_match[bank] = 1'b1;
+            full_slot[bank*SLOT_W+:SLOT_W] |= leaving_slot_reg[leaving];
+          end
+        end
+      end
+      full_sector_match[bank] = entry_sector || left_sector;
+      if (!entry_sector) full_sector_slot[bank*SLOT_W+:SLOT_W] = left_slot;
+    end
+  end
+
+  generate
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_probe
+      assert property ((probe_match[bank] == full_match[bank]) &&
+                       (!full_match[bank] ||
+                        (probe_slot[bank*SLOT_W+:SLOT_W] == full_slot[bank*SLOT_W+:SLOT_W])) &&
+                       (probe_sector_match[bank] == full_sector_match[bank]) &&
+                       (!full_sector_match[bank] ||
+                        (probe_sector_slot[bank*SLOT_W+:SLOT_W] ==
+                         full_sector_slot[bank*SLOT_W+:SLOT_W])))
+      else $error("NT buffer: bank %0d probe differs from the compare of every entry", bank);
+
+      // An NT fill carries an address of its own bank
+      assert property (fill_grant[bank] |->
+                       (fill_ssaddr[bank*ADDR_W+SUB_W+:BANK_W] == BANK_W'(bank)))
+      else $error("NT buffer: bank %0d filled a subsector of another bank", bank);
+    end
+  endgenerate
+
   generate
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       // The probe slot is the OR of the matching slot numbers, so at most
@@ -136,6 +212,17 @@ module gk_nt_buffer_chk #(
       assert property (take_valid[bank] && (|fill_grant) |->
                        (t5_slot[bank*SLOT_W+:SLOT_W] != grant_slot))
       else $error("NT buffer: bank %0d hit the entry granted to a fill", bank);
+
+      // Every visit that acts sees the address held in the compare key
+      assert property (maint_take[bank] |->
+                       (maint_ssaddr[bank*ADDR_W+:ADDR_W] ==
+                        addr_reg[maint_slot[bank*SLOT_W+:SLOT_W]]))
+      else
+        $error(
+            "NT buffer: bank %0d acted on entry %0d with a stale address",
+            bank,
+            maint_slot[bank*SLOT_W+:SLOT_W]
+        );
 
       // A bank other than 0 takes only the entry its last probe found by
       // sector, so the sector in its view is that probe's
@@ -158,6 +245,22 @@ module gk_nt_buffer_chk #(
       end
     end
   endgenerate
+
+  // ==========================================================================
+  // Payload RAMs
+  // ==========================================================================
+  // The victim RAM is read at the tree's choice, which leaves out the only
+  // entry that a grant writes, and its word is the victim's address
+  assert property ((|fill_grant) |-> (victim_read_slot != grant_slot))
+  else $error("NT buffer: victim RAM read of entry %0d while a grant writes it", grant_slot);
+
+  assert property ((|fill_grant) && valid_reg[grant_slot] |->
+                   (grant_wb_ssaddr == addr_reg[grant_slot]))
+  else $error("NT buffer: victim address of entry %0d differs from its key", grant_slot);
+
+  // A walk visit finds its view read at T4 with the entry number
+  assert property (walk_visit |-> (walk_read_reg == maint_slot[0+:SLOT_W]))
+  else $error("NT buffer: walk visit of entry %0d without its T4 read", maint_slot[0+:SLOT_W]);
 
   // ==========================================================================
   // Entry state
@@ -319,40 +422,49 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .SLOT_W (`GK_NT_W),
     .ADDR_W (`GK_SSADDR_W)
 ) u_nt_buffer_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .fill_grant       (fill_grant),
-    .grant_slot       (grant_slot),
-    .hint_ready       (hint_ready),
-    .take_valid       (take_valid),
-    .t5_slot          (t5_slot),
-    .fill_ssaddr      (fill_ssaddr),
-    .addr_reg         (u_tags.addr_reg),
-    .leaving_valid_reg(u_tags.leaving_valid_reg),
-    .leaving_slot_reg (u_tags.leaving_slot_reg),
-    .leaving_addr_reg (u_tags.leaving_addr_reg),
-    .probe_hits       (u_tags.probe_hits),
-    .leaving_hits     (u_tags.leaving_hits),
-    .use_full         (u_tags.use_full),
-    .maint_slot       (maint_slot),
-    .maint_take       (maint_take),
-    .probed_reg       (u_tags.probed_reg),
-    .valid_reg        (u_tags.valid_reg),
-    .dirty_reg        (u_tags.dirty_reg),
-    .poison_reg       (u_tags.poison_reg),
-    .pin_reg          (u_tags.pin_reg),
-    .leave_reg        (u_tags.leave_reg),
-    .changed_reg      (u_tags.changed_reg),
-    .maint_busy       (maint_busy),
-    .walk_visit       (u_tags.walk_visit),
-    .walk_acts        (u_tags.walk_acts),
-    .hold_valid_reg   (u_tags.hold_valid_reg),
-    .hold_slot_reg    (u_tags.hold_slot_reg),
-    .hold_lapse       (u_tags.hold_lapse),
-    .merge_valid      (u_store.merge_valid_reg),
-    .merge_row        (u_store.merge_row_reg),
-    .read_out_start   (u_store.rq_pop),
-    .read_out_slot    (u_store.rq_slot),
-    .read_hit_start   (u_store.hq_pop),
-    .read_hit_slot    (u_store.hq_slot)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fill_grant        (fill_grant),
+    .grant_slot        (grant_slot),
+    .hint_ready        (hint_ready),
+    .take_valid        (take_valid),
+    .t5_slot           (t5_slot),
+    .fill_ssaddr       (fill_ssaddr),
+    .probe_ssaddr      (probe_ssaddr),
+    .probe_match       (probe_match),
+    .probe_slot        (probe_slot),
+    .probe_sector_match(probe_sector_match),
+    .probe_sector_slot (probe_sector_slot),
+    .addr_reg          (u_tags.addr_reg),
+    .leaving_valid_reg (u_tags.leaving_valid_reg),
+    .leaving_slot_reg  (u_tags.leaving_slot_reg),
+    .leaving_addr_reg  (u_tags.leaving_addr_reg),
+    .probe_hits        (u_tags.probe_hits),
+    .leaving_hits      (u_tags.leaving_hits),
+    .use_full          (u_tags.use_full),
+    .maint_slot        (maint_slot),
+    .maint_take        (maint_take),
+    .probed_reg        (u_tags.probed_reg),
+    .valid_reg         (u_tags.valid_reg),
+    .dirty_reg         (u_tags.dirty_reg),
+    .poison_reg        (u_tags.poison_reg),
+    .pin_reg           (u_tags.pin_reg),
+    .leave_reg         (u_tags.leave_reg),
+    .changed_reg       (u_tags.changed_reg),
+    .maint_busy        (maint_busy),
+    .maint_ssaddr      (maint_ssaddr),
+    .grant_wb_ssaddr   (grant_wb_ssaddr),
+    .victim_read_slot  (u_tags.lru_slot),
+    .walk_read_reg     (u_tags.walk_read_reg),
+    .walk_visit        (u_tags.walk_visit),
+    .walk_acts         (u_tags.walk_acts),
+    .hold_valid_reg    (u_tags.hold_valid_reg),
+    .hold_slot_reg     (u_tags.hold_slot_reg),
+    .hold_lapse        (u_tags.hold_lapse),
+    .merge_valid       (u_store.merge_valid_reg),
+    .merge_row         (u_store.merge_row_reg),
+    .read_out_start    (u_store.rq_pop),
+    .read_out_slot     (u_store.rq_slot),
+    .read_hit_start    (u_store.hq_pop),
+    .read_hit_slot     (u_store.hq_slot)
 );

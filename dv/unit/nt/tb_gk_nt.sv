@@ -44,6 +44,7 @@ module tb_gk_nt;
   logic [3:0] hint_part;
   logic [BANKS-1:0] hint_ready;
   logic [SLOT_W-1:0] maint_slot;
+  logic [(BANKS-1)*SLOT_W-1:0] other_slot;
   logic maint_valid;
   logic [SSADDR_W-1:0] maint_ssaddr;
   logic [3:0] maint_part;
@@ -129,7 +130,7 @@ module tb_gk_nt;
       .hint_ready     (hint_ready),
       .probe_sector_match(probe_sector_match),
       .probe_sector_slot (probe_sector_slot),
-      .maint_slot     ({{((BANKS - 1) * SLOT_W){1'b0}}, maint_slot}),
+      .maint_slot     ({other_slot, maint_slot}),
       .maint_visit    ({{(BANKS - 1){1'b0}}, maint_visit || maint_take}),
       .maint_valid    (view_valid),
       .maint_ssaddr   (view_ssaddr),
@@ -283,6 +284,18 @@ module tb_gk_nt;
     return -1;
   endfunction
 
+  // A subsector is looked up only in the bank of PA[13:12]
+  function automatic int bank_of(bit [SSADDR_W-1:0] addr);
+    return int'(addr[5:4]);
+  endfunction
+
+  // A walk visit names its entry in set bits [7:2], ssaddr bits [11:6]
+  function automatic bit [SSADDR_W-1:0] walk_addr(int slot);
+    bit [SSADDR_W-1:0] addr = '0;
+    addr[11:6] = SLOT_W'(slot);
+    return addr;
+  endfunction
+
   // ==========================================================================
   // Drivers
   // ==========================================================================
@@ -299,6 +312,7 @@ module tb_gk_nt;
     fill_part = '0;
     fill_write = '0;
     maint_slot = '0;
+    other_slot = '0;
     maint_visit = 1'b0;
     maint_take = 1'b0;
     maint_clean = 1'b0;
@@ -455,15 +469,21 @@ module tb_gk_nt;
 
     // A dirty victim keeps its address until its read-out
     if (victim_dirty) begin
-      probe_ssaddr[0+:SSADDR_W] = model[slot].addr;
+      int old_bank = bank_of(model[slot].addr);
+      int new_bank = bank_of(addr);
+      probe_ssaddr[old_bank*SSADDR_W+:SSADDR_W] = model[slot].addr;
       #0.1;
-      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(slot), "leaving entry still matched");
+      check(probe_match[old_bank] && probe_slot[old_bank*SLOT_W+:SLOT_W] == SLOT_W'(slot),
+            "leaving entry still matched");
       check(state_busy[slot], "leaving entry busy");
       // The incoming subsector and its sector find the entry as well
-      probe_ssaddr[0+:SSADDR_W] = addr;
+      probe_ssaddr = '0;
+      probe_ssaddr[new_bank*SSADDR_W+:SSADDR_W] = addr;
       #0.1;
-      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(slot), "incoming subsector matched");
-      check(probe_sector_match[0], "incoming sector matched");
+      check(probe_match[new_bank] && probe_slot[new_bank*SLOT_W+:SLOT_W] == SLOT_W'(slot),
+            "incoming subsector matched");
+      check(probe_sector_match[new_bank], "incoming sector matched");
+      probe_ssaddr = '0;
       store_read_out(slot, old_data);
       cycles(1);
     end
@@ -513,8 +533,11 @@ module tb_gk_nt;
   task automatic clean(int slot, bit inval);
     bit [511:0] old_data[4];
     bit wb;
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
     maint_slot = SLOT_W'(slot);
     #0.1;
+    probe_ssaddr = '0;
     check(maint_valid == model[slot].valid, "maintenance view valid");
     if (!model[slot].valid) return;
     check(maint_ssaddr == model[slot].addr, "maintenance view address");
@@ -541,12 +564,15 @@ module tb_gk_nt;
     int slot = model_victim();
     bit [511:0] old_data[4];
     bit wb;
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    probe_ssaddr = '0;
     maint_slot = SLOT_W'(slot);
-    fill_req[0] = 1'b1;
-    fill_ssaddr[0+:SSADDR_W] = addr;
-    fill_part[0+:4] = 4'(addr[3:0]);
-    fill_write[0] = 1'b0;
-    t5_entry[0+:ENTRY_W] = ENTRY_W'(92);
+    fill_req[bank_of(addr)] = 1'b1;
+    fill_ssaddr[bank_of(addr)*SSADDR_W+:SSADDR_W] = addr;
+    fill_part[bank_of(addr)*4+:4] = 4'(addr[3:0]);
+    fill_write[bank_of(addr)] = 1'b0;
+    t5_entry[bank_of(addr)*ENTRY_W+:ENTRY_W] = ENTRY_W'(92);
     wb = model[slot].dirty || model[slot].poison;
     maint_take = 1'b1;
     maint_clean = 1'b1;
@@ -569,7 +595,11 @@ module tb_gk_nt;
   // The walk visits an entry in the cycle that another bank's lookup in T5
   // matches it. The visit must wait, and a later clean writes back the
   // lookup's write.
-  task automatic visit_race(int slot, int bank, int entry);
+  task automatic visit_race(int slot, int entry);
+    int bank = bank_of(model[slot].addr);
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    probe_ssaddr = '0;
     maint_slot = SLOT_W'(slot);
     t5_match[bank] = 1'b1;
     t5_slot[bank*SLOT_W+:SLOT_W] = SLOT_W'(slot);
@@ -605,6 +635,8 @@ module tb_gk_nt;
     int takes = 0;
     int cycle;
 
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
     for (cycle = 0; cycle < STARVE_LIMIT && !taken && !(leave && takes > 1); cycle++) begin
       // Let a write completing in this cycle update the model first
       #0.05;
@@ -673,6 +705,7 @@ module tb_gk_nt;
     t5_slot = '0;
     t5_entry = '0;
     maint_slot = '0;
+    probe_ssaddr = '0;
     check(takes > 0, "no lookup took the entry");
 
     $display("Entry %0d: %0d lookup takes, free at cycle %0d, taken by the walk at cycle %0d", slot,
@@ -745,7 +778,7 @@ module tb_gk_nt;
     for (int slot = 0; slot < ENTRIES; slot++) begin
       addr = {$urandom(), $urandom()};
       addr[5:4] = 2'b00;
-      fill(slot % BANKS, addr, 1'b0, slot % 16);
+      fill(0, addr, 1'b0, slot % 16);
       update_valid[0] = 1'b1;
       update_sector[0] = addr[SSADDR_W-1:4];
       update_part[0] = addr[3:0];
@@ -762,6 +795,7 @@ module tb_gk_nt;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (!asking[bank] && fill_count + $countones(asking) < 24) begin
           wanted[bank] = {$urandom(), $urandom()};
+          wanted[bank][5:4] = 2'(bank);
           asking[bank] = 1'b1;
         end
         fill_req[bank] = asking[bank];
@@ -851,7 +885,8 @@ module tb_gk_nt;
 
     for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot % 16);
 
-    for (int bank = 0; bank < BANKS; bank++) wanted[bank] = pool[next_addr++];
+    for (int bank = 0; bank < BANKS; bank++) wanted[bank] = pool[next_addr + bank];
+    next_addr += BANKS;
     for (int cycle = 0; cycle < 12; cycle++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         fill_req[bank] = 1'b1;
@@ -873,7 +908,8 @@ module tb_gk_nt;
         new_addr.push_back(wanted[bank]);
         model[slot].pin = 1'b1;
         model[slot].stamp = ++clock_count;
-        wanted[bank] = pool[next_addr++];
+        wanted[bank] = pool[next_addr + bank];
+        next_addr += BANKS;
         displaced++;
       end else begin
         withheld++;
@@ -885,13 +921,14 @@ module tb_gk_nt;
                                              leaving.size(), MOVES));
     check(withheld > 0, "no grant waited for a move entry");
 
-    // Every bank finds both subsectors of each leaving entry
+    // The banks of both subsectors find each leaving entry
     foreach (leaving[index]) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = (index + bank) % 2 ? old_addr[index] : new_addr[index];
-      end
-      #0.1;
-      for (int bank = 0; bank < BANKS; bank++) begin
+      for (int step = 0; step < 2; step++) begin
+        bit [SSADDR_W-1:0] addr = step ? old_addr[index] : new_addr[index];
+        int bank = bank_of(addr);
+        probe_ssaddr = '0;
+        probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+        #0.1;
         check(probe_match[bank] && probe_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(leaving[index]),
               $sformatf("bank %0d probe of leaving slot %0d", bank, leaving[index]));
         check(probe_sector_match[bank], $sformatf("bank %0d sector probe of leaving slot %0d",
@@ -908,12 +945,15 @@ module tb_gk_nt;
       model[leaving[index]].addr = new_addr[index];
       model[leaving[index]].dirty = 1'b0;
       model[leaving[index]].poison = 1'b0;
-      probe_ssaddr[0+:SSADDR_W] = old_addr[index];
+      probe_ssaddr[bank_of(old_addr[index])*SSADDR_W+:SSADDR_W] = old_addr[index];
       #0.1;
-      check(!probe_match[0], $sformatf("slot %0d still matches its old subsector", leaving[index]));
-      probe_ssaddr[0+:SSADDR_W] = new_addr[index];
+      check(!probe_match[bank_of(old_addr[index])],
+            $sformatf("slot %0d still matches its old subsector", leaving[index]));
+      probe_ssaddr = '0;
+      probe_ssaddr[bank_of(new_addr[index])*SSADDR_W+:SSADDR_W] = new_addr[index];
       #0.1;
-      check(probe_match[0] && probe_slot[0+:SLOT_W] == SLOT_W'(leaving[index]),
+      check(probe_match[bank_of(new_addr[index])] &&
+            probe_slot[bank_of(new_addr[index])*SLOT_W+:SLOT_W] == SLOT_W'(leaving[index]),
             $sformatf("slot %0d does not match its new subsector", leaving[index]));
       probe_ssaddr = '0;
     end
@@ -927,6 +967,263 @@ module tb_gk_nt;
     fills += leaving.size();
     cycles(2);
     $display("Move burst: %0d dirty displacements, %0d cycles withheld", leaving.size(), withheld);
+  endtask
+
+  // ==========================================================================
+  // Payload reads
+  // ==========================================================================
+  // Every entry filled, the second half sharing the sectors of the first
+  // half, so sector probes find two entries
+  task automatic fill_sectors(bit write);
+    for (int slot = 0; slot < ENTRIES; slot++) begin
+      bit [SSADDR_W-1:0] addr = pool[slot%(ENTRIES/2)];
+      if (slot >= ENTRIES / 2) addr[3:0] = addr[3:0] ^ 4'h9;
+      fill(bank_of(addr), addr, write, slot % 16);
+    end
+  endtask
+
+  // All four banks probe in one cycle, each a subsector of its own bank
+  task automatic probe_banks();
+    fill_sectors(1'b0);
+    for (int round = 0; round < 200; round++) begin
+      bit [SSADDR_W-1:0] addr[BANKS];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int pick = $urandom_range(0, ENTRIES / 2 - 1);
+        pick = (pick & ~(BANKS - 1)) | bank;
+        addr[bank] = pool[pick];
+        case ($urandom_range(0, 3))
+          0: addr[bank][3:0] = addr[bank][3:0] ^ 4'h9;
+          1: addr[bank][3:0] = addr[bank][3:0] ^ 4'h6;
+          2: addr[bank][SSADDR_W-1:12] = $urandom();
+          default: ;
+        endcase
+        probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr[bank];
+      end
+      #0.1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int slot = model_find(addr[bank]);
+        int sector_slot = -1;
+        for (int entry = ENTRIES - 1; entry >= 0; entry--)
+          if (model[entry].valid && model[entry].addr[SSADDR_W-1:4] == addr[bank][SSADDR_W-1:4])
+            sector_slot = entry;
+        check(probe_match[bank] == (slot >= 0), $sformatf("round %0d bank %0d probe match", round, bank));
+        if (slot >= 0)
+          check(probe_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(slot),
+                $sformatf("round %0d bank %0d probe slot", round, bank));
+        check(probe_sector_match[bank] == (sector_slot >= 0),
+              $sformatf("round %0d bank %0d sector match", round, bank));
+        if (sector_slot >= 0)
+          check(probe_sector_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(sector_slot),
+                $sformatf("round %0d bank %0d sector slot", round, bank));
+      end
+      cycles(1);
+    end
+    probe_ssaddr = '0;
+  endtask
+
+  // A walk visit of entry X at T5, its view read at T4 in the cycle in which
+  // a fill was granted X. The view read the old word, so the visit must find
+  // X busy, and its retry after the fill must read the new address.
+  task automatic walk_same_cycle(int round);
+    int slot = model_victim();
+    bit [SSADDR_W-1:0] addr = pool[ENTRIES+round];
+    int bank = bank_of(addr);
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    fill_req[bank] = 1'b1;
+    fill_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+    fill_part[bank*4+:4] = 4'(addr[3:0]);
+    fill_write[bank] = 1'b0;
+    t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(93);
+    #0.1;
+    check(fill_grant == BANKS'(1 << bank) && int'(grant_slot) == slot, "same-cycle fill not granted");
+    check(!grant_wb, "clean victim written back");
+    cycles(1);
+    fill_req = '0;
+    model[slot].valid = 1'b1;
+    model[slot].addr = addr;
+    model[slot].dirty = 1'b0;
+    model[slot].poison = 1'b0;
+    model[slot].pin = 1'b1;
+    model[slot].stamp = ++clock_count;
+    maint_slot = SLOT_W'(slot);
+    maint_visit = 1'b1;
+    maint_clean = 1'b1;
+    maint_inval = 1'b1;
+    t5_entry[0+:ENTRY_W] = ENTRY_W'(MAINT_ENTRY);
+    #0.1;
+    check(maint_busy, $sformatf("walk visit of entry %0d read with its grant not busy", slot));
+    cycles(1);
+    maint_visit = 1'b0;
+    probe_ssaddr = '0;
+    store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
+    done(93, slot);
+    fills++;
+
+    // Retry: T4 read, then the visit, which invalidates the clean entry
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    maint_slot = SLOT_W'(slot);
+    maint_visit = 1'b1;
+    #0.1;
+    check(!maint_busy && maint_valid, $sformatf("walk retry of entry %0d busy", slot));
+    check(maint_ssaddr == addr, $sformatf("walk retry of entry %0d read the old address", slot));
+    check(maint_part == 4'(addr[3:0]), "walk retry partition");
+    maint_take = 1'b1;
+    cycles(1);
+    maint_take = 1'b0;
+    maint_visit = 1'b0;
+    probe_ssaddr = '0;
+    t5_entry = '0;
+    model[slot].valid = 1'b0;
+    cycles(2);
+    check(!state_valid[slot], "entry after the walk's invalidate");
+    cleans++;
+  endtask
+
+  // Slot presented to one bank's visit view
+  task automatic view_slot_drive(int bank, int slot);
+    if (bank == 0) maint_slot = SLOT_W'(slot);
+    else other_slot[(bank-1)*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+  endtask
+
+  // A sector visit of entry X whose probe at T4 met the grant of X
+  task automatic sector_same_cycle(int round);
+    int slot = model_victim();
+    bit [SSADDR_W-1:0] old_addr = model[slot].addr;
+    bit [SSADDR_W-1:0] probe = old_addr ^ 40'h5;
+    bit [SSADDR_W-1:0] addr = pool[ENTRIES+round];
+    int probe_bank = bank_of(old_addr);
+    int bank = bank_of(addr);
+    probe_ssaddr[probe_bank*SSADDR_W+:SSADDR_W] = probe;
+    fill_req[bank] = 1'b1;
+    fill_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr;
+    fill_part[bank*4+:4] = 4'(addr[3:0]);
+    fill_write[bank] = 1'b0;
+    t5_entry[bank*ENTRY_W+:ENTRY_W] = ENTRY_W'(94);
+    #0.1;
+    check(probe_sector_match[probe_bank], "sector probe of the victim");
+    check(fill_grant == BANKS'(1 << bank) && int'(grant_slot) == slot, "same-cycle fill not granted");
+    cycles(1);
+    fill_req = '0;
+    probe_ssaddr = '0;
+    model[slot].valid = 1'b1;
+    model[slot].addr = addr;
+    model[slot].dirty = 1'b0;
+    model[slot].poison = 1'b0;
+    model[slot].pin = 1'b1;
+    model[slot].stamp = ++clock_count;
+    view_slot_drive(probe_bank, slot);
+    #0.1;
+    check(view_busy[probe_bank], $sformatf("bank %0d sector visit of regranted entry %0d not busy",
+                                           probe_bank, slot));
+    cycles(1);
+    view_slot_drive(probe_bank, 0);
+    store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
+    done(94, slot);
+    fills++;
+  endtask
+
+  // Visits of one entry in consecutive cycles, through the walk view and
+  // through a bank's sector view
+  task automatic visit_back_to_back(int slot);
+    bit [SSADDR_W-1:0] addr = model[slot].addr;
+    int bank = bank_of(addr);
+    probe_ssaddr[0+:SSADDR_W] = walk_addr(slot);
+    cycles(1);
+    for (int visit = 0; visit < 3; visit++) begin
+      maint_slot = SLOT_W'(slot);
+      #0.1;
+      check(!maint_busy && maint_valid && maint_ssaddr == addr &&
+            maint_part == 4'(addr[3:0]),
+            $sformatf("walk view of entry %0d, visit %0d", slot, visit));
+      cycles(1);
+    end
+    probe_ssaddr = '0;
+    maint_slot = '0;
+    probe_ssaddr[bank*SSADDR_W+:SSADDR_W] = addr ^ 40'h3;
+    cycles(1);
+    for (int visit = 0; visit < 3; visit++) begin
+      view_slot_drive(bank, slot);
+      #0.1;
+      check(!view_busy[bank] && view_valid[bank] &&
+            view_ssaddr[bank*SSADDR_W+:SSADDR_W] == addr &&
+            view_part[bank*4+:4] == 4'(addr[3:0]),
+            $sformatf("bank %0d sector view of entry %0d, visit %0d", bank, slot, visit));
+      cycles(1);
+    end
+    view_slot_drive(bank, 0);
+    probe_ssaddr = '0;
+    cycles(1);
+  endtask
+
+  // The victim kept as candidate for several cycles, then two fills granted
+  // in consecutive cycles, the second taking the RAM's fresh read
+  task automatic victim_kept();
+    for (int round = 0; round < 4; round++) begin
+      int first_slot;
+      int second_slot;
+      bit [SSADDR_W-1:0] first_addr = pool[ENTRIES+4*round];
+      bit [SSADDR_W-1:0] second_addr = pool[ENTRIES+4*round+1];
+      bit [511:0] first_data[4];
+      bit [511:0] second_data[4];
+      bit [SSADDR_W-1:0] first_old;
+      bit [SSADDR_W-1:0] second_old;
+      int first_bank;
+      cycles(5 + round);
+      fill_req = BANKS'(3);
+      fill_ssaddr[0+:SSADDR_W] = first_addr;
+      fill_ssaddr[SSADDR_W+:SSADDR_W] = second_addr;
+      fill_part[0+:4] = 4'(first_addr[3:0]);
+      fill_part[4+:4] = 4'(second_addr[3:0]);
+      fill_write = '0;
+      t5_entry[0+:ENTRY_W] = ENTRY_W'(90);
+      t5_entry[ENTRY_W+:ENTRY_W] = ENTRY_W'(91);
+      #0.1;
+      check($countones(fill_grant) == 1, "one fill granted");
+      first_slot = int'(grant_slot);
+      first_bank = $clog2(fill_grant);
+      check(first_slot == model_victim(), "kept victim");
+      check(grant_wb && grant_wb_ssaddr == model[first_slot].addr, "kept victim address");
+      first_data = model[first_slot].data;
+      first_old = model[first_slot].addr;
+      model[first_slot].pin = 1'b1;
+      model[first_slot].stamp = ++clock_count;
+      cycles(1);
+      fill_req[first_bank] = 1'b0;
+      #0.1;
+      check(hint_valid && hint_sector == first_old[SSADDR_W-1:4], "kept victim hint");
+      check(hint_part == first_old[3:0], "kept victim hint partition");
+      check(fill_grant != '0, "second fill granted in the next cycle");
+      second_slot = int'(grant_slot);
+      check(second_slot == model_victim(), "fresh victim");
+      check(grant_wb && grant_wb_ssaddr == model[second_slot].addr, "fresh victim address");
+      second_data = model[second_slot].data;
+      second_old = model[second_slot].addr;
+      model[second_slot].pin = 1'b1;
+      model[second_slot].stamp = ++clock_count;
+      cycles(1);
+      fill_req = '0;
+      check(hint_valid && hint_sector == second_old[SSADDR_W-1:4], "fresh victim hint");
+      check(hint_part == second_old[3:0], "fresh victim hint partition");
+      store_read_out(first_slot, first_data);
+      store_read_out(second_slot, second_data);
+      cycles(1);
+      model[first_slot].addr = first_bank == 0 ? first_addr : second_addr;
+      model[second_slot].addr = first_bank == 0 ? second_addr : first_addr;
+      model[first_slot].dirty = 1'b0;
+      model[second_slot].dirty = 1'b0;
+      fe_done_valid = 1'b1;
+      fe_done_entry = ENTRY_W'(90);
+      cycles(1);
+      fe_done_entry = ENTRY_W'(91);
+      cycles(1);
+      fe_done_valid = 1'b0;
+      model[first_slot].pin = 1'b0;
+      model[second_slot].pin = 1'b0;
+      cycles(2);
+      fills += 2;
+      displaced += 2;
+    end
   endtask
 
   // ==========================================================================
@@ -945,14 +1242,17 @@ module tb_gk_nt;
       model[slot].pin = 1'b0;
       model[slot].stamp = 0;
     end
-    foreach (pool[index]) pool[index] = {$urandom(), $urandom()};
+    foreach (pool[index]) begin
+      pool[index] = {$urandom(), $urandom()};
+      pool[index][5:4] = 2'(index % BANKS);
+    end
     cycles(3);
     rst_n = 1'b1;
     cycles(3);
 
     if (test == "pair") begin
       for (int round = 0; round < 8; round++) begin
-        fill_pair(pool[2*round], pool[2*round+1]);
+        fill_pair(pool[4*round], pool[4*round+1]);
         for (int slot = 0; slot < ENTRIES; slot++) begin
           if (state_busy[slot]) begin
             fe_done_valid = 1'b1;
@@ -971,7 +1271,7 @@ module tb_gk_nt;
       for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
       cycles(4);
       for (int round = 0; round < 8; round++) begin
-        visit_race((round * 7) % ENTRIES, 1 + round % (BANKS - 1), 60 + round);
+        visit_race((round * 8 + 1 + round % (BANKS - 1)) % ENTRIES, 60 + round);
       end
     end else if (test == "visit_starve") begin
       for (int slot = 0; slot < ENTRIES; slot++) fill(slot % BANKS, pool[slot], 1'b1, slot);
@@ -980,6 +1280,20 @@ module tb_gk_nt;
         visit_starve((round * 11 + 5) % ENTRIES, 1 + round % (BANKS - 1), 4 + round, round == 8,
                      70 + round);
       end
+    end else if (test == "probe_banks") begin
+      probe_banks();
+    end else if (test == "same_cycle") begin
+      fill_sectors(1'b0);
+      cycles(4);
+      for (int round = 0; round < 4; round++) sector_same_cycle(4 + round);
+      for (int round = 0; round < 4; round++) walk_same_cycle(round);
+    end else if (test == "back_to_back") begin
+      fill_sectors(1'b0);
+      cycles(4);
+      for (int round = 0; round < 8; round++) visit_back_to_back((round * 9 + 3) % (ENTRIES / 2));
+    end else if (test == "victim_kept") begin
+      fill_sectors(1'b1);
+      victim_kept();
     end else if (test == "move_burst") begin
       move_burst();
     end else if (test == "hint_burst") begin
@@ -989,7 +1303,7 @@ module tb_gk_nt;
       cycles(4);
       for (int round = 0; round < 4; round++) begin
         clean_race(pool[ENTRIES+round]);
-        fill(0, pool[ENTRIES+round], 1'b0, 95);
+        fill(bank_of(pool[ENTRIES+round]), pool[ENTRIES+round], 1'b0, 95);
       end
     end else begin
       for (int step = 0; step < 1500; step++) begin
@@ -998,8 +1312,8 @@ module tb_gk_nt;
         bit [SSADDR_W-1:0] addr;
         int slot;
         choice = $urandom_range(0, 99);
-        bank = $urandom_range(0, BANKS - 1);
         addr = pool[$urandom_range(0, 95)];
+        bank = bank_of(addr);
         slot = model_find(addr);
         if (choice < 8) begin
           clean($urandom_range(0, ENTRIES - 1), $urandom_range(0, 1));
