@@ -234,7 +234,7 @@ Field                Storage          Read by
 State and timers     Flops            Decoded entry selects
 Successor links      Flops            Bank's registered decision index
 Replay links         Flops            Bank's replay list head
-Sector               Flops            Link search and T3 sector search
+Sector               Flops            T3 sector search
 Partition            Flops            Completion release, through done_entry
 Allocating port      Flops            Internal pick
 Payload (57 bits)    RAM per port     Internal pick
@@ -267,11 +267,11 @@ one cycle on its way to T1. A stream release takes its partition from the
 bank's T6 register (dec_part, the partition of the decided lookup), so
 the partition flops are read only by completions.
 
-The sector compares of an entry leave out bits 1:0. Those bits are the
+The sector compare of an entry leaves out bits 1:0. Those bits are the
 bank, every hit is masked with the members of the searching bank, and a
-bank's search and decision buses carry only sectors of that bank. The
-registered compares of the link search (the forwarded tail and the
-search forward) keep the whole sector. Allocation loads an entry's
+bank's search bus carries only sectors of that bank. The compares with
+the registered decision (the forwarded tail and the search forward) keep
+the whole sector. Allocation loads an entry's
 sector, partition and port through a mux chain over the ports, because
 the pool gives every port a different entry.
 
@@ -286,7 +286,7 @@ Module                 Contents
 gk_tracker             Index decoders, entry groups, pool, idle
 gk_tracker_entries     One group of entries
 gk_tracker_entry       State, links, timer, sector, partition and port of one entry
-gk_tracker_link        Decision registers, link search, release history, sector search answer
+gk_tracker_link        Decision registers, release history, sector search and carried tails
 gk_tracker_wake        Payload RAMs, wakeup pick, replay lists, stage registers
 gk_tracker_lookup      Bank arbiters and lookup registers
 gk_tracker_pool        Entry tokens, reserves and free-entry picks
@@ -299,20 +299,30 @@ outside them, counting the entries freed in that cycle. A port therefore
 finds a pick in exactly the cycles in which it would find a free entry
 among the entry states.
 
-The decision of a bank at T6 carries the sector of its lookup from the
-bank's T6 register. In the T6 cycle the tracker compares that sector with
-every chained entry of the bank that has no successor, and registers the
-result with the decision: whether a tail was found and its entry number.
+Each entry compares its sector once per cycle, with the T3 search of its
+bank. The search answers whether another entry of the sector is chained
+(srch_chain, registered for T4) and also finds the sector's tail, the
+chained entry without a successor. The tail is carried beside the bank's
+T4, T5 and T6 registers, because the bank does not stall from T3 to T6.
+Only a bank's own decisions change the chains of its sectors, so in every
+cycle the registered decision of the bank corrects each carried tail of
+the same sector: a chain, or a replay of an entry without a successor,
+makes that entry the tail, and a stream or a dispatch of the tail leaves
+none. In the T6 cycle the carried tail, corrected once more, is registered
+with the decision: whether a tail was found and its entry number. It is
+then the tail that a search of the entries would find, which the bound
+checker asserts for every carried stage (a_carried_found,
+a_carried_tail).
+
 The entries apply the registered decision in the next cycle (the link, the
 new state and the wakeup of the next entry of a chain that loses its
-owner), so the compare and the OR over the entries end at a register and
-the wakeup starts at one. Because the entries are then one decision late,
-both the link search and the sector search of T3 take the registered
-decision of their bank into account: an entry that it takes out of its
-chain (a stream or a dispatch) is masked out, and an entry that it makes
-the sector's tail (a chain, or a replay without a successor) is matched
-from the register. The release history that wakes in-flight replays is
-one cycle longer for the same reason.
+owner), so the OR over the entries ends at a register and the wakeup
+starts at one. Because the entries are then one decision late, the T3
+search takes the registered decision of its bank into account: an entry
+that it takes out of its chain (a stream or a dispatch) is masked out,
+and an entry that it makes the sector's tail is matched from the
+register. The release history that wakes in-flight replays is one cycle
+longer for the same reason.
 
 2.4 Sector chains and ownership
 -------------------------------

@@ -10,8 +10,9 @@
 // cycle only and the initialization walk is over. Reserves always sum to at
 // most the entry count, and in the bound proof they may change in any cycle,
 // as a commit changes them. A port loads a piece only under a token of its partition and holds
-// the presented piece until it is taken. A bank decides only lookups it has
-// accepted, decides CHAIN only for a lookup issued without the head flag,
+// the presented piece until it is taken. A bank searches each lookup it has
+// accepted once, at T3, and decides it exactly three cycles later. It
+// decides CHAIN only for a lookup issued without the head flag,
 // and lets such a lookup own only when no other entry of its sector is
 // chained. Completions name dispatched entries. Banks may drop lk_ready at
 // will. Every property is proved by k-induction.
@@ -33,6 +34,11 @@ module gk_tracker_props #(
     input logic [                 BANKS-1:0] lk_ready,
     input logic [         BANKS*ENTRY_W-1:0] lk_entry,
     input logic [                 BANKS-1:0] lk_head,
+    input logic [                 BANKS-1:0] srch_valid,
+    input logic [         BANKS*ENTRY_W-1:0] srch_entry,
+    input logic [    BANKS*`GK_SECTOR_W-1:0] srch_sector,
+    input logic [               BANKS*3-1:0] carry_found,
+    input logic [       BANKS*3*ENTRY_W-1:0] carry_tail,
     input logic [                 BANKS-1:0] dec_valid,
     input logic [         BANKS*ENTRY_W-1:0] dec_entry,
     input logic [       BANKS*`GK_DEC_W-1:0] dec_kind,
@@ -163,6 +169,46 @@ module gk_tracker_props #(
       end
     end
   endfunction
+
+  // A lookup searches at T3 once it is in the bank and is decided at T6,
+  // exactly three cycles later, because the bank does not stall from T3 on
+  reg [          ENTRIES-1:0] searched;
+  reg [          3*BANKS-1:0] stage_valid;
+  reg [3*BANKS*ENTRY_W-1:0] stage_entry;
+
+  integer search_bank;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      searched    <= 0;
+      stage_valid <= 0;
+    end else begin
+      stage_valid <= {stage_valid[2*BANKS-1:0], srch_valid};
+      for (search_bank = 0; search_bank < BANKS; search_bank = search_bank + 1) begin
+        if (dec_valid[search_bank]) searched[dec_entry[search_bank*ENTRY_W+:ENTRY_W]] <= 1'b0;
+      end
+      for (search_bank = 0; search_bank < BANKS; search_bank = search_bank + 1) begin
+        if (srch_valid[search_bank]) searched[srch_entry[search_bank*ENTRY_W+:ENTRY_W]] <= 1'b1;
+      end
+    end
+    stage_entry <= {stage_entry[2*BANKS*ENTRY_W-1:0], srch_entry};
+  end
+
+  reg [ENTRY_W-1:0] searching;
+  always @(*) begin
+    for (search_bank = 0; search_bank < BANKS; search_bank = search_bank + 1) begin
+      searching = srch_entry[search_bank*ENTRY_W+:ENTRY_W];
+      if (srch_valid[search_bank]) begin
+        assume (in_lookup[searching] && !searched[searching]);
+        assume (lookup_bank[searching*2+:2] == search_bank[1:0]);
+        assume (srch_sector[search_bank*SECTOR_W+:SECTOR_W] == sector_of(searching));
+      end
+      assume (dec_valid[search_bank] == stage_valid[2*BANKS+search_bank]);
+      if (dec_valid[search_bank]) begin
+        assume (dec_entry[search_bank*ENTRY_W+:ENTRY_W] ==
+                stage_entry[(2*BANKS+search_bank)*ENTRY_W+:ENTRY_W]);
+      end
+    end
+  end
 
   integer               dec_bank;
   reg     [ENTRY_W-1:0] decided;
@@ -360,6 +406,46 @@ module gk_tracker_props #(
   end
 
   // ==========================================================================
+  // Carried search results match the entries
+  // ==========================================================================
+  // The tail found at T3 and carried to T6 is in every cycle the one
+  // chained entry of the lookup's sector, other than the lookup's own entry,
+  // that has no successor.
+`ifdef GK_PROVE_EXCLUSIVE
+  integer             carry_bank;
+  integer             carry_stage;
+  integer             carry_other;
+  reg     [ENTRY_W-1:0] carried;
+  reg     [ENTRY_W-1:0] carried_tail;
+  reg                   carried_found;
+  always @(*) begin
+    if (!first) begin
+      for (carry_stage = 0; carry_stage < 3; carry_stage = carry_stage + 1) begin
+        for (carry_bank = 0; carry_bank < BANKS; carry_bank = carry_bank + 1) begin
+          carried       = stage_entry[(carry_stage*BANKS+carry_bank)*ENTRY_W+:ENTRY_W];
+          carried_found = carry_found[carry_bank*3+carry_stage];
+          carried_tail  = carry_tail[(carry_bank*3+carry_stage)*ENTRY_W+:ENTRY_W];
+          if (stage_valid[carry_stage*BANKS+carry_bank]) begin
+            assert (in_lookup[carried] && searched[carried]);
+            if (carried_found) begin
+              assert (carried_tail != carried);
+              assert (entry_chained[carried_tail] && !entry_has_next[carried_tail]);
+              assert (sector_of(carried_tail) == sector_of(carried));
+            end
+            for (carry_other = 0; carry_other < ENTRIES; carry_other = carry_other + 1) begin
+              if (carry_other != carried && entry_chained[carry_other] &&
+                  !entry_has_next[carry_other] && sector_of(carry_other) == sector_of(carried)) begin
+                assert (carried_found);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Picked entries wait to be issued
   // ==========================================================================
   integer             pick_bank;
@@ -443,6 +529,11 @@ bind gk_tracker gk_tracker_props #(
     .lk_ready      (lk_ready),
     .lk_entry      (lk_entry),
     .lk_head       (lk_head),
+    .srch_valid    (srch_valid),
+    .srch_entry    (srch_entry),
+    .srch_sector   (srch_sector),
+    .carry_found   (carry_found),
+    .carry_tail    (carry_tail),
     .dec_valid     (dec_valid),
     .dec_entry     (dec_entry),
     .dec_kind      (dec_kind),
@@ -672,6 +763,9 @@ module gk_tracker_formal (
     input logic [ 1:0] sp_load_valid,
     input logic [ 1:0] sp_load_part,
     input logic [ 3:0] lk_ready,
+    input logic [ 3:0] srch_valid,
+    input logic [ 7:0] srch_entry,
+    input logic [4*`GK_SECTOR_W-1:0] srch_sector,
     input logic [ 3:0] dec_valid,
     input logic [ 7:0] dec_entry,
     input logic [ 7:0] dec_kind,
@@ -783,9 +877,9 @@ module gk_tracker_formal (
       .lk_beat_first    (),
       .lk_beat_last     (),
       .lk_full          (),
-      .srch_valid       (4'd0),
-      .srch_entry       (8'd0),
-      .srch_sector      ({4 * `GK_SECTOR_W{1'b0}}),
+      .srch_valid       (srch_valid),
+      .srch_entry       (srch_entry),
+      .srch_sector      (srch_sector),
       .srch_chain       (srch_chain),
       .dec_valid        (dec_valid),
       .dec_entry        (dec_entry),

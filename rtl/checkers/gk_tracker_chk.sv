@@ -37,6 +37,10 @@ module gk_tracker_chk #(
     input logic [    BANKS*`GK_BEAT_W-1:0] lk_beat_last,
     input logic [               BANKS-1:0] lk_full,
 
+    input logic [             BANKS-1:0] srch_valid,
+    input logic [     BANKS*ENTRY_W-1:0] srch_entry,
+    input logic [BANKS*`GK_SECTOR_W-1:0] srch_sector,
+
     input logic [             BANKS-1:0] dec_valid,
     input logic [     BANKS*ENTRY_W-1:0] dec_entry,
     input logic [   BANKS*`GK_DEC_W-1:0] dec_kind,
@@ -55,6 +59,14 @@ module gk_tracker_chk #(
     input logic [  ENTRIES*`GK_PART_W-1:0] entry_part,
     input logic [NUM_PART*(ENTRY_W+1)-1:0] held,
     input logic                            idle,
+
+    input logic [          BANKS-1:0] apply_valid,
+    input logic [  BANKS*ENTRY_W-1:0] apply_entry,
+    input logic [BANKS*`GK_DEC_W-1:0] apply_kind,
+    input logic [          BANKS-1:0] apply_found,
+    input logic [  BANKS*ENTRY_W-1:0] apply_tail,
+    input logic [        BANKS*3-1:0] carry_found,
+    input logic [BANKS*3*ENTRY_W-1:0] carry_tail,
 
     input logic [NUM_SP*NUM_PART-1:0] sp_want,
     input logic [NUM_SP*NUM_PART-1:0] pool_rtok,
@@ -281,6 +293,97 @@ module gk_tracker_chk #(
     a_dec_part :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_valid[bank] |-> dec_part[bank*PART_W+:PART_W] == entry_part[int'(dec)*PART_W+:PART_W]);
+  end
+
+  // ==========================================================================
+  // Searches and decisions
+  // ==========================================================================
+  // The bank does not stall from T3 to T6, so every search is decided three
+  // cycles later with the same entry and sector, and nothing else is
+  // decided. A registered CHAIN decision links behind the one chained entry
+  // of its sector without a successor, or finds none.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_search
+    localparam int SECTOR_W = SSADDR_W - SUB_W;
+
+    logic [         2:0] searched;
+    logic [ ENTRY_W-1:0] searched_entry [3];
+    logic [SECTOR_W-1:0] searched_sector[3];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) searched <= '0;
+      else searched <= {searched[1:0], srch_valid[bank]};
+      searched_entry[0]  <= srch_entry[bank*ENTRY_W+:ENTRY_W];
+      searched_sector[0] <= srch_sector[bank*SECTOR_W+:SECTOR_W];
+      for (int stage = 1; stage < 3; stage++) begin
+        searched_entry[stage]  <= searched_entry[stage-1];
+        searched_sector[stage] <= searched_sector[stage-1];
+      end
+    end
+
+    a_search_decided :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_valid[bank] == searched[2] && (dec_valid[bank] -> dec_entry[bank*ENTRY_W+:ENTRY_W] ==
+        searched_entry[2] && dec_ssaddr[bank*SSADDR_W+SUB_W+:SECTOR_W] == searched_sector[2]));
+
+    wire [ENTRY_W-1:0] applied = apply_entry[bank*ENTRY_W+:ENTRY_W];
+    wire [ENTRY_W-1:0] tail = apply_tail[bank*ENTRY_W+:ENTRY_W];
+    logic tail_missed;
+
+    always_comb begin
+      tail_missed = 1'b0;
+      for (int other = 0; other < ENTRIES; other++) begin
+        if (other != int'(applied) && entry_chained[other] && !entry_has_next[other] && sector_of(
+                other
+            ) == sector_of(
+                int'(applied)
+            )) begin
+          tail_missed = 1'b1;
+        end
+      end
+    end
+
+    // Each carried tail is in every cycle the one a search would find
+    for (genvar stage = 0; stage < 3; stage++) begin : g_carried
+      wire [ENTRY_W-1:0] own = searched_entry[stage];
+      wire [ENTRY_W-1:0] carried = carry_tail[(bank*3+stage)*ENTRY_W+:ENTRY_W];
+      wire found = carry_found[bank*3+stage];
+      logic exists;
+
+      always_comb begin
+        exists = 1'b0;
+        for (int other = 0; other < ENTRIES; other++) begin
+          if (other != int'(own) && entry_chained[other] && !entry_has_next[other] && sector_of(
+                  other
+              ) == searched_sector[stage]) begin
+            exists = 1'b1;
+          end
+        end
+      end
+
+      a_carried_found :
+      assert property (@(posedge clk) disable iff (!rst_n) searched[stage] |-> found == exists);
+
+      a_carried_tail :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          searched[stage] && found |-> carried != own && entry_chained[carried] &&
+          !entry_has_next[carried] && sector_of(
+          int'(carried)
+      ) == searched_sector[stage]);
+    end
+
+    a_link_tail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apply_valid[bank] && apply_found[bank] |-> tail != applied && entry_chained[tail] &&
+        !entry_has_next[tail] && sector_of(
+        int'(tail)
+    ) == sector_of(
+        int'(applied)
+    ));
+
+    a_link_none :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        apply_valid[bank] && apply_kind[bank*`GK_DEC_W+:`GK_DEC_W] == `GK_DEC_CHAIN &&
+        !apply_found[bank] |-> !tail_missed);
   end
 
   // ==========================================================================
@@ -575,6 +678,9 @@ bind gk_tracker gk_tracker_chk #(
     .lk_beat_first     (lk_beat_first),
     .lk_beat_last      (lk_beat_last),
     .lk_full           (lk_full),
+    .srch_valid        (srch_valid),
+    .srch_entry        (srch_entry),
+    .srch_sector       (srch_sector),
     .dec_valid         (dec_valid),
     .dec_entry         (dec_entry),
     .dec_kind          (dec_kind),
@@ -592,6 +698,13 @@ bind gk_tracker gk_tracker_chk #(
     .entry_part        (entry_part),
     .held              (held),
     .idle              (idle),
+    .apply_valid       (apply_valid),
+    .apply_entry       (apply_entry),
+    .apply_kind        (apply_kind),
+    .apply_found       (apply_found),
+    .apply_tail        (apply_tail),
+    .carry_found       (carry_found),
+    .carry_tail        (carry_tail),
     .sp_want           (sp_want),
     .pool_rtok         (u_pool.rtok_reg),
     .pool_stok         (u_pool.stok_reg),

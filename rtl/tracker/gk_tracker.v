@@ -114,7 +114,6 @@ module gk_tracker #(
   wire [             ENTRIES-1:0] entry_head;
   wire [             ENTRIES-1:0] entry_has_next;
   wire [             ENTRIES-1:0] entry_srch_hit;
-  wire [             ENTRIES-1:0] entry_link_hit;
   wire [     ENTRIES*ENTRY_W-1:0] entry_next;
   wire [     ENTRIES*ENTRY_W-1:0] entry_rnext;
   wire [      ENTRIES*BANK_W-1:0] entry_bank;
@@ -138,8 +137,6 @@ module gk_tracker #(
   // ==========================================================================
   wire [               BANKS-1:0] issue_load;
   wire [       BANKS*ENTRY_W-1:0] issue_entry;
-  wire [               BANKS-1:0] dec_chain;
-  wire [      BANKS*SECTOR_W-1:0] dec_sector;
   wire [               BANKS-1:0] wake_valid;
   wire [       BANKS*ENTRY_W-1:0] wake_entry;
   wire [               BANKS-1:0] rlink_valid;
@@ -158,10 +155,13 @@ module gk_tracker #(
   wire [       BANKS*ENTRY_W-1:0] apply_tail;
   wire [               BANKS-1:0] apply_recent;
 
-  // The applied sector and partition are read only by the bound checkers
+  // The applied sector and partition and the carried tails are read only by
+  // the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      BANKS*SECTOR_W-1:0] apply_sector;
   wire [        BANKS*PART_W-1:0] apply_part;
+  wire [             BANKS*3-1:0] carry_found;
+  wire [     BANKS*3*ENTRY_W-1:0] carry_tail;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Picked entries of the banks, with their payload
@@ -295,8 +295,6 @@ module gk_tracker #(
           .wake_sel    (wake_sel[FIRST+:SIZE]),
           .rlink_sel   (rlink_sel[FIRST+:SIZE]),
           .done_sel    (done_sel[FIRST+:SIZE]),
-          .dec_chain   (dec_chain),
-          .dec_sector  (dec_sector),
           .apply_entry (apply_entry),
           .apply_kind  (apply_kind),
           .apply_reason(apply_reason),
@@ -317,7 +315,6 @@ module gk_tracker #(
           .rnext       (entry_rnext[FIRST*ENTRY_W+:SIZE*ENTRY_W]),
           .bank        (entry_bank[FIRST*BANK_W+:SIZE*BANK_W]),
           .srch_hit    (entry_srch_hit[FIRST+:SIZE]),
-          .link_hit    (entry_link_hit[FIRST+:SIZE]),
           .sector      (entry_sector[FIRST*SECTOR_W+:SIZE*SECTOR_W]),
           .part        (entry_part[FIRST*PART_W+:SIZE*PART_W]),
           .port        (entry_port[FIRST*2+:SIZE*2])
@@ -361,9 +358,8 @@ module gk_tracker #(
       .entry_has_next(entry_has_next),
       .entry_next    (entry_next),
       .entry_srch_hit(entry_srch_hit),
-      .entry_link_hit(entry_link_hit),
-      .dec_chain     (dec_chain),
-      .dec_sector    (dec_sector),
+      .carry_found   (carry_found),
+      .carry_tail    (carry_tail),
       .apply_valid   (apply_valid),
       .apply_entry   (apply_entry),
       .apply_kind    (apply_kind),

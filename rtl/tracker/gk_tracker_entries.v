@@ -33,8 +33,6 @@ module gk_tracker_entries #(
     // ------------------------------------------------------------------------
     // Decisions, searches and releases, per bank
     // ------------------------------------------------------------------------
-    input wire [             BANKS-1:0] dec_chain,
-    input wire [BANKS*`GK_SECTOR_W-1:0] dec_sector,
     input wire [     BANKS*ENTRY_W-1:0] apply_entry,
     input wire [   BANKS*`GK_DEC_W-1:0] apply_kind,
     input wire [   BANKS*`GK_RPL_W-1:0] apply_reason,
@@ -59,7 +57,6 @@ module gk_tracker_entries #(
     output wire [     GROUP*ENTRY_W-1:0] rnext,
     output wire [  GROUP*`GK_BANK_W-1:0] bank,
     output wire [             GROUP-1:0] srch_hit,
-    output wire [             GROUP-1:0] link_hit,
     output wire [GROUP*`GK_SECTOR_W-1:0] sector,
     output wire [  GROUP*`GK_PART_W-1:0] part,
     output wire [           GROUP*2-1:0] port
@@ -89,8 +86,6 @@ module gk_tracker_entries #(
           .wake_sel    (wake_sel[entry]),
           .rlink_sel   (rlink_sel[entry]),
           .done_sel    (done_sel[entry]),
-          .dec_chain   (dec_chain),
-          .dec_sector  (dec_sector),
           .apply_entry (apply_entry),
           .apply_kind  (apply_kind),
           .apply_reason(apply_reason),
@@ -111,7 +106,6 @@ module gk_tracker_entries #(
           .rnext       (rnext[entry*ENTRY_W+:ENTRY_W]),
           .bank        (bank[entry*BANK_W+:BANK_W]),
           .srch_hit    (srch_hit[entry]),
-          .link_hit    (link_hit[entry]),
           .sector      (sector[entry*SECTOR_W+:SECTOR_W]),
           .part        (part[entry*PART_W+:PART_W]),
           .port        (port[entry*2+:2])

@@ -30,12 +30,6 @@ module gk_tracker_entry #(
     input wire done_sel,
 
     // ------------------------------------------------------------------------
-    // Decisions as presented, for the link search, per bank
-    // ------------------------------------------------------------------------
-    input wire [             BANKS-1:0] dec_chain,
-    input wire [BANKS*`GK_SECTOR_W-1:0] dec_sector,
-
-    // ------------------------------------------------------------------------
     // Registered decisions, per bank
     // ------------------------------------------------------------------------
     input wire [  BANKS*ENTRY_W-1:0] apply_entry,
@@ -70,7 +64,6 @@ module gk_tracker_entry #(
     output wire [     ENTRY_W-1:0] rnext,
     output wire [  `GK_BANK_W-1:0] bank,
     output wire                    srch_hit,
-    output wire                    link_hit,
     output wire [`GK_SECTOR_W-1:0] sector,
     output wire [  `GK_PART_W-1:0] part,
     output wire [             1:0] port
@@ -128,7 +121,6 @@ module gk_tracker_entry #(
   wire [ENTRY_W-1:0] bank_apply_entry = apply_entry[bank_index*ENTRY_W+:ENTRY_W];
   wire [DEC_W-1:0] bank_apply_kind = apply_kind[bank_index*DEC_W+:DEC_W];
   wire [RPL_W-1:0] bank_apply_reason = apply_reason[bank_index*RPL_W+:RPL_W];
-  wire [SECTOR_W-BANK_W-1:0] bank_dec_key = dec_sector[bank_index*SECTOR_W+BANK_W+:SECTOR_W-BANK_W];
   wire [SECTOR_W-BANK_W-1:0] bank_srch_key = srch_sector[bank_index*SECTOR_W+BANK_W+:SECTOR_W-BANK_W];
 
   // ==========================================================================
@@ -148,13 +140,11 @@ module gk_tracker_entry #(
   wire inflight_wake = (state_reg == ST_REPLAY) && inflight_reg &&
                        ((timer_reg == {TIMER_W{1'b0}}) || (rel_valid && (rel_set == set)));
 
-  // The tracker masks the decided and the searching entry and registers the
-  // match, so these are raw sector compares. The bank bits are left out,
-  // because every hit is also masked with the bank's members and a bank's
-  // buses carry only sectors of that bank.
+  // The tracker masks the searching entry and registers the match, so this
+  // is a raw sector compare. The bank bits are left out, because every hit
+  // is also masked with the bank's members and a bank's search bus carries
+  // only sectors of that bank.
   wire [SECTOR_W-BANK_W-1:0] key = sector_reg[SECTOR_W-1:BANK_W];
-
-  assign link_hit = is_chained && !has_next_reg && dec_chain[bank_index] && (bank_dec_key == key);
 
   assign srch_hit = is_chained && srch_valid[bank_index] && (bank_srch_key == key);
 

@@ -47,13 +47,12 @@ module gk_tracker_link #(
     input wire [        ENTRIES-1:0] entry_has_next,
     input wire [ENTRIES*ENTRY_W-1:0] entry_next,
     input wire [        ENTRIES-1:0] entry_srch_hit,
-    input wire [        ENTRIES-1:0] entry_link_hit,
 
     // ------------------------------------------------------------------------
-    // Decisions as presented, for the entries' link compare
+    // Tails found at T3 and carried to T6, stage-major per bank
     // ------------------------------------------------------------------------
-    output wire [             BANKS-1:0] dec_chain,
-    output wire [BANKS*`GK_SECTOR_W-1:0] dec_sector,
+    output wire [        BANKS*3-1:0] carry_found,
+    output wire [BANKS*3*ENTRY_W-1:0] carry_tail,
 
     // ------------------------------------------------------------------------
     // Registered decisions and their effects
@@ -90,6 +89,8 @@ module gk_tracker_link #(
 
   wire [ BANKS*ENTRIES-1:0] leave_mask;
   wire [         BANKS-1:0] apply_holds;
+  wire [         BANKS-1:0] apply_leaves;
+  wire [         BANKS-1:0] apply_new_tail;
   wire [         BANKS-1:0] found_next;
   wire [ BANKS*ENTRY_W-1:0] tail_next;
 
@@ -130,14 +131,6 @@ module gk_tracker_link #(
     end
   end
 
-  // ==========================================================================
-  // Decisions: link search as presented, applied from registers
-  // ==========================================================================
-  // A decision is applied one cycle after the bank presents it, so the link
-  // search and the sector search see the entries one decision late. Both
-  // take the registered decision of their bank into account: a decision
-  // that leaves the chain is masked out, and one that makes its entry the
-  // sector's tail is matched directly.
   function automatic [ENTRY_W-1:0] encode;
     input [ENTRIES-1:0] onehot;
     integer index;
@@ -151,10 +144,17 @@ module gk_tracker_link #(
     end
   endfunction
 
+  // ==========================================================================
+  // Registered decisions
+  // ==========================================================================
+  // A decision is applied one cycle after the bank presents it, so every
+  // read of the chains takes the registered decision of its bank into
+  // account: an entry that it takes out of its chain (a stream or a
+  // dispatch) is masked out, and one that it makes the sector's tail (a
+  // chain, or a replay without a successor) is matched directly.
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_dec
-      wire [ENTRIES-1:0] member = bank_member[bank*ENTRIES+:ENTRIES];
       wire [ENTRY_W-1:0] dec_sel = dec_entry[bank*ENTRY_W+:ENTRY_W];
       wire [DEC_W-1:0] dec_type = dec_kind[bank*DEC_W+:DEC_W];
       // The bank's T6 register carries the sector, so no entry is read here
@@ -164,31 +164,15 @@ module gk_tracker_link #(
       wire [ENTRY_W-1:0] entry_sel = apply_entry_reg[bank*ENTRY_W+:ENTRY_W];
       wire [DEC_W-1:0] kind = apply_kind_reg[bank*DEC_W+:DEC_W];
       wire [RPL_W-1:0] reason = apply_reason_reg[bank*RPL_W+:RPL_W];
-      wire [SECTOR_W-1:0] applied_sector = apply_sector_reg[bank*SECTOR_W+:SECTOR_W];
-      wire [SET_W-1:0] set = applied_sector[SET_W-1:0];
+      wire [SET_W-1:0] set = apply_sector_reg[bank*SECTOR_W+:SET_W];
       wire releases_owner = (kind == `GK_DEC_STREAM) || (kind == `GK_DEC_DISPATCH);
 
-      // ----------------------------------------------------------------------
-      // Effect of the registered decision on the chains
-      // ----------------------------------------------------------------------
-      wire leaves = applied && releases_owner;
-      wire new_tail = applied && ((kind == `GK_DEC_CHAIN) ||
-                                  ((kind == `GK_DEC_REPLAY) && !entry_has_next[entry_sel]));
-
-      assign leave_mask[bank*ENTRIES+:ENTRIES] = leaves ? (ONE << entry_sel) : {ENTRIES{1'b0}};
+      assign apply_leaves[bank] = applied && releases_owner;
+      assign apply_new_tail[bank] = applied && ((kind == `GK_DEC_CHAIN) ||
+                                    ((kind == `GK_DEC_REPLAY) && !entry_has_next[entry_sel]));
       assign apply_holds[bank] = applied && ((kind == `GK_DEC_CHAIN) || (kind == `GK_DEC_REPLAY));
-
-      // ----------------------------------------------------------------------
-      // Link search
-      // ----------------------------------------------------------------------
-      wire [ENTRIES-1:0] tail_hits = entry_link_hit & member & ~(ONE << dec_sel) &
-                                     ~leave_mask[bank*ENTRIES+:ENTRIES];
-      wire tail_forward = new_tail && (applied_sector == sector);
-
-      assign dec_sector[bank*SECTOR_W+:SECTOR_W] = sector;
-      assign dec_chain[bank] = dec_valid[bank] && (dec_type == `GK_DEC_CHAIN);
-      assign found_next[bank] = dec_chain[bank] && (tail_forward || (|tail_hits));
-      assign tail_next[bank*ENTRY_W+:ENTRY_W] = tail_forward ? entry_sel : encode(tail_hits);
+      assign leave_mask[bank*ENTRIES+:ENTRIES] = apply_leaves[bank] ? (ONE << entry_sel) :
+          {ENTRIES{1'b0}};
 
       // ----------------------------------------------------------------------
       // Decision register
@@ -227,7 +211,7 @@ module gk_tracker_link #(
       assign link_valid[bank] = applied && apply_found_reg[bank];
 
       // the head's successor becomes head when ownership ends
-      assign wake_valid[bank] = applied && releases_owner && entry_head[entry_sel] &&
+      assign wake_valid[bank] = apply_leaves[bank] && entry_head[entry_sel] &&
                                 entry_has_next[entry_sel];
       assign wake_entry[bank*ENTRY_W+:ENTRY_W] = entry_next[entry_sel*ENTRY_W+:ENTRY_W];
 
@@ -239,27 +223,71 @@ module gk_tracker_link #(
   endgenerate
 
   // ==========================================================================
-  // Sector search answer
+  // Sector search at T3, its tail carried to T6
   // ==========================================================================
+  // One compare per entry serves both the search answer and the link. The
+  // T3 search also finds the sector's tail, the chained entry without a
+  // successor. The bank does not stall from T3 to T6, so the tail is carried
+  // beside it and corrected in every cycle by the registered decision of
+  // the bank, which is the only event that changes a chain. At T6 it is
+  // the tail that a search of the entries would find, and is registered
+  // with the decision.
   reg [BANKS-1:0] srch_chain_reg;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_srch
       wire [ENTRY_W-1:0] srch_sel = srch_entry[bank*ENTRY_W+:ENTRY_W];
       wire [SECTOR_W-1:0] sector = srch_sector[bank*SECTOR_W+:SECTOR_W];
+      wire [ENTRY_W-1:0] applied_entry = apply_entry_reg[bank*ENTRY_W+:ENTRY_W];
+      wire [SECTOR_W-1:0] applied_sector = apply_sector_reg[bank*SECTOR_W+:SECTOR_W];
       wire [ENTRIES-1:0] hits = entry_srch_hit & bank_member[bank*ENTRIES+:ENTRIES] &
                                 ~(ONE << srch_sel) & ~leave_mask[bank*ENTRIES+:ENTRIES];
-      wire forward = apply_holds[bank] &&
-                     (apply_sector_reg[bank*SECTOR_W+:SECTOR_W] == sector) &&
-                     (apply_entry_reg[bank*ENTRY_W+:ENTRY_W] != srch_sel);
+      wire [ENTRIES-1:0] tail_hits = hits & ~entry_has_next;
+      wire forward = apply_holds[bank] && (applied_sector == sector) && (applied_entry != srch_sel);
+      wire tail_forward = apply_new_tail[bank] && (applied_sector == sector) &&
+                          (applied_entry != srch_sel);
+
+      // ----------------------------------------------------------------------
+      // Carried tails of the lookups in T4, T5 and T6
+      // ----------------------------------------------------------------------
+      reg [2:0] found_reg;
+      reg [3*ENTRY_W-1:0] tail_reg;
+      reg [2*SECTOR_W-1:0] sector_reg;
+
+      // The T6 stage compares with the decided sector instead of a copy
+      wire [3*SECTOR_W-1:0] stage_sector = {dec_ssaddr[bank*SSADDR_W+SUB_W+:SECTOR_W], sector_reg};
+      wire [2:0] stage_new;
+      wire [2:0] stage_found;
+      wire [3*ENTRY_W-1:0] stage_tail;
+
+      genvar stage;
+      for (stage = 0; stage < 3; stage = stage + 1) begin : g_stage
+        wire [ENTRY_W-1:0] tail = tail_reg[stage*ENTRY_W+:ENTRY_W];
+        assign stage_new[stage] = apply_new_tail[bank] &&
+            (applied_sector == stage_sector[stage*SECTOR_W+:SECTOR_W]);
+        assign stage_found[stage] = stage_new[stage] ||
+            (found_reg[stage] && !(apply_leaves[bank] && (applied_entry == tail)));
+        assign stage_tail[stage*ENTRY_W+:ENTRY_W] = stage_new[stage] ? applied_entry : tail;
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
           srch_chain_reg[bank] <= 1'b0;
+          found_reg            <= 3'b000;
         end else begin
           srch_chain_reg[bank] <= srch_valid[bank] && ((|hits) || forward);
+          found_reg <= {stage_found[1:0], srch_valid[bank] && (tail_forward || (|tail_hits))};
         end
+        tail_reg   <= {stage_tail[0+:2*ENTRY_W], tail_forward ? applied_entry : encode(tail_hits)};
+        sector_reg <= {sector_reg[0+:SECTOR_W], sector};
       end
+
+      assign found_next[bank] = dec_valid[bank] && (dec_kind[bank*DEC_W+:DEC_W] == `GK_DEC_CHAIN) &&
+                                stage_found[2];
+      assign tail_next[bank*ENTRY_W+:ENTRY_W] = stage_tail[2*ENTRY_W+:ENTRY_W];
+
+      assign carry_found[bank*3+:3] = found_reg;
+      assign carry_tail[bank*3*ENTRY_W+:3*ENTRY_W] = tail_reg;
     end
   endgenerate
 

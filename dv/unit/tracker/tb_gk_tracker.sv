@@ -1200,6 +1200,81 @@ module tb_gk_tracker;
     if (stage_held == 0) fail("no pick was held in the stage register");
   endtask
 
+  // Searches that meet chain changes of their own sector. Distance d is the
+  // number of cycles from a search to a later decision of the same sector
+  // in the same bank, and d = -1 is the decision applied in the search's own
+  // cycle. Each must occur with both a new tail and a leaving tail.
+  int meet_tail[-1:2];
+  int meet_leave[-1:2];
+  bit count_meets = 1'b0;
+
+  typedef struct {
+    bit                  valid;
+    logic [SECTOR_W-1:0] sector;
+  } search_t;
+
+  search_t  search_history[BANKS] [4];
+  forward_t decision_prev [BANKS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (search_history[b, k]) search_history[b][k].valid = 1'b0;
+      foreach (decision_prev[b]) decision_prev[b].valid = 1'b0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        automatic logic [SECTOR_W-1:0] sector = sector_of(dec_ssaddr[bank*SSADDR_W+:SSADDR_W]);
+        automatic int kind = int'(dec_kind[bank*DEC_W+:DEC_W]);
+        automatic bit tail = (kind == `GK_DEC_CHAIN) || (kind == `GK_DEC_REPLAY);
+        // a decision now meets the searches made 0 to 2 cycles ago
+        for (int d = 0; d < 3; d++) begin
+          if (count_meets && dec_valid[bank] && search_history[bank][d].valid &&
+              search_history[bank][d].sector == sector) begin
+            if (tail) meet_tail[d]++;
+            else meet_leave[d]++;
+          end
+        end
+        // the decision presented last cycle is applied while this search reads
+        if (count_meets && srch_valid[bank] && decision_prev[bank].valid &&
+            decision_prev[bank].sector == srch_sector[bank*SECTOR_W+:SECTOR_W]) begin
+          if (decision_prev[bank].kind == `GK_DEC_CHAIN || decision_prev[bank].kind == `GK_DEC_REPLAY)
+            meet_tail[-1]++;
+          else meet_leave[-1]++;
+        end
+        for (int k = 3; k > 0; k--) search_history[bank][k] = search_history[bank][k-1];
+        search_history[bank][0].valid  = srch_valid[bank];
+        search_history[bank][0].sector = srch_sector[bank*SECTOR_W+:SECTOR_W];
+        decision_prev[bank].valid      = dec_valid[bank];
+        decision_prev[bank].sector     = sector;
+        decision_prev[bank].kind       = kind;
+      end
+    end
+  end
+
+  // Dense lookups of a few sectors of one bank from every port, with
+  // owners that stream, dispatch or replay, so that searches meet the
+  // chain changes of older lookups at every stage from T3 to T6
+  task automatic test_search_meets();
+    $display("test search_meets");
+    set_knobs(100, 30, 20);
+    hit_pct = 60;
+    foreach (meet_tail[d]) begin
+      meet_tail[d]  = 0;
+      meet_leave[d] = 0;
+    end
+    count_meets = 1'b1;
+    for (int n = 0; n < 6 * ENTRIES; n++) begin
+      void'(add_request(n % NUM_SP, n % NUM_PART, chance(40), address(4 * (500 + n % 3), n % 16),
+                        chance(hit_pct)));
+    end
+    wait_drained(50000);
+    count_meets = 1'b0;
+    for (int d = -1; d < 3; d++) begin
+      $display("  distance %0d: %0d new tails, %0d releases", d, meet_tail[d], meet_leave[d]);
+      if (meet_tail[d] == 0 || meet_leave[d] == 0)
+        fail($sformatf("no search met a chain change at distance %0d", d));
+    end
+  endtask
+
   // Random contention on a few sectors
   task automatic test_random(input int count, input int sectors);
     $display("test random %0d requests over %0d sectors", count, sectors);
@@ -1283,6 +1358,7 @@ module tb_gk_tracker;
     if (test == "all" || test == "commit") test_commit();
     if (test == "all" || test == "same_cycle") test_same_cycle();
     if (test == "all" || test == "back_to_back") test_back_to_back();
+    if (test == "all" || test == "search_meets") test_search_meets();
     if (test == "all" || test == "random") test_random(3000, 6);
     if (test == "all" || test == "random") test_random(3000, 64);
     if (test == "all" || test == "reset") test_reset();
