@@ -246,7 +246,9 @@ beat, the full flag and the write flag of the piece.
 Every slave port writes the payloads of the entries it allocates into its
 own gk_ram_1r1w, which is as deep as the tracker, so no RAM takes more
 than one write per cycle (design review D1). Each RAM is one 128 x 64
-register-file macro in the large build and flops in the small build. A
+register-file macro in the large build and one 64 x 64 in the small
+build, whose 32 x 57 array is below the wrapper's flop limit, so the
+instance lowers that limit to 1,024 bits. A
 word is written only when its entry is allocated, and an entry is read
 only after its first decision has been applied, so a read never meets
 the write of its own entry (checker assertion a_payload_read_not_written),

@@ -90,7 +90,11 @@ module gk_tracker_wake #(
   // ==========================================================================
   // Each port writes the payload of the entries it allocates into its own
   // RAM, so no RAM takes more than one write per cycle. An entry's port
-  // number chooses the RAM that holds it.
+  // number chooses the RAM that holds it. The flop limit is lowered so that
+  // the small build's 32-entry RAMs are register-file tiles as well,
+  // because the flops and read mux of a flop array cost more than a tile.
+  localparam PAYLOAD_FLOP_BITS = 1024;
+
   wire                        read_valid;
   wire [         ENTRY_W-1:0] read_entry;
   wire [NUM_SP*PAYLOAD_W-1:0] read_word;
@@ -113,9 +117,10 @@ module gk_tracker_wake #(
       assign word[P_WRITE]            = sp_req_write[sp];
 
       gk_ram_1r1w #(
-          .WIDTH (PAYLOAD_W),
-          .DEPTH (ENTRIES),
-          .ADDR_W(ENTRY_W)
+          .WIDTH    (PAYLOAD_W),
+          .DEPTH    (ENTRIES),
+          .ADDR_W   (ENTRY_W),
+          .FLOP_BITS(PAYLOAD_FLOP_BITS)
       ) u_ram (
           .clk  (clk),
           .re   (read_valid),
