@@ -296,10 +296,13 @@ gk_tracker_pool        Entry tokens, reserves and free-entry picks
 
 The free entry numbers are held in one register per port, so allocation
 never waits for a search of the entries. Each cycle the picks that were
-not taken are kept and the rest are refilled with the lowest free entries
-outside them, counting the entries freed in that cycle. A port therefore
-finds a pick in exactly the cycles in which it would find a free entry
-among the entry states.
+not taken are kept and the rest are refilled from the free entries
+outside them, counting the entries freed in that cycle, in the order
+lowest, highest, second lowest, second highest. Each is found by a
+prefix OR past the ones before it, and a candidate that repeats the one
+before it marks the end of the free entries. A port therefore finds a
+pick in exactly the cycles in which it would find a free entry among the
+entry states.
 
 Each entry compares its sector once per cycle, with the T3 search of its
 bank. The search answers whether another entry of the sector is chained

@@ -566,7 +566,7 @@ bind gk_tracker gk_tracker_props #(
 // Token accounting, bound inside the pool
 // ============================================================================
 // No token is given beyond the unclaimed entries, and the registered picks
-// are exactly the lowest free entries up to one per port, so a loaded piece
+// are as many free entries as there are, up to one per port, so a loaded piece
 // always finds an entry. The loaded counts match the presented pieces. A
 // short pool holds no shared token from the next edge, gives at most one
 // reserve token per cycle, and its shortfall never rises until the reserves

@@ -76,20 +76,16 @@ module gk_tracker_pool #(
   // Free entry picks, one per presented port in port order
   // ==========================================================================
   // The picks are registered. The next ones are the picks not taken this
-  // cycle followed by the lowest free entries outside the picks, counting
-  // the entries freed this cycle, so a port finds exactly as many picks as
-  // it would from the entry states of the next cycle.
+  // cycle followed by free entries outside the picks, counting the entries
+  // freed this cycle, so a port finds exactly as many picks as it would
+  // from the entry states of the next cycle.
   localparam PICK_CNT_W = $clog2(NUM_SP + 1);
-  localparam LEVELS = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
-  localparam LEAVES = 1 << LEVELS;
-  localparam NODES = 2 * LEAVES - 1;
-  localparam ROOT = NODES - 1;
   localparam [PICK_CNT_W-1:0] PICK_MAX = NUM_SP;
 
   reg  [        NUM_SP-1:0] pick_valid_reg;
   reg  [NUM_SP*ENTRY_W-1:0] pick_index_reg;
   reg  [       ENTRIES-1:0] pick_mask;
-  wire [       ENTRIES-1:0] lowest_avail;
+  wire [       ENTRIES-1:0] free_avail;
 
   always @(*) begin
     pick_mask = {ENTRIES{1'b0}};
@@ -100,79 +96,92 @@ module gk_tracker_pool #(
     end
   end
 
-  assign lowest_avail = (entry_free | entry_freed) & ~pick_mask;
+  assign free_avail = (entry_free | entry_freed) & ~pick_mask;
 
-  // Lowest free entries, a tree of sorted lists of up to NUM_SP indices
-  wire [NODES*PICK_CNT_W-1:0] node_count;
-  wire [NODES*NUM_SP*ENTRY_W-1:0] node_list;
+  // Free entries from both ends: the lowest and the highest, then the next
+  // lowest and the next highest, each found past the ones before it
+  localparam ENDS = (NUM_SP + 1) / 2;
+  localparam CANDS = 2 * ENDS;
 
-  function automatic [NUM_SP*ENTRY_W-1:0] merge_lists;
-    input [NUM_SP*ENTRY_W-1:0] low_list;
-    input [PICK_CNT_W-1:0] low_count;
-    input [NUM_SP*ENTRY_W-1:0] high_list;
-    integer slot;
-    integer taken_low;
+  // A prefix OR in log steps, so the two searches in series stay short
+  function automatic [ENTRIES-1:0] lowest_bit;
+    input [ENTRIES-1:0] vector;
+    reg [ENTRIES-1:0] below;
+    integer shift;
     begin
-      merge_lists = {(NUM_SP * ENTRY_W) {1'b0}};
-      for (slot = 0; slot < NUM_SP; slot = slot + 1) begin
-        for (taken_low = 0; taken_low <= NUM_SP; taken_low = taken_low + 1) begin
-          if (low_count == taken_low[PICK_CNT_W-1:0]) begin
-            if (slot < taken_low) begin
-              merge_lists[slot*ENTRY_W+:ENTRY_W] = low_list[slot*ENTRY_W+:ENTRY_W];
-            end else begin
-              merge_lists[slot*ENTRY_W+:ENTRY_W] = high_list[(slot-taken_low)*ENTRY_W+:ENTRY_W];
-            end
-          end
+      below = vector << 1;
+      for (shift = 1; shift < ENTRIES; shift = shift * 2) begin
+        below = below | (below << shift);
+      end
+      lowest_bit = vector & ~below;
+    end
+  endfunction
+
+  function automatic [ENTRIES-1:0] highest_bit;
+    input [ENTRIES-1:0] vector;
+    reg [ENTRIES-1:0] reversed;
+    reg [ENTRIES-1:0] found;
+    integer index;
+    begin
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        reversed[index] = vector[ENTRIES-1-index];
+      end
+      found = lowest_bit(reversed);
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        highest_bit[index] = found[ENTRIES-1-index];
+      end
+    end
+  endfunction
+
+  function automatic [ENTRY_W-1:0] encode;
+    input [ENTRIES-1:0] onehot;
+    integer index;
+    begin
+      encode = {ENTRY_W{1'b0}};
+      for (index = 0; index < ENTRIES; index = index + 1) begin
+        if (onehot[index]) begin
+          encode = encode | index[ENTRY_W-1:0];
         end
       end
     end
   endfunction
 
-  genvar level;
-  genvar node;
-  generate
-    for (node = 0; node < LEAVES; node = node + 1) begin : g_pick_leaf
-      if (node < ENTRIES) begin : g_used
-        assign node_count[node*PICK_CNT_W+:PICK_CNT_W] = {
-          {(PICK_CNT_W - 1) {1'b0}}, lowest_avail[node]
-        };
-      end else begin : g_pad
-        assign node_count[node*PICK_CNT_W+:PICK_CNT_W] = {PICK_CNT_W{1'b0}};
-      end
-      assign node_list[node*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W] = {
-        {((NUM_SP - 1) * ENTRY_W) {1'b0}}, node[ENTRY_W-1:0]
-      };
-    end
-    for (level = 1; level <= LEVELS; level = level + 1) begin : g_pick_level
-      localparam BASE = 2 * LEAVES - ((2 * LEAVES) >> level);
-      localparam CHILD_BASE = 2 * LEAVES - ((2 * LEAVES) >> (level - 1));
-      for (node = 0; node < (LEAVES >> level); node = node + 1) begin : g_node
-        localparam LOW = CHILD_BASE + 2 * node;
-        localparam HIGH = LOW + 1;
-        wire [PICK_CNT_W-1:0] low_count = node_count[LOW*PICK_CNT_W+:PICK_CNT_W];
-        wire [PICK_CNT_W-1:0] high_count = node_count[HIGH*PICK_CNT_W+:PICK_CNT_W];
-        wire [  PICK_CNT_W:0] sum = {1'b0, low_count} + {1'b0, high_count};
-        assign node_count[(BASE+node)*PICK_CNT_W+:PICK_CNT_W] =
-            (sum > {1'b0, PICK_MAX}) ? PICK_MAX : sum[PICK_CNT_W-1:0];
-        assign node_list[(BASE+node)*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W] = merge_lists(
-            node_list[LOW*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W],
-            low_count,
-            node_list[HIGH*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W]
-        );
-      end
-    end
-  endgenerate
+  reg [ENTRIES-1:0] low_left;
+  reg [ENTRIES-1:0] high_left;
+  reg [ENTRIES-1:0] low_hot;
+  reg [ENTRIES-1:0] high_hot;
+  reg [CANDS*ENTRY_W-1:0] cand_index;
+  reg [CANDS-1:0] cand_ok;
+  integer end_index;
+  integer cand;
 
-  wire [    PICK_CNT_W-1:0] lowest_count = node_count[ROOT*PICK_CNT_W+:PICK_CNT_W];
-  wire [NUM_SP*ENTRY_W-1:0] lowest_list = node_list[ROOT*NUM_SP*ENTRY_W+:NUM_SP*ENTRY_W];
+  always @(*) begin
+    low_left  = free_avail;
+    high_left = free_avail;
+    for (end_index = 0; end_index < ENDS; end_index = end_index + 1) begin
+      low_hot = lowest_bit(low_left);
+      high_hot = highest_bit(high_left);
+      cand_index[(2*end_index)*ENTRY_W+:ENTRY_W] = encode(low_hot);
+      cand_index[(2*end_index+1)*ENTRY_W+:ENTRY_W] = encode(high_hot);
+      low_left = low_left & ~low_hot;
+      high_left = high_left & ~high_hot;
+    end
+    // A candidate repeats the one before it exactly when the free entries
+    // have run out
+    cand_ok[0] = |free_avail;
+    for (cand = 1; cand < CANDS; cand = cand + 1) begin
+      cand_ok[cand] = cand_ok[cand-1] &&
+          (cand_index[cand*ENTRY_W+:ENTRY_W] != cand_index[(cand-1)*ENTRY_W+:ENTRY_W]);
+    end
+  end
 
   // A presented piece was loaded under a token, and no token is given
   // beyond the unclaimed entries, so a pick is always there for it
-  reg  [          SP_W-1:0] prior_total;
-  reg                       in_range;
-  reg                       pick_ok;
-  reg  [       ENTRY_W-1:0] pick_sel;
-  reg  [        NUM_SP-1:0] pick_used;
+  reg [   SP_W-1:0] prior_total;
+  reg               in_range;
+  reg               pick_ok;
+  reg [ENTRY_W-1:0] pick_sel;
+  reg [ NUM_SP-1:0] pick_used;
   always @(*) begin
     eligible    = {NUM_SP{1'b0}};
     pick_entry  = {(NUM_SP * ENTRY_W) {1'b0}};
@@ -201,7 +210,7 @@ module gk_tracker_pool #(
     end
   end
 
-  // Next picks: untaken picks first, then the lowest free entries
+  // Next picks: untaken picks first, then free entries from both ends
   reg     [        NUM_SP-1:0] pick_valid_next;
   reg     [NUM_SP*ENTRY_W-1:0] pick_index_next;
   reg     [    PICK_CNT_W-1:0] fill_count;
@@ -217,8 +226,8 @@ module gk_tracker_pool #(
         fill_take  = pick_valid_reg[other_index] && !pick_used[other_index];
         fill_index = pick_index_reg[other_index*ENTRY_W+:ENTRY_W];
       end else begin
-        fill_take  = ((other_index - NUM_SP) < lowest_count);
-        fill_index = lowest_list[(other_index-NUM_SP)*ENTRY_W+:ENTRY_W];
+        fill_take  = cand_ok[other_index-NUM_SP];
+        fill_index = cand_index[(other_index-NUM_SP)*ENTRY_W+:ENTRY_W];
       end
       for (slot_index = 0; slot_index < NUM_SP; slot_index = slot_index + 1) begin
         if (fill_take && (fill_count == slot_index[PICK_CNT_W-1:0])) begin
