@@ -2,11 +2,12 @@
 // gk_ram_1rw.v : one-port RAM wrapper
 // ============================================================================
 module gk_ram_1rw #(
-    parameter WIDTH     = 32,
-    parameter DEPTH     = 64,
-    parameter ADDR_W    = 6,
-    parameter HOLD      = 1,
-    parameter FLOP_BITS = 4096
+    parameter WIDTH      = 32,
+    parameter DEPTH      = 64,
+    parameter ADDR_W     = 6,
+    parameter HOLD       = 1,
+    parameter FLOP_BITS  = 4096,
+    parameter FULL_DEPTH = 0
 ) (
     input  wire              clk,
     input  wire              en,
@@ -35,10 +36,11 @@ module gk_ram_1rw #(
       // ASAP7 macro tiles
       // ======================================================================
       gk_ram_1rw_tiles #(
-          .WIDTH (WIDTH),
-          .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W),
-          .HOLD  (HOLD)
+          .WIDTH     (WIDTH),
+          .DEPTH     (DEPTH),
+          .ADDR_W    (ADDR_W),
+          .HOLD      (HOLD),
+          .FULL_DEPTH(FULL_DEPTH)
       ) u_tiles (
           .clk  (clk),
           .en   (en),

@@ -2,10 +2,11 @@
 // gk_ram_1rw_tiles.v : one-port RAM built from ASAP7 SRAM macros
 // ============================================================================
 module gk_ram_1rw_tiles #(
-    parameter WIDTH  = 1184,
-    parameter DEPTH  = 2048,
-    parameter ADDR_W = 11,
-    parameter HOLD   = 1
+    parameter WIDTH      = 1184,
+    parameter DEPTH      = 2048,
+    parameter ADDR_W     = 11,
+    parameter HOLD       = 1,
+    parameter FULL_DEPTH = 0
 ) (
     input  wire              clk,
     input  wire              en,
@@ -20,6 +21,8 @@ module gk_ram_1rw_tiles #(
   // ==========================================================================
   // The macro with the lowest total cost is used, cost being the tile count
   // times the footprint with a 2 um halo on every side (um^2, rounded).
+  // FULL_DEPTH keeps to macros at least DEPTH deep, so the tiles form one
+  // row and the read data needs no row mux.
   //
   //   kind  macro              depth  width  cost
   //   0     fakeram7_2048x39    2048     39  4151
@@ -87,6 +90,9 @@ module gk_ram_1rw_tiles #(
     begin
       tile_cost = ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
           ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) * macro_cost(kind);
+      if (FULL_DEPTH && (macro_depth(kind) < DEPTH)) begin
+        tile_cost = 32'h7fffffff;
+      end
     end
   endfunction
 
