@@ -186,12 +186,15 @@ module gk_tag_front #(
   wire [RAW_W-1:0] ram_rdata;
 
   // The row is taken only in the cycle after its read, so the wrapper keeps
-  // no hold register
+  // no hold register. At 2,048 rows the RAM is built from full-depth macros,
+  // because a row mux of 256-deep tiles costs more cells than the extra
+  // macro area is worth.
   gk_ram_1rw #(
-      .WIDTH (RAW_W),
-      .DEPTH (ROWS),
-      .ADDR_W(ROW_W),
-      .HOLD  (0)
+      .WIDTH     (RAW_W),
+      .DEPTH     (ROWS),
+      .ADDR_W    (ROW_W),
+      .HOLD      (0),
+      .FULL_DEPTH(ROWS >= 2048)
   ) u_row_ram (
       .clk  (clk),
       .en   (ram_enable),
