@@ -39,6 +39,7 @@ rtl/tag/gk_tag_plru_pick.v
 rtl/tag/gk_tag_plru_update.v
 rtl/tag/gk_tag_row_decode.v
 rtl/tag/gk_tag_row_encode.v
+rtl/tag/gk_tag_row_patch.v
 rtl/tag/gk_tag_row_queue.v
 rtl/tag/gk_tag_victim.v
 rtl/capacity/gk_capacity.v
