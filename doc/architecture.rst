@@ -348,14 +348,41 @@ that read is forwarded, so a lookup never writes a row from an older copy.
 
 Row writes wait in an eight-entry queue that holds at most one entry per
 set and is written to the tag RAM in cycles with no lookup at T2. The rows
-sit in a gk_ram_1r1w, and the set numbers and valid bits in flops. The
-queue is searched at T2 and its one read port reads the matching row
-beside the tag RAM read. In other cycles the read port stages any queued
-row in its output register, and a staged row is written to the tag RAM in
-the next free cycle unless a newer row of its set has been pushed since.
-A row or pseudo-LRU word pushed in the T2 cycle of a lookup of the same
-set is kept in a T3 forwarding register, because both RAM reads return the
-older word. One pushed in the T3 cycle is taken into the T4 register.
+sit in a gk_ram_1r1w, and the set numbers and valid bits in flops. A
+lookup pushes its new row at the end of T5, straight from its decision,
+so no stage after T5 holds a whole row. The queue is searched at T2 and
+its one read port reads the matching row beside the tag RAM read. In other
+cycles the read port stages a queued row in its output register, and a
+staged row is written to the tag RAM in the next free cycle. The entry of
+the set in T5 is neither staged nor drained while that lookup may push,
+whatever it decides, so the decision reaches only the queue's write port
+and valid bits.
+
+A decision changes at most one way of its row and the set poison flag.
+T6 therefore keeps only that change as a patch: the way number, the new
+bits of the way and a flag clear. A younger lookup of the same set applies
+the patch in whichever of T3, T4 and T5 it is in while the writer is in
+T6, and clears its own error vector, because its copy of the row was
+decoded from the same RAM word as the writer's. A lookup that reads the
+queue in the cycle of a push gets the older word and applies the patch at
+T3. A lookup that reads the queue later gets the new row. The pseudo-LRU
+word is small and is still forwarded whole: one written in the T2 cycle of
+a lookup of the same set is kept in a T3 forwarding register, and one
+written in the T3 cycle is taken into the T4 register.
+
+The patch is exact only if both copies come from the same RAM word. A
+lost word that the younger lookup's own read shows when it applies a
+patch may have struck after the writer's read, so that lookup is blocked
+at T5 as if the error drain were busy, and it reads the row again. It
+replays once behind the repair of the same lost word as well. The checker
+compares every patched copy with the writer's row (a_patch_exact_t3 to
+a_patch_exact_t5).
+
+The large build's tag RAM has 2,048 rows and is built from
+fakeram7_2048x39 macros (FULL_DEPTH of gk_ram_1rw), one row of tiles with
+no read mux, because the mux of the 256-deep tiles costs about 8,900
+generic cells (``bash syn/area.sh gk_tag_bank``) for 4% less macro area.
+The small build keeps the cheaper tiles.
 
 Victim choice at T4 sees the pseudo-LRU bits and the capacity margins as a
 sequential order would leave them after the lookup in T5. The T5 lookup's

@@ -44,6 +44,16 @@ module gk_tag_bank_chk #(
     input logic              t5_maint,
     input logic              t6_maint,
     input logic              t6_flush,
+    input logic              t6_row_write,
+
+    input logic              t3_snoop,
+    input logic [DROW_W-1:0] t3_patched,
+    input logic              t3_lost,
+    input logic              t4_snoop,
+    input logic [DROW_W-1:0] t4_patched,
+    input logic              t4_lost,
+    input logic              t5_snoop,
+    input logic              t5_lost,
 
     input logic               t5_is_holder,
     input logic [  ROW_W-1:0] t5_set_row,
@@ -142,6 +152,18 @@ module gk_tag_bank_chk #(
       ((t5_row_next ^ t5_row) & {1'b0, {(DROW_W - 1) {1'b1}}}) == '0);
   a_flag_by_clear_only :
   assert property (t5_valid && !t5_internal |-> t5_row_next[DROW_W-1] == t5_row[DROW_W-1]);
+
+  // A younger lookup of the set that applies the patch of the row written by
+  // T6 holds exactly that row, unless its own read showed a lost word
+  logic [DROW_W-1:0] t6_row_check;
+  always_ff @(posedge clk) t6_row_check <= t5_row_next;
+
+  a_patch_exact_t3 :
+  assert property (t6_row_write && t3_snoop && !t3_lost |-> t3_patched == t6_row_check);
+  a_patch_exact_t4 :
+  assert property (t6_row_write && t4_snoop && !t4_lost |-> t4_patched == t6_row_check);
+  a_patch_exact_t5 :
+  assert property (t6_row_write && t5_snoop && !t5_lost |-> t5_row == t6_row_check);
 
   // ==========================================================================
   // Victim lock
@@ -369,6 +391,15 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .t5_maint     (u_resolve.decide_maint || u_resolve.u_decide.fixup),
     .t6_maint     (t6_valid_reg && u_resolve.t6_maint_reg),
     .t6_flush     (t6_valid_reg && u_resolve.t6_flush_reg),
+    .t6_row_write (t6_valid_reg && t6_row_write_reg),
+    .t3_snoop     (u_compare.t3_valid && u_compare.t3_snoop),
+    .t3_patched   (u_compare.t3_set_row),
+    .t3_lost      (u_compare.t3_lost),
+    .t4_snoop     (u_compare.t4_valid_reg && u_compare.t4_snoop),
+    .t4_patched   (u_compare.t4_set_row),
+    .t4_lost      (u_compare.t4_lost),
+    .t5_snoop     (t5_valid_reg && u_resolve.t5_snoop),
+    .t5_lost      (u_resolve.t5_snoop_lost),
     .t5_is_holder (u_resolve.t5_holder),
     .t5_set_row   (t5_info_reg[I_ROW+:ROW_W]),
     .t5_entry     (t5_info_reg[I_ENTRY+:ENTRY_W]),
@@ -380,7 +411,7 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .lock_row     (u_resolve.lock_row_reg),
     .lock_way     (u_resolve.lock_way_reg),
     .lock_entry   (u_resolve.lock_entry_reg),
-    .queue_push   (u_front.queue_push),
+    .queue_push   (u_front.push_valid),
     .queue_room   (u_front.u_queue.match_found || u_front.u_queue.free_found),
     .err_load     (t6_valid_reg && t6_err_load_reg),
     .err_busy     (err_busy),

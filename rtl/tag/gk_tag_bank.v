@@ -273,8 +273,14 @@ module gk_tag_bank #(
   wire t6_valid_reg;
   wire [`GK_SECTOR_W-1:0] t6_sector;
   wire [WAYS-1:0] t6_claim_reg;
+  wire t5_lost_seen_reg;
+  wire push_valid;
+  wire [DROW_W-1:0] push_data;
   wire t6_row_write_reg;
-  wire [DROW_W-1:0] t6_row_reg;
+  wire t6_patch_write_reg;
+  wire [WAY_W-1:0] t6_patch_way_reg;
+  wire [WAY_BITS-1:0] t6_patch_bits_reg;
+  wire t6_flag_clear_reg;
   wire t6_plru_write_reg;
   wire [PLRU_W-1:0] t6_plru_reg;
   wire t6_hint_write_reg;
@@ -386,10 +392,12 @@ module gk_tag_bank #(
       .retry_set(t5_info_reg[I_SECTOR+:SET_W]),
       .t4_valid(t4_valid_reg),
       .t5_valid(t5_valid_reg),
+      .push_early(t5_valid_reg),
+      .push_valid(push_valid),
+      .push_row(t5_info_reg[I_ROW+:ROW_W]),
+      .push_data(push_data),
       .update_valid(t6_valid_reg),
       .row_index(t6_row),
-      .row_write(t6_row_write_reg),
-      .row_data(t6_row_reg),
       .plru_write(t6_plru_write_reg),
       .plru_data(t6_plru_reg),
       .hint_write(t6_hint_write_reg),
@@ -462,7 +470,10 @@ module gk_tag_bank #(
       .t6_sector              (t6_sector),
       .t6_claim               (t6_claim_reg),
       .t6_row_fwd             (t6_valid_reg && t6_row_write_reg),
-      .t6_row_data            (t6_row_reg),
+      .t6_patch_write         (t6_patch_write_reg),
+      .t6_patch_way           (t6_patch_way_reg),
+      .t6_patch_bits          (t6_patch_bits_reg),
+      .t6_flag_clear          (t6_flag_clear_reg),
       .t6_plru_fwd            (t6_valid_reg && t6_plru_write_reg),
       .t6_plru_data           (t6_plru_reg),
       .shadow_valid           (shadow_valid_reg),
@@ -497,7 +508,8 @@ module gk_tag_bank #(
       .t5_cap_victim_part_reg (t5_cap_victim_part_reg),
       .t5_hint_reg            (t5_hint_reg),
       .t5_nt_match_reg        (t5_nt_match_reg),
-      .t5_nt_slot_reg         (t5_nt_slot_reg)
+      .t5_nt_slot_reg         (t5_nt_slot_reg),
+      .t5_lost_seen_reg       (t5_lost_seen_reg)
   );
 
   // ==========================================================================
@@ -604,6 +616,7 @@ module gk_tag_bank #(
       .t5_cap_victim_valid_reg(t5_cap_victim_valid_reg),
       .t5_cap_victim_part_reg (t5_cap_victim_part_reg),
       .t5_hint_reg            (t5_hint),
+      .t5_lost_seen_reg       (t5_lost_seen_reg),
       .nt_hit                 (nt_hit),
       .nt_busy                (nt_busy),
       .nt_take                (nt_take),
@@ -638,8 +651,13 @@ module gk_tag_bank #(
       .t6_valid_reg           (t6_valid_reg),
       .t6_sector              (t6_sector),
       .t6_claim_reg           (t6_claim_reg),
+      .push_valid             (push_valid),
+      .push_data              (push_data),
       .t6_row_write_reg       (t6_row_write_reg),
-      .t6_row_reg             (t6_row_reg),
+      .t6_patch_write_reg     (t6_patch_write_reg),
+      .t6_patch_way_reg       (t6_patch_way_reg),
+      .t6_patch_bits_reg      (t6_patch_bits_reg),
+      .t6_flag_clear_reg      (t6_flag_clear_reg),
       .t6_plru_write_reg      (t6_plru_write_reg),
       .t6_plru_reg            (t6_plru_reg),
       .t6_hint_write_reg      (t6_hint_write_reg),

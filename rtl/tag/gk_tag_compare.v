@@ -53,7 +53,10 @@ module gk_tag_compare #(
     input wire [    `GK_SECTOR_W-1:0] t6_sector,
     input wire [            WAYS-1:0] t6_claim,
     input wire                        t6_row_fwd,
-    input wire [          DROW_W-1:0] t6_row_data,
+    input wire                        t6_patch_write,
+    input wire [           WAY_W-1:0] t6_patch_way,
+    input wire [ (DROW_W-1)/WAYS-1:0] t6_patch_bits,
+    input wire                        t6_flag_clear,
     input wire                        t6_plru_fwd,
     input wire [            WAYS-2:0] t6_plru_data,
     input wire                        shadow_valid,
@@ -98,7 +101,8 @@ module gk_tag_compare #(
     output reg  [  `GK_PART_W-1:0] t5_cap_victim_part_reg,
     output reg                     t5_hint_reg,
     output reg                     t5_nt_match_reg,
-    output reg  [    `GK_NT_W-1:0] t5_nt_slot_reg
+    output reg  [    `GK_NT_W-1:0] t5_nt_slot_reg,
+    output reg                     t5_lost_seen_reg
 );
 
   `include "gk_tag_info.vh"
@@ -138,6 +142,35 @@ module gk_tag_compare #(
   // ==========================================================================
   wire t3_snoop = t6_row_fwd && (t6_row == t3_row);
   wire t3_plru_snoop = t6_plru_fwd && (t6_row == t3_row);
+  wire [DROW_W-1:0] t3_set_row;
+
+  gk_tag_row_patch #(
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .WAY_BITS(WAY_BITS)
+  ) u_t3_patch (
+      .row       (t3_row_data),
+      .apply     (t3_snoop),
+      .way_write (t6_patch_write),
+      .way       (t6_patch_way),
+      .bits      (t6_patch_bits),
+      .flag_clear(t6_flag_clear),
+      .row_out   (t3_set_row)
+  );
+
+  // A patched row must come from the same read as the patch's own row. A
+  // lost word that only this read shows may be newer than that row, so it
+  // is remembered and the lookup is blocked at T5.
+  function lost_word;
+    input [ERR_W-1:0] errors;
+    begin
+      lost_word = (|errors[2*WAYS+:2*WAYS]) || errors[4*WAYS+1];
+    end
+  endfunction
+
+  reg  t4_lost_seen_reg;
+  wire t3_lost = lost_word(t3_err);
+  wire t4_lost = t4_lost_seen_reg || lost_word(t4_err_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -149,8 +182,9 @@ module gk_tag_compare #(
 
   always @(posedge clk) begin
     t4_info_reg <= t3_info;
-    t4_row_reg  <= t3_snoop ? t6_row_data : t3_row_data;
-    t4_err_reg  <= t3_snoop ? {ERR_W{1'b0}} : t3_err;
+    t4_row_reg <= t3_set_row;
+    t4_lost_seen_reg <= t3_snoop && t3_lost;
+    t4_err_reg <= t3_snoop ? {ERR_W{1'b0}} : t3_err;
     t4_plru_reg <= t3_plru_snoop ? t6_plru_data : t3_plru;
     t4_hint_reg <= t3_hint;
   end
@@ -159,7 +193,22 @@ module gk_tag_compare #(
   // T4: compare and victim choice
   // ==========================================================================
   wire t4_snoop = t6_row_fwd && (t6_row == t4_row);
-  wire [DROW_W-1:0] t4_set_row = t4_snoop ? t6_row_data : t4_row_reg;
+  wire [DROW_W-1:0] t4_set_row;
+
+  gk_tag_row_patch #(
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .WAY_BITS(WAY_BITS)
+  ) u_t4_patch (
+      .row       (t4_row_reg),
+      .apply     (t4_snoop),
+      .way_write (t6_patch_write),
+      .way       (t6_patch_way),
+      .bits      (t6_patch_bits),
+      .flag_clear(t6_flag_clear),
+      .row_out   (t4_set_row)
+  );
+
   wire [ERR_W-1:0] t4_set_err = t4_snoop ? {ERR_W{1'b0}} : t4_err_reg;
   wire [PLRU_W-1:0] t4_set_plru = (t6_plru_fwd && (t6_row == t4_row)) ? t6_plru_data : t4_plru_reg;
 
@@ -390,6 +439,7 @@ module gk_tag_compare #(
     t5_hint_reg <= t4_hint_reg;
     t5_nt_match_reg <= ntp_match;
     t5_nt_slot_reg <= ntp_slot;
+    t5_lost_seen_reg <= t4_lost_seen_reg || (t4_snoop && t4_lost);
   end
 
 endmodule

@@ -126,8 +126,12 @@ module gk_tag_decide #(
     // ------------------------------------------------------------------------
     // Updates
     // ------------------------------------------------------------------------
-    output reg  [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] row_next,
+    output wire [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] row_next,
     output wire                                          row_write,
+    output wire                                          patch_write,
+    output wire [                             WAY_W-1:0] patch_way,
+    output wire [         TAG_W+`GK_PART_W+2*`GK_SUBS:0] patch_bits,
+    output wire                                          flag_clear,
     output wire                                          way_change,
     output wire                                          lost_change,
     output wire                                          err_load,
@@ -429,28 +433,31 @@ module gk_tag_decide #(
   // ECC repairs are written by every lookup that does not chain, so the bad
   // codewords leave the RAM with the first lookup that can report them.
   wire repair = valid && has_errors && !err_block && !(lookup && chain);
-  wire flag_clear = clear && set_poisoned && !err_block;
 
-  integer w;
-  always @(*) begin
-    row_next = row;
-    for (w = 0; w < WAYS; w = w + 1) begin
-      if (own_change && (action_way == w[WAY_W-1:0])) begin
-        row_next[w*WAY_BITS+:WAY_BITS] = new_bits;
-      end
-      if (maint_do && (maint_way == w[WAY_W-1:0])) begin
-        row_next[w*WAY_BITS+:WAY_BITS] = maint_new_bits;
-      end
-      if (fix_do && (maint_way == w[WAY_W-1:0])) begin
-        row_next[w*WAY_BITS+:WAY_BITS] = fix_new_bits;
-      end
-    end
-    if (flag_clear) begin
-      row_next[FLAG_AT] = 1'b0;
-    end
-  end
+  // A port lookup changes its hit or victim way, a maintenance visit or a
+  // fix-up the way it names, so one decision changes at most one way. The
+  // way and its new bits travel on as a patch, which the younger lookups of
+  // the set apply to their own copies of the row.
+  assign flag_clear  = clear && set_poisoned && !err_block;
+  assign patch_write = own_change || maint_do || fix_do;
+  assign patch_way   = (maint_do || fix_do) ? maint_way : action_way;
+  assign patch_bits  = fix_do ? fix_new_bits : maint_do ? maint_new_bits : new_bits;
 
-  assign row_write   = own_change || repair || flag_clear || maint_do || fix_do;
+  gk_tag_row_patch #(
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .WAY_BITS(WAY_BITS)
+  ) u_patch (
+      .row       (row),
+      .apply     (1'b1),
+      .way_write (patch_write),
+      .way       (patch_way),
+      .bits      (patch_bits),
+      .flag_clear(flag_clear),
+      .row_out   (row_next)
+  );
+
+  assign row_write   = patch_write || repair || flag_clear;
   assign way_change  = own_change || maint_drop;
   assign lost_change = repair && has_lost;
   assign err_load    = repair;
@@ -494,6 +501,7 @@ module gk_tag_decide #(
                                   fix_do ? (maint_valid_subs & sub_bit) : victim_valid_subs;
 
   reg [`GK_SUB_W:0] valid_count;
+  integer w;
   always @(*) begin
     valid_count = {(`GK_SUB_W + 1) {1'b0}};
     for (w = 0; w < `GK_SUBS; w = w + 1) begin

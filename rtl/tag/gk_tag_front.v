@@ -36,12 +36,14 @@ module gk_tag_front #(
     input  wire              t5_valid,
 
     // ------------------------------------------------------------------------
-    // Updates from T6
+    // Row push from T5, updates from T6
     // ------------------------------------------------------------------------
+    input wire                                          push_early,
+    input wire                                          push_valid,
+    input wire [                  SET_W-`GK_BANK_W-1:0] push_row,
+    input wire [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] push_data,
     input wire                                          update_valid,
     input wire [                  SET_W-`GK_BANK_W-1:0] row_index,
-    input wire                                          row_write,
-    input wire [WAYS*(TAG_W+`GK_PART_W+2*`GK_SUBS+1):0] row_data,
     input wire                                          plru_write,
     input wire [                              WAYS-2:0] plru_data,
     input wire                                          hint_write,
@@ -105,8 +107,6 @@ module gk_tag_front #(
   reg  [INFO_W-1:0] t2_info_reg;
   reg               t3_plru_fwd_reg;
   reg  [PLRU_W-1:0] t3_plru_data_reg;
-  reg               t3_row_fwd_reg;
-  reg  [DROW_W-1:0] t3_row_data_reg;
 
   wire [ ROW_W-1:0] t2_row = t2_info_reg[I_ROW+:ROW_W];
 
@@ -137,7 +137,6 @@ module gk_tag_front #(
   wire [   ROW_W-1:0] queue_write_row;
   wire [  DROW_W-1:0] queue_write_data;
   wire [QCOUNT_W-1:0] queue_count;
-  wire                queue_push = update_valid && row_write;
 
   // Queued rows go to the RAM in cycles with no read and after the walk
   wire                queue_slot = !t2_valid_reg && !init_busy_reg;
@@ -151,9 +150,10 @@ module gk_tag_front #(
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_valid (queue_push),
-      .push_row   (row_index),
-      .push_data  (row_data),
+      .push_early (push_early),
+      .push_valid (push_valid),
+      .push_row   (push_row),
+      .push_data  (push_data),
       .find_valid (t2_valid_reg),
       .find_row   (t2_row),
       .find_hit   (queue_hit),
@@ -299,7 +299,7 @@ module gk_tag_front #(
   // cycle, so lookups and maintenance take turns under load.
   wire [3:0] in_flight = {3'd0, t1_load} + {3'd0, t2_valid_reg} +
                          {3'd0, t3_valid_reg} + {3'd0, t4_valid} + {3'd0, t5_valid};
-  wire [4:0] queue_need = {1'b0, queue_count} + {4'd0, queue_push} + {1'b0, in_flight} + 5'd1;
+  wire [4:0] queue_need = {1'b0, queue_count} + {1'b0, in_flight} + 5'd1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -315,13 +315,13 @@ module gk_tag_front #(
   assign lk_ready = lk_ready_reg;
 
   // ==========================================================================
-  // T2: RAM read, forwarding of a row written in the same cycle
+  // T2: RAM read, forwarding of a pseudo-LRU word written in the same cycle
   // ==========================================================================
-  // A row or pseudo-LRU word written by T6 in the T2 cycle misses both the
-  // RAM read and the queue's, so it is kept for T3. One written at T3 is
-  // taken by the T4 register.
+  // A pseudo-LRU word written by T6 in the T2 cycle misses the RAM read, so
+  // it is kept for T3. One written at T3 is taken by the T4 register. A row
+  // pushed by T5 in the T2 cycle misses the queue read in the same way, and
+  // the T3 stage applies that lookup's patch from T6.
   wire plru_fwd = update_valid && plru_write;
-  wire row_fwd = update_valid && row_write;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -335,13 +335,6 @@ module gk_tag_front #(
     t2_info_reg      <= t1_info;
     t3_plru_fwd_reg  <= plru_fwd && (row_index == t2_row);
     t3_plru_data_reg <= plru_data;
-    t3_row_fwd_reg   <= row_fwd && (row_index == t2_row);
-  end
-
-  always @(posedge clk) begin
-    if (row_fwd && (row_index == t2_row)) begin
-      t3_row_data_reg <= row_data;
-    end
   end
 
   // ==========================================================================
@@ -374,8 +367,8 @@ module gk_tag_front #(
     t3_hint_reg <= hint_nt;
   end
 
-  assign t3_row  = t3_row_fwd_reg ? t3_row_data_reg : queue_hit ? queue_data : ram_row;
-  assign t3_err  = (t3_row_fwd_reg || queue_hit) ? {ERR_W{1'b0}} : ram_errors;
+  assign t3_row  = queue_hit ? queue_data : ram_row;
+  assign t3_err  = queue_hit ? {ERR_W{1'b0}} : ram_errors;
   assign t3_plru = t3_plru_fwd_reg ? t3_plru_data_reg : plru_rdata;
 
 endmodule

@@ -40,6 +40,7 @@ module gk_tag_resolve #(
     input wire                  t5_cap_victim_valid_reg,
     input wire [`GK_PART_W-1:0] t5_cap_victim_part_reg,
     input wire                  t5_hint_reg,
+    input wire                  t5_lost_seen_reg,
 
     // ------------------------------------------------------------------------
     // NT buffer access, placement and maintenance visit
@@ -91,8 +92,13 @@ module gk_tag_resolve #(
     output reg                         t6_valid_reg,
     output wire [    `GK_SECTOR_W-1:0] t6_sector,
     output reg  [            WAYS-1:0] t6_claim_reg,
+    output wire                        push_valid,
+    output wire [          DROW_W-1:0] push_data,
     output reg                         t6_row_write_reg,
-    output reg  [          DROW_W-1:0] t6_row_reg,
+    output reg                         t6_patch_write_reg,
+    output reg  [           WAY_W-1:0] t6_patch_way_reg,
+    output reg  [ (DROW_W-1)/WAYS-1:0] t6_patch_bits_reg,
+    output reg                         t6_flag_clear_reg,
     output reg                         t6_plru_write_reg,
     output reg  [            WAYS-2:0] t6_plru_reg,
     output reg                         t6_hint_write_reg,
@@ -227,8 +233,29 @@ module gk_tag_resolve #(
   // Bit 0 of the same-row flags now names the lookup in T6, bit 1 the first
   // shadow and bit 2 the second.
   wire t5_snoop = t6_row_fwd && t5_same_row_reg[0];
-  wire [DROW_W-1:0] t5_set_row = t5_snoop ? t6_row_reg : t5_row_reg;
+  wire [DROW_W-1:0] t5_set_row;
   wire [ERR_W-1:0] t5_set_err = t5_snoop ? {ERR_W{1'b0}} : t5_err_reg;
+
+  gk_tag_row_patch #(
+      .WAYS    (WAYS),
+      .WAY_W   (WAY_W),
+      .WAY_BITS(WAY_BITS)
+  ) u_t5_patch (
+      .row       (t5_row_reg),
+      .apply     (t5_snoop),
+      .way_write (t6_patch_write_reg),
+      .way       (t6_patch_way_reg),
+      .bits      (t6_patch_bits_reg),
+      .flag_clear(t6_flag_clear_reg),
+      .row_out   (t5_set_row)
+  );
+
+  // A lost word in this lookup's own read that the row written by T6 does
+  // not account for may have struck between the two reads. The patch would
+  // then be applied to a different row, so the lookup is blocked and reads
+  // the row again.
+  wire t5_snoop_lost = t5_lost_seen_reg || (t5_snoop && (|t5_err_reg[2*WAYS+:2*WAYS] ||
+                                                         t5_err_reg[4*WAYS+1]));
   wire [PLRU_W-1:0] t5_set_plru = (t6_plru_fwd && t5_same_row_reg[0]) ? t6_plru_reg : t5_plru_reg;
 
   // The lookup in T6 changed at most one way, and only that way can turn
@@ -337,6 +364,10 @@ module gk_tag_resolve #(
   wire decide_maint_announce;
   wire [DROW_W-1:0] decide_row;
   wire decide_row_write;
+  wire decide_patch_write;
+  wire [WAY_W-1:0] decide_patch_way;
+  wire [WAY_BITS-1:0] decide_patch_bits;
+  wire decide_flag_clear;
   wire decide_way_change;
   wire decide_lost_change;
   wire decide_err_load;
@@ -401,7 +432,7 @@ module gk_tag_resolve #(
       .stale               (t5_stale),
       .has_errors          (t5_has_errors),
       .has_lost            (t5_has_lost),
-      .err_block           (t5_err_block),
+      .err_block           (t5_err_block || t5_snoop_lost),
       .nr_credit_ok        (nr_credits_reg != {`GK_CREDIT_W{1'b0}}),
       .fe_credit_ok        (fe_credits_reg != {`GK_CREDIT_W{1'b0}}),
       .nt_hit              (nt_hit),
@@ -455,6 +486,10 @@ module gk_tag_resolve #(
       .repend              (repend),
       .row_next            (decide_row),
       .row_write           (decide_row_write),
+      .patch_write         (decide_patch_write),
+      .patch_way           (decide_patch_way),
+      .patch_bits          (decide_patch_bits),
+      .flag_clear          (decide_flag_clear),
       .way_change          (decide_way_change),
       .lost_change         (decide_lost_change),
       .err_load            (decide_err_load),
@@ -603,6 +638,14 @@ module gk_tag_resolve #(
   end
 
   // ==========================================================================
+  // Row push at the end of T5
+  // ==========================================================================
+  // The new row goes to the write queue from T5, so T6 keeps only the patch
+  // for the younger lookups of the set.
+  assign push_valid = t5_valid_reg && decide_row_write;
+  assign push_data  = decide_row;
+
+  // ==========================================================================
   // T6
   // ==========================================================================
   wire [WAYS-1:0] t5_claim_final = ({WAYS{t5_hit}} & (one << t5_hit_way)) |
@@ -638,7 +681,10 @@ module gk_tag_resolve #(
     t6_wb_mask_reg <= decide_wb_mask;
     t6_wb_poison_reg <= decide_wb_poison;
     t6_row_write_reg <= decide_row_write;
-    t6_row_reg <= decide_row;
+    t6_patch_write_reg <= decide_patch_write;
+    t6_patch_way_reg <= decide_patch_way;
+    t6_patch_bits_reg <= decide_patch_bits;
+    t6_flag_clear_reg <= decide_flag_clear;
     t6_way_change_reg <= decide_way_change;
     t6_lost_change_reg <= decide_lost_change;
     t6_err_load_reg <= decide_err_load;

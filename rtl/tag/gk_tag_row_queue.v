@@ -12,8 +12,10 @@ module gk_tag_row_queue #(
     input wire rst_n,
 
     // ------------------------------------------------------------------------
-    // New rows from T6
+    // New rows from T5, push_early with the lookup and push_valid with its
+    // decision
     // ------------------------------------------------------------------------
+    input wire              push_early,
     input wire              push_valid,
     input wire [ ROW_W-1:0] push_row,
     input wire [DATA_W-1:0] push_data,
@@ -100,15 +102,20 @@ module gk_tag_row_queue #(
   wire push_fire = push_valid && (match_found || free_found);
   wire [DEPTH-1:0] push_mask = {{(DEPTH - 1) {1'b0}}, push_fire} << push_index;
 
+  // The entry of the row in T5 is treated as pushed whatever the decision,
+  // so the decision reaches only the RAM write and the valid bits
+  wire early_hit = push_early && match_found;
+  wire [DEPTH-1:0] early_mask = {{(DEPTH - 1) {1'b0}}, early_hit} << match_index;
+
   // ==========================================================================
   // Drain of the staged entry
   // ==========================================================================
   // The RAM read register holds one entry, staged. It is written to the tag
-  // RAM in the next free slot unless a push has replaced it since the read,
+  // RAM in the next free slot unless a push may replace it since the read,
   // in which case the entry stays queued and is read again.
   wire staged_live = staged_reg && valid_reg[staged_index_reg];
   wire write_fire = write_slot && staged_live;
-  wire staged_kept = push_fire && (push_index == staged_index_reg);
+  wire staged_kept = early_hit && (match_index == staged_index_reg);
   wire [  DEPTH-1:0] drain_mask = {{(DEPTH - 1) {1'b0}}, write_fire && !staged_kept} <<
       staged_index_reg;
 
@@ -119,7 +126,7 @@ module gk_tag_row_queue #(
   // is neither written nor drained in this cycle, because a read of a word
   // written in the same cycle returns the old word.
   wire               find_read = find_valid && find_found;
-  wire [  DEPTH-1:0] stage_candidates = valid_reg & ~push_mask & ~drain_mask;
+  wire [  DEPTH-1:0] stage_candidates = valid_reg & ~early_mask & ~drain_mask;
   wire               stage_found;
   wire [INDEX_W-1:0] stage_index;
 
@@ -177,8 +184,11 @@ module gk_tag_row_queue #(
     end
   end
 
+  // The set number is written from push_early, because a matched entry
+  // already holds it and a free one is still invalid, so the decision does
+  // not reach these enables
   always @(posedge clk) begin
-    if (push_fire) begin
+    if (push_early && (match_found || free_found)) begin
       row_reg[push_index] <= push_row;
     end
   end

@@ -11,6 +11,7 @@ rtl/tag/gk_tag_plru_update.v
 rtl/tag/gk_tag_victim.v
 rtl/tag/gk_tag_row_decode.v
 rtl/tag/gk_tag_row_encode.v
+rtl/tag/gk_tag_row_patch.v
 rtl/tag/gk_tag_row_queue.v
 rtl/tag/gk_tag_err_drain.v
 rtl/tag/gk_tag_hint.v

@@ -689,6 +689,123 @@
   endtask
 
   // ==========================================================================
+  // Row patches: one queued row pushed and read in one cycle, and read again
+  // ==========================================================================
+  task automatic test_row_patch();
+    int row = 61;
+    int push_find_before = push_find_seen;
+    int again_before = find_again_seen;
+    int patch_before = t3_patch_seen;
+    for (int k = 0; k < 4; k++) issue(make(`GK_OP_WRITE, row, tag_of(1100 + k), k, k, 12));
+    drain();
+    // Write hits that each change a way, with lookups of the set behind them
+    // at every distance from 1 to 5 cycles
+    for (int d = 1; d <= 5; d++) begin
+      for (int k = 0; k < 4; k++) begin
+        issue(make(`GK_OP_WRITE, row, tag_of(1100 + k), 4 + d, k, 1));
+        issue(make(k % 2 == 0 ? `GK_OP_READ : `GK_OP_WRITE, row, tag_of(1100 + (k + 1) % 4), 4 + d,
+                   (k + 1) % 4, d));
+        issue(make(`GK_OP_READ, row, tag_of(1100 + k), 4 + d, k, 1));
+      end
+    end
+    drain();
+    compare_arrays("row patch");
+    if (push_find_seen == push_find_before) fail("row patch: no push in the queue read cycle");
+    if (find_again_seen == again_before) fail("row patch: no queued row read twice running");
+    if (t3_patch_seen == patch_before) fail("row patch: no patch applied at T3");
+    $display("row patch: push in the read cycle %0d, read twice running %0d, T3 patches %0d",
+             push_find_seen - push_find_before, find_again_seen - again_before,
+             t3_patch_seen - patch_before);
+  endtask
+
+  // ==========================================================================
+  // ECC errors met by lookups right behind the repair
+  // ==========================================================================
+  // A lookup of the set 1 to 3 cycles behind a repair applies its patch. A
+  // lost word that the repair removed blocks it once, and so does a lost
+  // word that struck after the older lookup's read, which the older row
+  // write then overwrites.
+  task automatic flip_after_read(int entry, int row, int bit_a, int bit_b);
+    do @(negedge clk);
+    while (!(u_bank.u_front.t3_valid_reg &&
+             u_bank.u_front.t3_info_reg[0+:ENTRY_W] == ENTRY_W'(entry)));
+    flip(row, bit_a);
+    flip(row, bit_b);
+  endtask
+
+  task automatic test_ecc_snoop();
+    int row = 63;
+    int drops_before;
+    int blocks_before;
+    int way_of[8];
+    set_t ways;
+    lookup_t x;
+    // Two dirty sectors and six clean ones
+    for (int k = 0; k < 8; k++)
+      issue(make(k < 2 ? `GK_OP_WRITE : `GK_OP_READ, row, tag_of(1200 + k), 0, 2, 12));
+    drain();
+    compare_arrays("ecc snoop setup");
+    for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+    for (int k = 0; k < 8; k++) way_of[k] = find_way(ways, tag_of(1200 + k));
+    err_expect.delete();
+    err_seen.delete();
+    drops_before = drops_seen.size();
+    blocks_before = lost_block_seen;
+    replay_free = 1'b1;
+
+    // Single error: corrected and reported once
+    for (int d = 1; d <= 3; d++) begin
+      flip(row, way_of[2] * CODE_W + ST_AT + 3 + d);
+      expect_err(0, row, way_of[2]);
+      issue(make(`GK_OP_WRITE, row, tag_of(1200), d, 2, 20));
+      issue(make(`GK_OP_WRITE, row, tag_of(1201), d, 2, d));
+      drain();
+    end
+    compare_arrays("ecc snoop single");
+
+    // Lost identity of a clean way: invalidated and dropped once
+    for (int d = 1; d <= 3; d++) begin
+      flip(row, way_of[2 + d] * CODE_W + 1);
+      flip(row, way_of[2 + d] * CODE_W + 5);
+      m_ways[row][way_of[2+d]] = '0;
+      m_occ[2]--;
+      expect_err(1, row, way_of[2 + d]);
+      issue(make(`GK_OP_WRITE, row, tag_of(1200), 4 + d, 2, 20));
+      issue(make(`GK_OP_WRITE, row, tag_of(1201), 4 + d, 2, d));
+      drain();
+    end
+    compare_arrays("ecc snoop lost");
+    if (drops_seen.size() != drops_before + 3) fail("ecc snoop: three drops expected");
+
+    // Lost identity after the older lookup's read: overwritten by its row
+    for (int d = 1; d <= 3; d++) begin
+      x = make(`GK_OP_WRITE, row, tag_of(1200), 8 + d, 2, 20);
+      issue(x);
+      issue(make(`GK_OP_WRITE, row, tag_of(1201), 8 + d, 2, d));
+      flip_after_read(x.entry, row, way_of[6] * CODE_W + 2, way_of[6] * CODE_W + 7);
+      drain();
+    end
+    compare_arrays("ecc snoop late");
+    replay_free = 1'b0;
+
+    if (lost_block_seen - blocks_before < 6)
+      fail($sformatf("ecc snoop: %0d lookups blocked by a lost word, expected 6",
+                     lost_block_seen - blocks_before));
+    if (err_seen.size() != err_expect.size()) begin
+      fail($sformatf("ecc snoop: %0d error reports, expected %0d", err_seen.size(),
+                     err_expect.size()));
+    end else begin
+      foreach (err_expect[i])
+        if (err_seen[i] != err_expect[i])
+          fail($sformatf("ecc snoop: error report %0d: kind %0d set %0d way %0d, expected %0d %0d %0d",
+                         i, err_seen[i].kind, err_seen[i].set, err_seen[i].way, err_expect[i].kind,
+                         err_expect[i].set, err_expect[i].way));
+    end
+    $display("ecc snoop: %0d lookups blocked by a lost word, %0d replays taken",
+             lost_block_seen - blocks_before, free_replay_count);
+  endtask
+
+  // ==========================================================================
   // Random traffic on a few sets
   // ==========================================================================
   task automatic test_random(int count);
@@ -780,6 +897,8 @@
     test_victim_lock();
     test_ecc();
     test_ecc_empty_way();
+    test_row_patch();
+    test_ecc_snoop();
     test_reset_in_traffic();
     test_random(20000);
 

@@ -415,6 +415,12 @@ module tb_gk_tag_bank;
   int       stale_wait_count;
   int       distance_count[9];
   int       queue_full_seen = 0;
+  int       push_find_seen = 0;
+  int       find_again_seen = 0;
+  int       t3_patch_seen = 0;
+  int       lost_block_seen = 0;
+  int       free_replay_count = 0;
+  int       last_find_index = -1;
   lock_t   m_lock = '{default: 0};
   bit       m_waiter[1 << ENTRY_W];
   int       lock_taken_count = 0;
@@ -422,7 +428,10 @@ module tb_gk_tag_bank;
   int       lock_handoff_count = 0;
   int       yield_count = 0;
 
-  // Replays looked up again by the bench, as the tracker would
+  // Replays looked up again by the bench, as the tracker would. With
+  // replay_free a replay is taken without a prediction, for the ECC cases
+  // that the model does not follow.
+  bit       replay_free = 1'b0;
   bit       auto_replay = 1'b0;
   int       replay_gap = 8;
   bit       wait_seen[1 << ENTRY_W];
@@ -1089,6 +1098,19 @@ module tb_gk_tag_bank;
       if (u_bank.u_compare.t4_valid_reg && u_bank.u_compare.t4_snoop) seen_t4_forward++;
       if (u_bank.t5_valid_reg && u_bank.u_resolve.t5_way_changed) seen_recheck++;
       if (u_bank.u_front.queue_need > 5'd8) queue_full_seen++;
+      // A row pushed by T5 in the cycle that a lookup of its set reads the
+      // queue, and one queued row read in two cycles running
+      if (u_bank.u_front.push_valid && u_bank.u_front.t2_valid_reg &&
+          u_bank.u_front.push_row == u_bank.u_front.t2_row)
+        push_find_seen++;
+      if (u_bank.u_front.u_queue.find_read) begin
+        if (int'(u_bank.u_front.u_queue.find_index) == last_find_index) find_again_seen++;
+        last_find_index = int'(u_bank.u_front.u_queue.find_index);
+      end else begin
+        last_find_index = -1;
+      end
+      if (u_bank.u_compare.t3_valid && u_bank.u_compare.t3_snoop) t3_patch_seen++;
+      if (u_bank.t5_valid_reg && u_bank.u_resolve.t5_snoop_lost) lost_block_seen++;
 
       // Searches, answered next cycle from a register
       srch_chain <= srch_valid && chain_answer[srch_entry];
@@ -1103,7 +1125,14 @@ module tb_gk_tag_bank;
         end else begin
           l = in_flight.pop_front();
           if (cyc - l.issue != 5) fail($sformatf("decision after %0d cycles", cyc - l.issue));
-          check_decision(l, cyc);
+          // replay_free and auto_replay are never set together
+          if (replay_free && dec_kind == `GK_DEC_REPLAY) begin
+            free_replay_count++;
+            l.gap = replay_gap;
+            waiting.push_back(l);
+          end else begin
+            check_decision(l, cyc);
+          end
           if (auto_replay && dec_kind == `GK_DEC_REPLAY) begin
             if (!wait_seen[l.entry]) begin
               wait_seen[l.entry]  = 1'b1;
