@@ -382,7 +382,9 @@ The large build's tag RAM has 2,048 rows and is built from
 fakeram7_2048x39 macros (FULL_DEPTH of gk_ram_1rw), one row of tiles with
 no read mux, because the mux of the 256-deep tiles costs about 8,900
 generic cells (``bash syn/area.sh gk_tag_bank``) for 4% less macro area.
-The small build keeps the cheaper tiles.
+The small build keeps the cheaper tiles. The queued rows are on
+register-file macros in both builds, because in the small build they fit
+under the flop limit and would cost about 7,000 cells in flops.
 
 Victim choice at T4 sees the pseudo-LRU bits and the capacity margins as a
 sequential order would leave them after the lookup in T5. The T5 lookup's

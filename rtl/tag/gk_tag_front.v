@@ -141,12 +141,15 @@ module gk_tag_front #(
   // Queued rows go to the RAM in cycles with no read and after the walk
   wire                queue_slot = !t2_valid_reg && !init_busy_reg;
 
+  // The queued rows are always on register-file macros. In the small build
+  // they fit under the flop limit, where they would cost about 7,000 cells.
   gk_tag_row_queue #(
-      .DEPTH  (QUEUE),
-      .INDEX_W(QUEUE_W),
-      .CNT_W  (QCOUNT_W),
-      .ROW_W  (ROW_W),
-      .DATA_W (DROW_W)
+      .DEPTH    (QUEUE),
+      .INDEX_W  (QUEUE_W),
+      .CNT_W    (QCOUNT_W),
+      .ROW_W    (ROW_W),
+      .DATA_W   (DROW_W),
+      .FLOP_BITS(0)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),

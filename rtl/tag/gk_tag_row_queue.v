@@ -6,7 +6,8 @@ module gk_tag_row_queue #(
     parameter INDEX_W = 3,
     parameter CNT_W   = 4,
     parameter ROW_W   = 11,
-    parameter DATA_W  = 961
+    parameter DATA_W    = 961,
+    parameter FLOP_BITS = 4096
 ) (
     input wire clk,
     input wire rst_n,
@@ -144,9 +145,10 @@ module gk_tag_row_queue #(
   wire [INDEX_W-1:0] read_index = find_read ? find_index : stage_index;
 
   gk_ram_1r1w #(
-      .WIDTH (DATA_W),
-      .DEPTH (DEPTH),
-      .ADDR_W(INDEX_W)
+      .WIDTH    (DATA_W),
+      .DEPTH    (DEPTH),
+      .ADDR_W   (INDEX_W),
+      .FLOP_BITS(FLOP_BITS)
   ) u_rows (
       .clk  (clk),
       .re   (read_enable),
