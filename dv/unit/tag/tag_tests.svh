@@ -710,6 +710,25 @@
     end
     drain();
     compare_arrays("row patch");
+
+    // An eviction writes the victim's hint entry at T6 while a lookup of the
+    // victim sector five cycles behind probes the same entry at T1
+    for (int k = 4; k < WAYS; k++) issue(make(`GK_OP_READ, row, tag_of(1100 + k), 0, 0, 12));
+    drain();
+    for (int n = 0; n < 3; n++) begin
+      set_t ways;
+      int victim;
+      for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+      victim = choose_victim(ways, 0, m_occ, m_plru[row]);
+      if (victim < 0) begin
+        fail("row patch: no victim for the hint case");
+      end else begin
+        issue(make(`GK_OP_READ, row, tag_of(1150 + n), 0, 0, 12));
+        issue(make(`GK_OP_READ, row, ways[victim].tag, 1, int'(ways[victim].part), 5));
+      end
+      drain();
+    end
+    compare_arrays("row patch hint");
     if (push_find_seen == push_find_before) fail("row patch: no push in the queue read cycle");
     if (find_again_seen == again_before) fail("row patch: no queued row read twice running");
     if (t3_patch_seen == patch_before) fail("row patch: no patch applied at T3");
@@ -914,6 +933,10 @@
              lock_taken_count, lock_handoff_count, yield_count);
     $display("forwarding: queue %0d T4 %0d T5 %0d hit rechecks %0d", seen_queue_forward,
              seen_t4_forward, seen_t5_forward, seen_recheck);
+    $display("hint slice: written and probed at one entry %0d, probed twice running %0d",
+             hint_write_probe_seen, hint_probe_again_seen);
+    if (hint_write_probe_seen == 0 || hint_probe_again_seen == 0)
+      fail("hint slice: no same-cycle write and probe, or no repeated probe");
     $display("same-set distance 1..8: %0d %0d %0d %0d %0d %0d %0d %0d", distance_count[1],
              distance_count[2], distance_count[3], distance_count[4], distance_count[5],
              distance_count[6], distance_count[7], distance_count[8]);

@@ -421,6 +421,9 @@ module tb_gk_tag_bank;
   int       lost_block_seen = 0;
   int       free_replay_count = 0;
   int       last_find_index = -1;
+  int       hint_write_probe_seen = 0;
+  int       hint_probe_again_seen = 0;
+  int       last_probe_index = -1;
   lock_t   m_lock = '{default: 0};
   bit       m_waiter[1 << ENTRY_W];
   int       lock_taken_count = 0;
@@ -1110,6 +1113,17 @@ module tb_gk_tag_bank;
         last_find_index = -1;
       end
       if (u_bank.u_compare.t3_valid && u_bank.u_compare.t3_snoop) t3_patch_seen++;
+      // The hint slice written and probed at one entry in one cycle, and one
+      // entry probed in two cycles running
+      if (u_bank.u_front.u_hint.u_table.re) begin
+        if (u_bank.u_front.u_hint.u_table.we &&
+            u_bank.u_front.u_hint.u_table.waddr == u_bank.u_front.u_hint.u_table.raddr)
+          hint_write_probe_seen++;
+        if (int'(u_bank.u_front.u_hint.u_table.raddr) == last_probe_index) hint_probe_again_seen++;
+        last_probe_index = int'(u_bank.u_front.u_hint.u_table.raddr);
+      end else begin
+        last_probe_index = -1;
+      end
       if (u_bank.t5_valid_reg && u_bank.u_resolve.t5_snoop_lost) lost_block_seen++;
 
       // Searches, answered next cycle from a register
