@@ -1175,7 +1175,7 @@ gk_rsp_mux (per port)      2,480      0         15,000 (1)   Laid out, SOURCES=3
 gk_regs                    33,763     0         30,000       Over budget, listed
 gk_near_sched              34,992     2         30,000       Over budget, laid out
 gk_nt_route                2,543      0         60,000 (2)   Listed
-gk_tag_bank (one bank)     49,410     37        40,000       Over budget, not laid out
+gk_tag_bank (one bank)     39,838     45        40,000       Within budget, not laid out
 gk_tracker                 74,263     0         40,000       Over budget, not laid out
 gk_nt_buffer               81,155     16        60,000 (2)   Over budget, not laid out
 gk_slave_port (one port)   119,240    18        60,000       Over budget, not laid out
