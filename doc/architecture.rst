@@ -817,11 +817,7 @@ fill while any slice lacks room. A displacement hint is therefore never
 dropped, and a fill that finds no room replays.
 
 Each slice is the 1,024 x 1-bit gk_ram_1r1w u_table of the bank's
-gk_tag_hint. In synthesis it is built from eight fakeregfile_128x64
-macros with one bit of each word used, because a one-bit word needs no
-write mask. That costs 3,720 um^2 of macro footprint per bank against
-about 4,000 generic cells for the table in flops. In simulation, entry i
-of bank b is
+gk_tag_hint. In simulation, entry i of bank b is
 g_bank[b].u_bank.u_front.u_hint.u_table.g_flop.mem[i] below gk_slc, reached
 in the same way as the tag RAM. A sector with base address PA and
 partition P is held in bank PA[13:12] at entry PA[23:14] ^ PA[33:24] ^

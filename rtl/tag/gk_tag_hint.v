@@ -207,14 +207,10 @@ module gk_tag_hint (
     end
   end
 
-  // The slice goes to register-file macros, because 1,024 flops with their
-  // write decode and read mux cost about 4,000 cells. A one-bit word needs
-  // no write mask.
   gk_ram_1r1w #(
-      .WIDTH    (1),
-      .DEPTH    (1 << `GK_HINT_SLICE_W),
-      .ADDR_W   (`GK_HINT_SLICE_W),
-      .FLOP_BITS(0)
+      .WIDTH (1),
+      .DEPTH (1 << `GK_HINT_SLICE_W),
+      .ADDR_W(`GK_HINT_SLICE_W)
   ) u_table (
       .clk  (clk),
       .re   (probe_valid),
