@@ -1660,6 +1660,55 @@ module tb_port;
     end
   endtask
 
+  // Piece payload tables. The tracker is held until one partition's queue
+  // is long and then takes a piece every cycle, so queued heads are read
+  // back to back. More pieces of that partition are split into entries freed
+  // a cycle or two earlier while the queue drains, and one-piece reads with
+  // data returned at once make the output sequencer read entries that are
+  // reused right after it has finished with them.
+  task automatic case_tables();
+    int part;
+    int len;
+    alloc_random  = 1'b0;
+    alloc_force   = '1;
+    ar_pct        = 100;
+    rsp_pct       = 100;
+    rsp_lat_max   = 2;
+    rready_pct    = 100;
+    max_inflight  = 64;
+    req_ready_pct = 100;
+    while (init_busy) @(posedge clk);
+    for (int v = 0; v < 16; v++) begin
+      part = v % NUM_PART;
+
+      // queue built up behind a stalled tracker
+      hold_req_ready = 1'b1;
+      for (int i = 0; i < 14; i++) begin
+        len = (i % 3 == 0) ? 1 : (i % 3 == 1) ? 7 : 3;
+        issue(make_burst(0, 8'(i % 4), {16'h0A0A, 20'(v * 16 + i), 12'(i % 16 * 256)}, len, 5,
+                         BURST_INCR, part, 0));
+      end
+      repeat (40) @(posedge clk);
+      hold_req_ready = 1'b0;
+
+      // new pieces while the queue drains, a third of them in its partition
+      for (int i = 0; i < 32; i++) begin
+        issue(make_burst(0, 8'(4 + i % 4), {16'h0A0B, 20'(v * 32 + i), 12'(i % 16 * 256)},
+                         (i % 2 == 0) ? 1 : 0, 5, BURST_INCR, (i % 3 == 0) ? part : int'(rnd(NUM_PART)),
+                         0));
+      end
+      drain(WATCHDOG);
+
+      // a 4 KiB read of sixteen pieces beside single-beat reads of one ID
+      issue(make_burst(0, 8'h20, {16'h0A0C, 20'(v), 12'd0}, 127, 5, BURST_INCR, part, 0));
+      for (int i = 0; i < 16; i++) begin
+        issue(make_burst(0, 8'h21, {16'h0A0D, 20'(v * 16 + i), 12'(i * 256 + 64)}, 0, 5, BURST_INCR,
+                         (part + 1) % NUM_PART, 0));
+      end
+      drain(WATCHDOG);
+    end
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -1762,6 +1811,11 @@ module tb_port;
         poison_pct = 0;
         rready_pct = 100;
         case_rob_full();
+      end
+      "tables": begin
+        err_pct    = 0;
+        poison_pct = 0;
+        case_tables();
       end
       "badpart": begin
         err_pct    = 0;
