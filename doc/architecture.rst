@@ -108,6 +108,39 @@ blocks can be sent in one cycle. Each queue head keeps the burst and size
 of its piece, and a piece linked behind the tail leaves them in the tail's
 entry, so the arbiter reads no piece entry.
 
+The piece table keeps in flops only the bits that select or order an
+entry and the fields of the response path: the state bits, the burst and
+queue links, the burst number, the first and last block, the received
+count and the reorder slots. The fields that are written once at the split
+and read later sit in two 64-entry RAMs, one per reader, both written at
+the split. They are placed on fakeregfile_64x64 macros in synthesis.
+
+=============== ======================================= ===========================================
+RAM             Fields                                  Read
+=============== ======================================= ===========================================
+Candidate RAM   Subsector address, first and last block Next head of a queue, when its head is sent
+Sequencer RAM   Start offset, beats, size, FIXED flag,  Current piece of the burst that the output
+                partition, first block, blocks           sequencer starts, in the start cycle
+=============== ======================================= ===========================================
+
+Each partition queue keeps its head's candidate fields in a register. When
+a queued head is sent and another piece is linked behind it, the candidate
+RAM is read at the link in that cycle, and its output stands in for the
+queue's register in the next cycle, which is the first in which the new
+head can be offered. A piece that becomes a head straight from the split
+loads the register from the split, and this load takes precedence over a
+fetched word in the same cycle. A piece split into an idle port is offered
+from the split signals, so no piece waits for a RAM read.
+
+The sequencer RAM is read in the cycle in which a piece is started, and
+its word stays on the RAM output until the next start. In the first cycle
+of a piece the offset and beat count are taken from the RAM output, and
+afterwards from the sequencer's counters. Neither RAM is read at an entry
+written in the same cycle: a fetched head was split before it was linked,
+and a started piece has all its data. A bound checker
+(gk_port_rd_tables_chk) keeps a copy of the split fields and compares the
+fields of every sent and every started piece with it.
+
 A sent piece takes its staged slots and its partition's reorder space in
 the next cycle, so the split and the arbiter never reach those counts in
 one cycle. In that cycle the stage count and the space of every partition

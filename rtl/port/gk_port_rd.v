@@ -74,55 +74,55 @@ module gk_port_rd #(
   localparam CNT_W = 8;
   localparam BEATS_W = 9;
 
+  // Piece fields kept in RAMs, one per reader. The RAMs sit on register-file
+  // macros in synthesis, which the default flop limit would leave in flops.
+  localparam HEAD_W = `GK_SSADDR_W + 2 * `GK_BEAT_W;
+  localparam SEQ_W = 8 + BEATS_W + 3 + 1 + `GK_PART_W + `GK_BEAT_W + 3;
+  localparam TABLE_FLOP_BITS = 1024;
+
   // ========================================================================
   // AR intake and split
   // ========================================================================
-  wire                    ar_valid;
-  wire [    `GK_ID_W-1:0] ar_id;
-  wire [             7:0] ar_len;
-  wire [             2:0] ar_size;
-  wire [  `GK_PART_W-1:0] ar_part;
+  wire                  ar_valid;
+  wire [  `GK_ID_W-1:0] ar_id;
+  wire [           7:0] ar_len;
+  wire [           2:0] ar_size;
+  wire [`GK_PART_W-1:0] ar_part;
 
   // ========================================================================
   // Tables
   // ========================================================================
   // Bursts in flight
-  reg  [      BURSTS-1:0] b_valid_reg;
-  reg  [      BURSTS-1:0] b_err_reg;
-  reg  [    `GK_ID_W-1:0] b_id_reg       [0:BURSTS-1];
-  reg  [     BEATS_W-1:0] b_beats_reg    [0:BURSTS-1];
-  reg  [     PIECE_W-1:0] b_cur_reg      [0:BURSTS-1];
-  reg  [      BURSTS-1:0] b_ready_reg;
-  wire [      BURSTS-1:0] b_send_clear;
-  wire [      BURSTS-1:0] b_out_clear;
+  reg  [    BURSTS-1:0] b_valid_reg;
+  reg  [    BURSTS-1:0] b_err_reg;
+  reg  [  `GK_ID_W-1:0] b_id_reg       [0:BURSTS-1];
+  reg  [   BEATS_W-1:0] b_beats_reg    [0:BURSTS-1];
+  reg  [   PIECE_W-1:0] b_cur_reg      [0:BURSTS-1];
+  reg  [    BURSTS-1:0] b_ready_reg;
+  wire [    BURSTS-1:0] b_send_clear;
+  wire [    BURSTS-1:0] b_out_clear;
 
   // Pieces: one subsector's share of a burst
-  reg  [      PIECES-1:0] p_valid_reg;
-  reg  [      PIECES-1:0] p_sent_reg;
-  reg  [     BURST_W-1:0] p_burst_reg    [0:PIECES-1];
-  reg  [`GK_SSADDR_W-1:0] p_ssaddr_reg   [0:PIECES-1];
-  reg  [  `GK_PART_W-1:0] p_part_reg     [0:PIECES-1];
-  reg  [  `GK_BEAT_W-1:0] p_first_reg    [0:PIECES-1];
-  reg  [  `GK_BEAT_W-1:0] p_last_reg     [0:PIECES-1];
-  reg  [     BEATS_W-1:0] p_beats_reg    [0:PIECES-1];
-  reg  [             7:0] p_start_reg    [0:PIECES-1];
-  reg  [             2:0] p_size_reg     [0:PIECES-1];
-  reg  [      PIECES-1:0] p_fixed_reg;
-  reg  [      PIECES-1:0] p_has_next_reg;
-  reg  [     PIECE_W-1:0] p_bnext_reg    [0:PIECES-1];
-  reg  [     PIECE_W-1:0] p_lnext_reg    [0:PIECES-1];
-  reg  [     BURST_W-1:0] p_lburst_reg   [0:PIECES-1];
-  reg  [             2:0] p_lneed_reg    [0:PIECES-1];
-  reg  [      PIECES-1:0] p_final_reg;
-  reg  [      PIECES-1:0] p_complete_reg;
-  reg  [      PIECES-1:0] p_head_reg;
-  reg  [    4*SLOT_W-1:0] p_slots_reg    [0:PIECES-1];
-  reg  [             2:0] p_rcvd_reg     [0:PIECES-1];
+  reg  [    PIECES-1:0] p_valid_reg;
+  reg  [    PIECES-1:0] p_sent_reg;
+  reg  [   BURST_W-1:0] p_burst_reg    [0:PIECES-1];
+  reg  [`GK_BEAT_W-1:0] p_first_reg    [0:PIECES-1];
+  reg  [`GK_BEAT_W-1:0] p_last_reg     [0:PIECES-1];
+  reg  [    PIECES-1:0] p_has_next_reg;
+  reg  [   PIECE_W-1:0] p_bnext_reg    [0:PIECES-1];
+  reg  [   PIECE_W-1:0] p_lnext_reg    [0:PIECES-1];
+  reg  [   BURST_W-1:0] p_lburst_reg   [0:PIECES-1];
+  reg  [           2:0] p_lneed_reg    [0:PIECES-1];
+  reg  [    PIECES-1:0] p_final_reg;
+  reg  [    PIECES-1:0] p_complete_reg;
+  reg  [    PIECES-1:0] p_head_reg;
+  reg  [  4*SLOT_W-1:0] p_slots_reg    [0:PIECES-1];
+  reg  [           2:0] p_rcvd_reg     [0:PIECES-1];
 
   // Reorder slots
-  reg  [       SLOTS-1:0] s_rcvd_reg;
-  reg  [       SLOTS-1:0] s_poison_reg;
-  reg  [             1:0] s_resp_reg     [ 0:SLOTS-1];
+  reg  [     SLOTS-1:0] s_rcvd_reg;
+  reg  [     SLOTS-1:0] s_poison_reg;
+  reg  [           1:0] s_resp_reg     [ 0:SLOTS-1];
 
   genvar burst;
   wire [     BURST_W-1:0] b_free_idx;
@@ -217,6 +217,10 @@ module gk_port_rd #(
   wire [                    2:0] sent_need;
   wire                           link_valid;
   wire [            PIECE_W-1:0] link_idx;
+  wire                           fetch;
+  wire [             HEAD_W-1:0] new_head;
+  wire [             HEAD_W-1:0] fetch_head;
+  wire [             HEAD_W-1:0] send_head;
 
   wire                           offer_new;
   wire                           send_fire;
@@ -232,13 +236,31 @@ module gk_port_rd #(
   // otherwise queued and leaves once the registered wait allows.
   assign new_sendable = (sp_busy_reg ? b_send_clear[sp_burst_reg] : !tail_unsent);
   assign new_need     = {1'b0, new_last} - {1'b0, new_first} + 3'd1;
+  assign new_head     = {new_ssaddr, new_first, new_last};
+
+  // Candidate RAM, read for the next head of the queue that sends
+  gk_ram_1r1w #(
+      .WIDTH    (HEAD_W),
+      .DEPTH    (PIECES),
+      .ADDR_W   (PIECE_W),
+      .FLOP_BITS(TABLE_FLOP_BITS)
+  ) u_head_ram (
+      .clk  (clk),
+      .re   (fetch),
+      .raddr(p_lnext_reg[head_idx]),
+      .rdata(fetch_head),
+      .we   (new_valid),
+      .waddr(new_idx),
+      .wdata(new_head)
+  );
 
   gk_port_rd_queues #(
       .NUM_PART(NUM_PART),
       .BURSTS  (BURSTS),
       .BURST_W (BURST_W),
       .PIECE_W (PIECE_W),
-      .SLOT_W  (SLOT_W)
+      .SLOT_W  (SLOT_W),
+      .HEAD_W  (HEAD_W)
   ) u_queues (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -250,12 +272,15 @@ module gk_port_rd #(
       .new_idx        (new_idx),
       .new_burst      (cur_burst),
       .new_need       (new_need),
+      .new_head       (new_head),
       .new_sendable   (new_sendable),
       .send_next      (p_lnext_reg[head_idx]),
       .send_next_burst(p_lburst_reg[head_idx]),
       .send_next_need (p_lneed_reg[head_idx]),
       .link_valid     (link_valid),
       .link_idx       (link_idx),
+      .fetch          (fetch),
+      .fetch_head     (fetch_head),
       .send_clear     (b_send_clear),
       .stage_count    (stage_count),
       .room           (room),
@@ -269,6 +294,7 @@ module gk_port_rd #(
       .head_idx       (head_idx),
       .send_burst     (send_burst),
       .send_need      (sent_need),
+      .send_head      (send_head),
       .new_enqueue    (new_enqueue)
   );
 
@@ -296,11 +322,14 @@ module gk_port_rd #(
 
   // Output sequencer state, used by the release logic below
   reg                o_busy_reg;
+  reg                o_fresh_reg;
   reg  [BURST_W-1:0] o_burst_reg;
   reg  [PIECE_W-1:0] o_piece_reg;
   reg  [        7:0] o_off_reg;
   reg  [BEATS_W-1:0] o_piece_left_reg;
   reg  [BEATS_W-1:0] o_burst_left_reg;
+  wire [        7:0] o_off;
+  wire [BEATS_W-1:0] o_piece_left;
   wire               o_issue;
   wire               o_piece_end;
   wire               o_burst_end;
@@ -368,8 +397,28 @@ module gk_port_rd #(
   wire [`GK_PART_W-1:0] free_part;
   wire [    SLOT_W-1:0] rsp_slot;
 
-  assign free_need = {1'b0, p_last_reg[o_piece_reg]} - {1'b0, p_first_reg[o_piece_reg]} + 3'd1;
-  assign free_part = p_part_reg[o_piece_reg];
+  // Sequencer RAM, read for the piece that the output sequencer starts. The
+  // word stays on the RAM output until the next start.
+  wire [           7:0] seq_start;
+  wire [   BEATS_W-1:0] seq_beats;
+  wire [           2:0] seq_size;
+  wire                  seq_fixed;
+  wire [`GK_BEAT_W-1:0] seq_first;
+
+  gk_ram_1r1w #(
+      .WIDTH    (SEQ_W),
+      .DEPTH    (PIECES),
+      .ADDR_W   (PIECE_W),
+      .FLOP_BITS(TABLE_FLOP_BITS)
+  ) u_seq_ram (
+      .clk  (clk),
+      .re   (o_start),
+      .raddr(b_cur_reg[o_start_burst]),
+      .rdata({seq_start, seq_beats, seq_size, seq_fixed, free_part, seq_first, free_need}),
+      .we   (new_valid),
+      .waddr(new_idx),
+      .wdata({new_start, piece_beats, ar_size, new_fixed, new_part, new_first, new_need})
+  );
 
   gk_port_rd_slots #(
       .NUM_PART(NUM_PART),
@@ -535,17 +584,11 @@ module gk_port_rd #(
     end
 
     if (new_valid) begin
-      p_final_reg[new_idx]  <= split_last;
-      p_burst_reg[new_idx]  <= cur_burst;
-      p_ssaddr_reg[new_idx] <= new_ssaddr;
-      p_part_reg[new_idx]   <= new_part;
-      p_first_reg[new_idx]  <= new_first;
-      p_last_reg[new_idx]   <= new_last;
-      p_beats_reg[new_idx]  <= piece_beats;
-      p_start_reg[new_idx]  <= new_start;
-      p_size_reg[new_idx]   <= ar_size;
-      p_fixed_reg[new_idx]  <= new_fixed;
-      p_rcvd_reg[new_idx]   <= 3'd0;
+      p_final_reg[new_idx] <= split_last;
+      p_burst_reg[new_idx] <= cur_burst;
+      p_first_reg[new_idx] <= new_first;
+      p_last_reg[new_idx]  <= new_last;
+      p_rcvd_reg[new_idx]  <= 3'd0;
       if (sp_busy_reg) begin
         p_bnext_reg[sp_prev_reg] <= new_idx;
       end
@@ -568,12 +611,10 @@ module gk_port_rd #(
   end
 
   // A piece split in this cycle is offered before its table entry is written
-  assign cand_tag        = {{(`GK_PORT_TAG_W - PIECE_W) {1'b0}}, send_idx};
-  assign cand_ssaddr     = offer_new ? new_ssaddr : p_ssaddr_reg[head_idx];
-  assign cand_part       = grant_part;
-  assign cand_beat_first = offer_new ? new_first : p_first_reg[head_idx];
-  assign cand_beat_last  = offer_new ? new_last : p_last_reg[head_idx];
-  assign rsp_ready       = 1'b1;
+  assign cand_tag = {{(`GK_PORT_TAG_W - PIECE_W) {1'b0}}, send_idx};
+  assign cand_part = grant_part;
+  assign {cand_ssaddr, cand_beat_first, cand_beat_last} = send_head;
+  assign rsp_ready = 1'b1;
 
   // ========================================================================
   // Output sequencer
@@ -618,15 +659,24 @@ module gk_port_rd #(
   assign o_switch = !o_busy_reg || o_piece_end || o_burst_end;
   assign o_start = o_switch && (|o_eligible);
   assign o_cur_piece = o_piece_reg;
-  assign o_index = o_off_reg[7:6] - p_first_reg[o_cur_piece];
+  assign o_off = o_fresh_reg ? seq_start : o_off_reg;
+  assign o_piece_left = o_fresh_reg ? seq_beats : o_piece_left_reg;
+  assign o_index = o_off[7:6] - seq_first;
   assign o_slot = p_slots_reg[o_cur_piece][o_index*SLOT_W+:SLOT_W];
   assign o_ready = b_err_reg[o_burst_reg] || (p_sent_reg[o_cur_piece] && s_rcvd_reg[o_slot]);
   assign o_issue = o_busy_reg && o_ready && skid_room;
-  assign o_size_bytes = 8'd1 << p_size_reg[o_cur_piece];
-  assign o_next_off   = p_fixed_reg[o_cur_piece] ? o_off_reg
-                                                   : (o_off_reg & ~(o_size_bytes - 8'd1)) + o_size_bytes;
-  assign o_piece_end = o_issue && !b_err_reg[o_burst_reg] && (o_piece_left_reg == 1);
+  assign o_size_bytes = 8'd1 << seq_size;
+  assign o_next_off = seq_fixed ? o_off : (o_off & ~(o_size_bytes - 8'd1)) + o_size_bytes;
+  assign o_piece_end = o_issue && !b_err_reg[o_burst_reg] && (o_piece_left == 1);
   assign o_burst_end = o_issue && (o_burst_left_reg == 1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      o_fresh_reg <= 1'b0;
+    end else begin
+      o_fresh_reg <= o_start;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -642,13 +692,14 @@ module gk_port_rd #(
     if (o_start) begin
       o_burst_reg      <= o_start_burst;
       o_piece_reg      <= b_cur_reg[o_start_burst];
-      o_off_reg        <= p_start_reg[b_cur_reg[o_start_burst]];
-      o_piece_left_reg <= p_beats_reg[b_cur_reg[o_start_burst]];
       o_burst_left_reg <= b_beats_reg[o_start_burst];
     end else if (o_issue) begin
       o_burst_left_reg <= o_burst_left_reg - 1'b1;
       o_off_reg        <= o_next_off;
-      o_piece_left_reg <= o_piece_left_reg - 1'b1;
+      o_piece_left_reg <= o_piece_left - 1'b1;
+    end else if (o_fresh_reg) begin
+      o_off_reg        <= seq_start;
+      o_piece_left_reg <= seq_beats;
     end
   end
 
@@ -667,7 +718,7 @@ module gk_port_rd #(
       .issue_room  (skid_room),
       .issue       (o_issue),
       .issue_slot  (o_slot),
-      .issue_half  (o_off_reg[5]),
+      .issue_half  (o_off[5]),
       .issue_err   (b_err_reg[o_burst_reg]),
       .issue_last  (o_burst_left_reg == 1),
       .issue_poison(!b_err_reg[o_burst_reg] && s_poison_reg[o_slot]),

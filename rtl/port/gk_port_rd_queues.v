@@ -8,7 +8,8 @@ module gk_port_rd_queues #(
     parameter BURSTS   = 48,
     parameter BURST_W  = 6,
     parameter PIECE_W  = 6,
-    parameter SLOT_W   = 7
+    parameter SLOT_W   = 7,
+    parameter HEAD_W   = 44
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,6 +29,7 @@ module gk_port_rd_queues #(
     input wire [   PIECE_W-1:0] new_idx,
     input wire [   BURST_W-1:0] new_burst,
     input wire [           2:0] new_need,
+    input wire [    HEAD_W-1:0] new_head,
     input wire                  new_sendable,
 
     // ------------------------------------------------------------------------
@@ -38,6 +40,8 @@ module gk_port_rd_queues #(
     input  wire [                    2:0] send_next_need,
     output wire                           link_valid,
     output wire [            PIECE_W-1:0] link_idx,
+    output wire                           fetch,
+    input  wire [             HEAD_W-1:0] fetch_head,
     input  wire [             BURSTS-1:0] send_clear,
     input  wire [                    2:0] stage_count,
     input  wire [NUM_PART*(SLOT_W+1)-1:0] room,
@@ -55,6 +59,7 @@ module gk_port_rd_queues #(
     output wire [   PIECE_W-1:0] head_idx,
     output wire [   BURST_W-1:0] send_burst,
     output wire [           2:0] send_need,
+    output wire [    HEAD_W-1:0] send_head,
     output wire                  new_enqueue
 );
 
@@ -75,10 +80,18 @@ module gk_port_rd_queues #(
   // table entry. A piece linked behind the tail leaves them in the tail's
   // entry for the time it becomes the head.
   reg  [  NUM_PART-1:0] q_busy_reg;
-  reg  [   PIECE_W-1:0] q_head_reg [0:NUM_PART-1];
-  reg  [   PIECE_W-1:0] q_tail_reg [0:NUM_PART-1];
-  reg  [   BURST_W-1:0] q_burst_reg[0:NUM_PART-1];
-  reg  [           2:0] q_need_reg [0:NUM_PART-1];
+  reg  [   PIECE_W-1:0] q_head_reg     [0:NUM_PART-1];
+  reg  [   PIECE_W-1:0] q_tail_reg     [0:NUM_PART-1];
+  reg  [   BURST_W-1:0] q_burst_reg    [0:NUM_PART-1];
+  reg  [           2:0] q_need_reg     [0:NUM_PART-1];
+
+  // The head's request fields sit in a register per queue. When a queued
+  // head leaves, its successor's fields are read from the candidate RAM in
+  // that cycle and stand in for the register for one cycle.
+  reg  [    HEAD_W-1:0] q_fields_reg   [0:NUM_PART-1];
+  reg                   fetch_reg;
+  reg  [PART_IDX_W-1:0] fetch_part_reg;
+  wire [    HEAD_W-1:0] q_fields       [0:NUM_PART-1];
 
   wire [  NUM_PART-1:0] eligible;
   wire [PART_IDX_W-1:0] grant_idx;
@@ -90,6 +103,8 @@ module gk_port_rd_queues #(
       wire       sendable;
 
       assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
+      assign q_fields[part] = (fetch_reg && fetch_part_reg == part) ? fetch_head
+                                                                    : q_fields_reg[part];
       assign need = q_busy_reg[part] ? q_need_reg[part] : PIECE_MAX;
       assign sendable = q_busy_reg[part] ? send_clear[q_burst_reg[part]] : new_sendable;
       assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
@@ -118,6 +133,7 @@ module gk_port_rd_queues #(
   assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
   assign send_burst  = q_burst_reg[grant_idx];
   assign send_need   = q_busy_reg[grant_idx] ? q_need_reg[grant_idx] : new_need;
+  assign send_head   = q_busy_reg[grant_idx] ? q_fields[grant_idx] : new_head;
   assign new_enqueue = new_valid && !send_new;
   assign send_fire   = (|eligible) && cand_take;
   assign cand_valid  = |eligible;
@@ -132,7 +148,9 @@ module gk_port_rd_queues #(
   always @(posedge clk) begin
     if (!rst_n) begin
       q_busy_reg <= {NUM_PART{1'b0}};
+      fetch_reg  <= 1'b0;
     end else begin
+      fetch_reg <= fetch;
       for (index = 0; index < NUM_PART; index = index + 1) begin
         if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
           if (q_head_reg[index] == q_tail_reg[index]) begin
@@ -147,6 +165,22 @@ module gk_port_rd_queues #(
   end
 
   always @(posedge clk) begin
+    if (fetch) begin
+      fetch_part_reg <= grant_idx;
+    end
+
+    // A head taken from the split is written after the fetched fields, so
+    // it wins when the fetched head is sent in the same cycle
+    for (index = 0; index < NUM_PART; index = index + 1) begin
+      q_fields_reg[index] <= q_fields[index];
+      if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
+        if (!q_busy_reg[index] || (send_fire && grant_part == index[`GK_PART_W-1:0]
+                                           && q_head_reg[index] == q_tail_reg[index])) begin
+          q_fields_reg[index] <= new_head;
+        end
+      end
+    end
+
     for (index = 0; index < NUM_PART; index = index + 1) begin
       if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
         q_head_reg[index]  <= send_next;
@@ -172,5 +206,10 @@ module gk_port_rd_queues #(
                       && !(send_fire && grant_idx == new_pidx
                            && q_head_reg[new_pidx] == q_tail_reg[new_pidx]);
   assign link_idx = q_tail_reg[new_pidx];
+
+  // A queued head that leaves with a successor behind it fetches the
+  // successor's fields, which are read at send_next
+  assign fetch = send_fire && q_busy_reg[grant_idx]
+                 && (q_head_reg[grant_idx] != q_tail_reg[grant_idx]);
 
 endmodule

@@ -1,0 +1,97 @@
+// ============================================================================
+// gk_port_rd_tables_chk.sv : read piece fields held in RAMs
+// ============================================================================
+module gk_port_rd_tables_chk #(
+    parameter int PIECE_W = 6,
+    parameter int BURST_W = 6,
+    parameter int HEAD_W  = 44,
+    parameter int SEQ_W   = 30
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               new_valid,
+    input logic [PIECE_W-1:0] new_idx,
+    input logic [ HEAD_W-1:0] new_head,
+    input logic [  SEQ_W-1:0] new_seq,
+    input logic               fetch,
+    input logic [PIECE_W-1:0] fetch_idx,
+    input logic               send_fire,
+    input logic               offer_new,
+    input logic [PIECE_W-1:0] send_idx,
+    input logic [ HEAD_W-1:0] send_head,
+    input logic               out_start,
+    input logic               out_start_err,
+    input logic [PIECE_W-1:0] out_start_piece,
+    input logic               out_busy,
+    input logic               out_err,
+    input logic [PIECE_W-1:0] out_piece,
+    input logic [  SEQ_W-1:0] out_seq
+);
+
+  // ==========================================================================
+  // Shadow copy of the fields written at the split
+  // ==========================================================================
+  logic [HEAD_W-1:0] head_copy[1<<PIECE_W];
+  logic [ SEQ_W-1:0] seq_copy [1<<PIECE_W];
+
+  always_ff @(posedge clk) begin
+    if (new_valid) begin
+      head_copy[new_idx] <= new_head;
+      seq_copy[new_idx]  <= new_seq;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  // The candidate RAM is never read at the entry written in the same cycle
+  a_head_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch && new_valid |-> fetch_idx != new_idx);
+
+  // A queued piece goes to the tracker with its own fields
+  a_head_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   send_fire && !offer_new |-> send_head == head_copy[send_idx]);
+
+  a_head_new_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   send_fire && offer_new |-> send_head == new_head);
+
+  // The sequencer starts only pieces written in an earlier cycle
+  a_seq_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_start && !out_start_err && new_valid |-> out_start_piece != new_idx);
+
+  // The sequencer word belongs to the piece being sent, for its whole length
+  a_seq_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_busy && !out_err |-> out_seq == seq_copy[out_piece]);
+
+endmodule
+
+bind gk_port_rd gk_port_rd_tables_chk #(
+    .PIECE_W(PIECE_W),
+    .BURST_W(BURST_W),
+    .HEAD_W (HEAD_W),
+    .SEQ_W  (SEQ_W)
+) u_port_rd_tables_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .new_valid      (new_valid),
+    .new_idx        (new_idx),
+    .new_head       (new_head),
+    .new_seq        ({new_start, piece_beats, ar_size, new_fixed, new_part, new_first, new_need}),
+    .fetch          (fetch),
+    .fetch_idx      (p_lnext_reg[head_idx]),
+    .send_fire      (send_fire),
+    .offer_new      (offer_new),
+    .send_idx       (send_idx),
+    .send_head      (send_head),
+    .out_start      (o_start),
+    .out_start_err  (b_err_reg[o_start_burst]),
+    .out_start_piece(b_cur_reg[o_start_burst]),
+    .out_busy       (o_busy_reg),
+    .out_err        (b_err_reg[o_burst_reg]),
+    .out_piece      (o_piece_reg),
+    .out_seq        ({seq_start, seq_beats, seq_size, seq_fixed, free_part, seq_first, free_need})
+);
