@@ -5,7 +5,8 @@ module gk_port_rd_tables_chk #(
     parameter int PIECE_W = 6,
     parameter int BURST_W = 6,
     parameter int HEAD_W  = 44,
-    parameter int SEQ_W   = 30
+    parameter int SEQ_W   = 30,
+    parameter int SLOTS_W = 28
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -25,7 +26,11 @@ module gk_port_rd_tables_chk #(
     input logic               out_busy,
     input logic               out_err,
     input logic [PIECE_W-1:0] out_piece,
-    input logic [  SEQ_W-1:0] out_seq
+    input logic [  SEQ_W-1:0] out_seq,
+    input logic               apply,
+    input logic [PIECE_W-1:0] apply_idx,
+    input logic [SLOTS_W-1:0] out_slots,
+    input logic [SLOTS_W-1:0] out_slots_copy
 );
 
   // ==========================================================================
@@ -67,13 +72,24 @@ module gk_port_rd_tables_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_busy && !out_err |-> out_seq == seq_copy[out_piece]);
 
+  // The sequencer's slot list is written when the piece is applied, well
+  // before it can start, and matches the response side's copy
+  a_slots_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_start && !out_start_err && apply |-> out_start_piece != apply_idx);
+
+  a_slots_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_busy && !out_err |-> out_slots == out_slots_copy);
+
 endmodule
 
 bind gk_port_rd gk_port_rd_tables_chk #(
     .PIECE_W(PIECE_W),
     .BURST_W(BURST_W),
     .HEAD_W (HEAD_W),
-    .SEQ_W  (SEQ_W)
+    .SEQ_W  (SEQ_W),
+    .SLOTS_W(4 * SLOT_W)
 ) u_port_rd_tables_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -84,7 +100,7 @@ bind gk_port_rd gk_port_rd_tables_chk #(
     .fetch          (fetch),
     .fetch_idx      (p_lnext_reg[head_idx]),
     .send_fire      (send_fire),
-    .offer_new      (offer_new),
+    .offer_new      (u_queues.offer_new),
     .send_idx       (send_idx),
     .send_head      (send_head),
     .out_start      (o_start),
@@ -93,5 +109,9 @@ bind gk_port_rd gk_port_rd_tables_chk #(
     .out_busy       (o_busy_reg),
     .out_err        (b_err_reg[o_burst_reg]),
     .out_piece      (o_piece_reg),
-    .out_seq        ({seq_start, seq_beats, seq_size, seq_fixed, free_part, seq_first, free_need})
+    .out_seq        ({seq_start, seq_beats, seq_size, seq_fixed, free_part, seq_first, free_need}),
+    .apply          (app_valid_reg),
+    .apply_idx      (app_idx_reg),
+    .out_slots      (out_slots),
+    .out_slots_copy (p_slots_reg[o_piece_reg])
 );

@@ -222,7 +222,6 @@ module gk_port_rd #(
   wire [             HEAD_W-1:0] fetch_head;
   wire [             HEAD_W-1:0] send_head;
 
-  wire                           offer_new;
   wire                           send_fire;
 
   wire [                    2:0] stage_count;
@@ -287,7 +286,7 @@ module gk_port_rd #(
       .cand_take      (cand_take),
       .cand_valid     (cand_valid),
       .grant_part     (grant_part),
-      .offer_new      (offer_new),
+      .offer_new      (),
       .send_fire      (send_fire),
       .send_new       (send_new),
       .send_idx       (send_idx),
@@ -392,6 +391,7 @@ module gk_port_rd #(
   // Table updates
   // ========================================================================
   wire [    SLOT_W-1:0] free_slot_idx;
+  wire [  4*SLOT_W-1:0] out_slots;
   wire                  stage_fill;
   wire [           2:0] free_need;
   wire [`GK_PART_W-1:0] free_part;
@@ -420,6 +420,24 @@ module gk_port_rd #(
       .wdata({new_start, piece_beats, ar_size, new_fixed, new_part, new_first, new_need})
   );
 
+  // Sequencer copy of the reorder slots, written when the piece is applied.
+  // The response side keeps its own copy in flops, because a returned beat
+  // needs its slot in the cycle it arrives.
+  gk_ram_1r1w #(
+      .WIDTH    (4 * SLOT_W),
+      .DEPTH    (PIECES),
+      .ADDR_W   (PIECE_W),
+      .FLOP_BITS(TABLE_FLOP_BITS)
+  ) u_slot_ram (
+      .clk  (clk),
+      .re   (o_start),
+      .raddr(b_cur_reg[o_start_burst]),
+      .rdata(out_slots),
+      .we   (app_valid_reg),
+      .waddr(app_idx_reg),
+      .wdata(stage_slots)
+  );
+
   gk_port_rd_slots #(
       .NUM_PART(NUM_PART),
       .SLOTS   (SLOTS),
@@ -434,7 +452,7 @@ module gk_port_rd #(
       .release_valid(o_piece_end),
       .release_part (free_part),
       .release_need (free_need),
-      .release_slots(p_slots_reg[o_piece_reg]),
+      .release_slots(out_slots),
       .stage_count  (stage_count),
       .stage_slots  (stage_slots),
       .fill         (stage_fill),
@@ -662,7 +680,7 @@ module gk_port_rd #(
   assign o_off = o_fresh_reg ? seq_start : o_off_reg;
   assign o_piece_left = o_fresh_reg ? seq_beats : o_piece_left_reg;
   assign o_index = o_off[7:6] - seq_first;
-  assign o_slot = p_slots_reg[o_cur_piece][o_index*SLOT_W+:SLOT_W];
+  assign o_slot = out_slots[o_index*SLOT_W+:SLOT_W];
   assign o_ready = b_err_reg[o_burst_reg] || (p_sent_reg[o_cur_piece] && s_rcvd_reg[o_slot]);
   assign o_issue = o_busy_reg && o_ready && skid_room;
   assign o_size_bytes = 8'd1 << seq_size;
