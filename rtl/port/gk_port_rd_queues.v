@@ -91,7 +91,7 @@ module gk_port_rd_queues #(
   reg  [    HEAD_W-1:0] q_fields_reg   [0:NUM_PART-1];
   reg                   fetch_reg;
   reg  [PART_IDX_W-1:0] fetch_part_reg;
-  wire [    HEAD_W-1:0] q_fields       [0:NUM_PART-1];
+  wire [  NUM_PART-1:0] head_from_new;
 
   wire [  NUM_PART-1:0] eligible;
   wire [PART_IDX_W-1:0] grant_idx;
@@ -103,8 +103,9 @@ module gk_port_rd_queues #(
       wire       sendable;
 
       assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
-      assign q_fields[part] = (fetch_reg && fetch_part_reg == part) ? fetch_head
-                                                                    : q_fields_reg[part];
+      assign head_from_new[part] = new_enqueue && (new_part == part)
+                                   && (!q_busy_reg[part] || (send_fire && grant_idx == part
+                                                             && q_head_reg[part] == q_tail_reg[part]));
       assign need = q_busy_reg[part] ? q_need_reg[part] : PIECE_MAX;
       assign sendable = q_busy_reg[part] ? send_clear[q_burst_reg[part]] : new_sendable;
       assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
@@ -127,16 +128,18 @@ module gk_port_rd_queues #(
       .grant_idx(grant_idx)
   );
 
-  assign grant_part  = {{(`GK_PART_W - PART_IDX_W) {1'b0}}, grant_idx};
-  assign offer_new   = !q_busy_reg[grant_idx];
-  assign send_new    = send_fire && offer_new;
-  assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
-  assign send_burst  = q_burst_reg[grant_idx];
-  assign send_need   = q_busy_reg[grant_idx] ? q_need_reg[grant_idx] : new_need;
-  assign send_head   = q_busy_reg[grant_idx] ? q_fields[grant_idx] : new_head;
+  assign grant_part = {{(`GK_PART_W - PART_IDX_W) {1'b0}}, grant_idx};
+  assign offer_new = !q_busy_reg[grant_idx];
+  assign send_new = send_fire && offer_new;
+  assign send_idx = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
+  assign send_burst = q_burst_reg[grant_idx];
+  assign send_need = q_busy_reg[grant_idx] ? q_need_reg[grant_idx] : new_need;
+  assign send_head   = !q_busy_reg[grant_idx] ? new_head
+                     : (fetch_reg && fetch_part_reg == grant_idx) ? fetch_head
+                     : q_fields_reg[grant_idx];
   assign new_enqueue = new_valid && !send_new;
-  assign send_fire   = (|eligible) && cand_take;
-  assign cand_valid  = |eligible;
+  assign send_fire = (|eligible) && cand_take;
+  assign cand_valid = |eligible;
 
   // Table fields of a queued head are read by head_idx, which skips the
   // select of the new piece, because they are used only when offer_new is low
@@ -169,15 +172,13 @@ module gk_port_rd_queues #(
       fetch_part_reg <= grant_idx;
     end
 
-    // A head taken from the split is written after the fetched fields, so
-    // it wins when the fetched head is sent in the same cycle
+    // A head taken from the split wins over the fetched fields, which
+    // belong to a head sent in the same cycle
     for (index = 0; index < NUM_PART; index = index + 1) begin
-      q_fields_reg[index] <= q_fields[index];
-      if (new_enqueue && new_part == index[`GK_PART_W-1:0]) begin
-        if (!q_busy_reg[index] || (send_fire && grant_part == index[`GK_PART_W-1:0]
-                                           && q_head_reg[index] == q_tail_reg[index])) begin
-          q_fields_reg[index] <= new_head;
-        end
+      if (head_from_new[index]) begin
+        q_fields_reg[index] <= new_head;
+      end else if (fetch_reg && fetch_part_reg == index[PART_IDX_W-1:0]) begin
+        q_fields_reg[index] <= fetch_head;
       end
     end
 
