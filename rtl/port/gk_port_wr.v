@@ -79,6 +79,11 @@ module gk_port_wr #(
   localparam AW_W = `GK_ID_W + `GK_ADDR_W + 8 + 3 + 2 + `GK_PART_W;
   localparam [`GK_PART_W:0] NUM_PART_V = NUM_PART;
 
+  // Request fields of a queued piece, in a RAM on a register-file macro in
+  // synthesis, which the default flop limit would leave in flops
+  localparam HEAD_W = `GK_SSADDR_W + 2 * `GK_BEAT_W;
+  localparam TABLE_FLOP_BITS = 1024;
+
   integer index;
   genvar part;
   genvar burst;
@@ -162,26 +167,23 @@ module gk_port_wr #(
   // ========================================================================
   // Tables
   // ========================================================================
-  reg  [      BURSTS-1:0] b_valid_reg;
-  reg  [      BURSTS-1:0] b_err_reg;
-  reg  [      BURSTS-1:0] b_split_done_reg;
-  reg  [    `GK_ID_W-1:0] b_id_reg         [0:BURSTS-1];
-  reg  [       CNT_W-1:0] b_pieces_reg     [0:BURSTS-1];
-  reg  [       CNT_W-1:0] b_done_reg       [0:BURSTS-1];
-  reg  [       CNT_W-1:0] b_unsent_reg     [0:BURSTS-1];
-  reg  [             1:0] b_resp_reg       [0:BURSTS-1];
-  wire [      BURSTS-1:0] b_sent_all;
-  wire [      BURSTS-1:0] b_complete;
+  reg  [    BURSTS-1:0] b_valid_reg;
+  reg  [    BURSTS-1:0] b_err_reg;
+  reg  [    BURSTS-1:0] b_split_done_reg;
+  reg  [  `GK_ID_W-1:0] b_id_reg         [0:BURSTS-1];
+  reg  [     CNT_W-1:0] b_pieces_reg     [0:BURSTS-1];
+  reg  [     CNT_W-1:0] b_done_reg       [0:BURSTS-1];
+  reg  [     CNT_W-1:0] b_unsent_reg     [0:BURSTS-1];
+  reg  [           1:0] b_resp_reg       [0:BURSTS-1];
+  wire [    BURSTS-1:0] b_sent_all;
+  wire [    BURSTS-1:0] b_complete;
 
   // Pieces, one per write data buffer slot
-  reg  [       SLOTS-1:0] p_valid_reg;
-  reg  [     BURST_W-1:0] p_burst_reg      [ 0:SLOTS-1];
-  reg  [`GK_SSADDR_W-1:0] p_ssaddr_reg     [ 0:SLOTS-1];
-  reg  [  `GK_PART_W-1:0] p_part_reg       [ 0:SLOTS-1];
-  reg  [  `GK_BEAT_W-1:0] p_first_reg      [ 0:SLOTS-1];
-  reg  [  `GK_BEAT_W-1:0] p_last_reg       [ 0:SLOTS-1];
-  reg  [      SLOT_W-1:0] p_lnext_reg      [ 0:SLOTS-1];
-  reg  [     BURST_W-1:0] p_lburst_reg     [ 0:SLOTS-1];
+  reg  [     SLOTS-1:0] p_valid_reg;
+  reg  [   BURST_W-1:0] p_burst_reg      [ 0:SLOTS-1];
+  reg  [`GK_PART_W-1:0] p_part_reg       [ 0:SLOTS-1];
+  reg  [    SLOT_W-1:0] p_lnext_reg      [ 0:SLOTS-1];
+  reg  [   BURST_W-1:0] p_lburst_reg     [ 0:SLOTS-1];
 
   generate
     for (burst = 0; burst < BURSTS; burst = burst + 1) begin : g_burst
@@ -230,6 +232,9 @@ module gk_port_wr #(
   reg  [          11:0] sp_off_reg;
   reg                   sp_in_piece_reg;
   reg  [    SLOT_W-1:0] sp_slot_reg;
+  reg  [`GK_BEAT_W-1:0] sp_first_reg;
+  reg  [    HEAD_W-1:0] done_head_reg;
+  wire [`GK_BEAT_W-1:0] piece_first;
 
   wire                  aw_err;
   wire [   BURST_W-1:0] cur_burst;
@@ -267,6 +272,7 @@ module gk_port_wr #(
   assign slot_room = s_free_valid && ((used_reg[aw_pidx] < RESERVE) || (shared_used_reg < SHARED));
   assign beat_slot = piece_new ? s_free_idx : sp_slot_reg;
   assign beat_chunk = cur_off[7:5];
+  assign piece_first = piece_new ? cur_off[7:6] : sp_first_reg;
 
   // W is taken only after its AW, and a new piece needs a buffer slot
   assign beat_ok     = aw_valid && !init_busy
@@ -297,6 +303,15 @@ module gk_port_wr #(
       sp_burst_reg <= cur_burst;
       sp_off_reg   <= next_off;
       sp_slot_reg  <= beat_slot;
+      sp_first_reg <= piece_first;
+    end
+  end
+
+  // The request fields of a piece are complete at its last beat, and the
+  // piece is done in the next cycle, when the staging register is flushed
+  always @(posedge clk) begin
+    if (beat_fire && !aw_err && piece_end) begin
+      done_head_reg <= {aw_addr[`GK_ADDR_W-1:12], cur_off[11:8], piece_first, cur_off[7:6]};
     end
   end
 
@@ -377,9 +392,20 @@ module gk_port_wr #(
   // Partition queues and arbitration
   // ========================================================================
   reg  [  NUM_PART-1:0] q_busy_reg;
-  reg  [    SLOT_W-1:0] q_head_reg    [0:NUM_PART-1];
-  reg  [    SLOT_W-1:0] q_tail_reg    [0:NUM_PART-1];
-  reg  [   BURST_W-1:0] q_burst_reg   [0:NUM_PART-1];
+  reg  [    SLOT_W-1:0] q_head_reg     [0:NUM_PART-1];
+  reg  [    SLOT_W-1:0] q_tail_reg     [0:NUM_PART-1];
+  reg  [   BURST_W-1:0] q_burst_reg    [0:NUM_PART-1];
+
+  // The head's request fields sit in a register per queue. When a queued
+  // head leaves, its successor's fields are read from the candidate RAM in
+  // that cycle and stand in for the register for one cycle.
+  reg  [    HEAD_W-1:0] q_fields_reg   [0:NUM_PART-1];
+  reg                   fetch_reg;
+  reg  [PART_IDX_W-1:0] fetch_part_reg;
+  wire                  fetch;
+  wire [    HEAD_W-1:0] fetch_head;
+  wire [    HEAD_W-1:0] send_head;
+  wire [  NUM_PART-1:0] head_from_done;
 
   wire [  NUM_PART-1:0] eligible;
   wire [PART_IDX_W-1:0] grant_idx;
@@ -405,7 +431,10 @@ module gk_port_wr #(
     for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
       wire from_done = !q_busy_reg[part] && piece_done && (done_part == part);
       wire sendable = q_busy_reg[part] ? b_send_clear[q_burst_reg[part]] : done_sendable;
-      assign want[part]     = (q_busy_reg[part] || from_done) && sendable;
+      assign want[part] = (q_busy_reg[part] || from_done) && sendable;
+      assign head_from_done[part] = done_enqueue && (done_part == part)
+                                    && (!q_busy_reg[part] || (send_fire && !send_new && grant_idx == part
+                                                              && q_head_reg[part] == q_tail_reg[part]));
       assign eligible[part] = want[part] && port_ok[part];
     end
   endgenerate
@@ -440,6 +469,52 @@ module gk_port_wr #(
                            && q_head_reg[done_pidx] == q_tail_reg[done_pidx]);
   assign link_idx = q_tail_reg[done_pidx];
   assign send_queued = q_busy_reg[grant_idx];
+
+  // A queued head that leaves with a successor behind it fetches the
+  // successor's fields. The successor was written and linked at least a
+  // cycle earlier, so the read never meets the write of the same entry.
+  assign fetch = send_fire && !send_new && (q_head_reg[grant_idx] != q_tail_reg[grant_idx]);
+  assign send_head = !q_busy_reg[grant_idx] ? done_head_reg
+                   : (fetch_reg && fetch_part_reg == grant_idx) ? fetch_head
+                   : q_fields_reg[grant_idx];
+
+  gk_ram_1r1w #(
+      .WIDTH    (HEAD_W),
+      .DEPTH    (SLOTS),
+      .ADDR_W   (SLOT_W),
+      .FLOP_BITS(TABLE_FLOP_BITS)
+  ) u_head_ram (
+      .clk  (clk),
+      .re   (fetch),
+      .raddr(p_lnext_reg[send_idx]),
+      .rdata(fetch_head),
+      .we   (piece_done),
+      .waddr(done_slot),
+      .wdata(done_head_reg)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_reg <= 1'b0;
+    end else begin
+      fetch_reg <= fetch;
+    end
+  end
+
+  // A head taken from a done piece wins over the fetched fields, which
+  // belong to a head sent in the same cycle
+  always @(posedge clk) begin
+    if (fetch) begin
+      fetch_part_reg <= grant_idx;
+    end
+    for (index = 0; index < NUM_PART; index = index + 1) begin
+      if (head_from_done[index]) begin
+        q_fields_reg[index] <= done_head_reg;
+      end else if (fetch_reg && fetch_part_reg == index[PART_IDX_W-1:0]) begin
+        q_fields_reg[index] <= fetch_head;
+      end
+    end
+  end
 
   // ========================================================================
   // B order
@@ -604,16 +679,9 @@ module gk_port_wr #(
       b_resp_reg[wdone_burst] <= `GK_RESP_SLVERR;
     end
 
-    if (beat_fire && !aw_err) begin
-      if (piece_new) begin
-        p_burst_reg[s_free_idx]  <= cur_burst;
-        p_ssaddr_reg[s_free_idx] <= {aw_addr[`GK_ADDR_W-1:12], cur_off[11:8]};
-        p_part_reg[s_free_idx]   <= aw_part;
-        p_first_reg[s_free_idx]  <= cur_off[7:6];
-        p_last_reg[s_free_idx]   <= cur_off[7:6];
-      end else begin
-        p_last_reg[sp_slot_reg] <= cur_off[7:6];
-      end
+    if (beat_fire && !aw_err && piece_new) begin
+      p_burst_reg[s_free_idx] <= cur_burst;
+      p_part_reg[s_free_idx]  <= aw_part;
     end
 
     for (index = 0; index < NUM_PART; index = index + 1) begin
@@ -640,13 +708,11 @@ module gk_port_wr #(
     end
   end
 
-  assign cand_valid      = |eligible;
-  assign cand_tag        = {{(`GK_PORT_TAG_W - SLOT_W) {1'b0}}, send_idx};
-  assign cand_ssaddr     = p_ssaddr_reg[send_idx];
-  assign cand_part       = grant_part;
-  assign cand_beat_first = p_first_reg[send_idx];
-  assign cand_beat_last  = p_last_reg[send_idx];
+  assign cand_valid = |eligible;
+  assign cand_tag = {{(`GK_PORT_TAG_W - SLOT_W) {1'b0}}, send_idx};
+  assign cand_part = grant_part;
+  assign {cand_ssaddr, cand_beat_first, cand_beat_last} = send_head;
 
-  assign idle            = !aw_valid && !(|b_valid_reg) && !st_valid;
+  assign idle = !aw_valid && !(|b_valid_reg) && !st_valid;
 
 endmodule
