@@ -111,9 +111,10 @@ entry, so the arbiter reads no piece entry.
 The piece table keeps in flops only the bits that select or order an
 entry and the fields of the response path: the state bits, the burst and
 queue links, the burst number, the first and last block, the received
-count and the reorder slots. The fields that are written once at the split
-and read later sit in two 64-entry RAMs, one per reader, both written at
-the split. They are placed on fakeregfile_64x64 macros in synthesis.
+count and the reorder slots. The fields that are read by one index at a
+time sit in three 64-entry RAMs, one per reader, which are placed on
+fakeregfile_64x64 macros in synthesis. The candidate and sequencer RAMs
+are written at the split, and the slot RAM when the piece is applied.
 
 =============== ======================================= ===========================================
 RAM             Fields                                  Read
@@ -121,6 +122,7 @@ RAM             Fields                                  Read
 Candidate RAM   Subsector address, first and last block Next head of a queue, when its head is sent
 Sequencer RAM   Start offset, beats, size, FIXED flag,  Current piece of the burst that the output
                 partition, first block, blocks           sequencer starts, in the start cycle
+Slot RAM        Reorder slots of the piece              As the sequencer RAM
 =============== ======================================= ===========================================
 
 Each partition queue keeps its head's candidate fields in a register. When
@@ -135,11 +137,13 @@ from the split signals, so no piece waits for a RAM read.
 The sequencer RAM is read in the cycle in which a piece is started, and
 its word stays on the RAM output until the next start. In the first cycle
 of a piece the offset and beat count are taken from the RAM output, and
-afterwards from the sequencer's counters. Neither RAM is read at an entry
-written in the same cycle: a fetched head was split before it was linked,
-and a started piece has all its data. A bound checker
-(gk_port_rd_tables_chk) keeps a copy of the split fields and compares the
-fields of every sent and every started piece with it.
+afterwards from the sequencer's counters. The response side keeps its own
+copy of the slots in flops, because a returned beat needs its slot in the
+cycle in which it arrives. No RAM is read at an entry written in the same
+cycle: a fetched head was split before it was linked, and a started piece
+has all its data. A bound checker (gk_port_rd_tables_chk) keeps a copy of
+the split fields and compares the fields of every sent and every started
+piece with it.
 
 A sent piece takes its staged slots and its partition's reorder space in
 the next cycle, so the split and the arbiter never reach those counts in
@@ -186,7 +190,13 @@ a chunk is written whole into one half of a 64-byte row, so the buffer
 RAMs need no write mask. The chunk's strobes are kept in the same row. A
 chunk is never revisited inside a piece because pieces end at wrap points.
 A piece joins its partition's list once its last chunk is written, and
-each queue head keeps its piece's burst as on the read side. B is
+each queue head keeps its piece's burst as on the read side. The request
+fields of a piece (subsector address, first and last block) are collected
+in a register at its last beat and written into a 32-entry candidate RAM
+(fakeregfile_32x46) when the piece is done. Each queue keeps its head's
+fields in a register and fetches the next head's fields from the RAM when
+the head is sent, as on the read side, and a piece offered in the cycle it
+is done takes its fields from the collecting register. B is
 returned in AW order per ID once every piece of the burst has completed.
 
 Write bursts are ordered by one link per burst, as read bursts are. A
