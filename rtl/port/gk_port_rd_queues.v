@@ -8,7 +8,8 @@ module gk_port_rd_queues #(
     parameter BURSTS   = 48,
     parameter BURST_W  = 6,
     parameter PIECE_W  = 6,
-    parameter SLOT_W   = 7
+    parameter SLOT_W   = 7,
+    parameter HEAD_W   = 44
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,6 +29,7 @@ module gk_port_rd_queues #(
     input wire [   PIECE_W-1:0] new_idx,
     input wire [   BURST_W-1:0] new_burst,
     input wire [           2:0] new_need,
+    input wire [    HEAD_W-1:0] new_head,
     input wire                  new_sendable,
 
     // ------------------------------------------------------------------------
@@ -38,6 +40,8 @@ module gk_port_rd_queues #(
     input  wire [                    2:0] send_next_need,
     output wire                           link_valid,
     output wire [            PIECE_W-1:0] link_idx,
+    output wire                           fetch,
+    input  wire [             HEAD_W-1:0] fetch_head,
     input  wire [             BURSTS-1:0] send_clear,
     input  wire [                    2:0] stage_count,
     input  wire [NUM_PART*(SLOT_W+1)-1:0] room,
@@ -55,6 +59,7 @@ module gk_port_rd_queues #(
     output wire [   PIECE_W-1:0] head_idx,
     output wire [   BURST_W-1:0] send_burst,
     output wire [           2:0] send_need,
+    output wire [    HEAD_W-1:0] send_head,
     output wire                  new_enqueue
 );
 
@@ -75,10 +80,18 @@ module gk_port_rd_queues #(
   // table entry. A piece linked behind the tail leaves them in the tail's
   // entry for the time it becomes the head.
   reg  [  NUM_PART-1:0] q_busy_reg;
-  reg  [   PIECE_W-1:0] q_head_reg [0:NUM_PART-1];
-  reg  [   PIECE_W-1:0] q_tail_reg [0:NUM_PART-1];
-  reg  [   BURST_W-1:0] q_burst_reg[0:NUM_PART-1];
-  reg  [           2:0] q_need_reg [0:NUM_PART-1];
+  reg  [   PIECE_W-1:0] q_head_reg     [0:NUM_PART-1];
+  reg  [   PIECE_W-1:0] q_tail_reg     [0:NUM_PART-1];
+  reg  [   BURST_W-1:0] q_burst_reg    [0:NUM_PART-1];
+  reg  [           2:0] q_need_reg     [0:NUM_PART-1];
+
+  // The head's request fields sit in a register per queue. When a queued
+  // head leaves, its successor's fields are read from the candidate RAM in
+  // that cycle and stand in for the register for one cycle.
+  reg  [    HEAD_W-1:0] q_fields_reg   [0:NUM_PART-1];
+  reg                   fetch_reg;
+  reg  [PART_IDX_W-1:0] fetch_part_reg;
+  wire [  NUM_PART-1:0] head_from_new;
 
   wire [  NUM_PART-1:0] eligible;
   wire [PART_IDX_W-1:0] grant_idx;
@@ -90,6 +103,9 @@ module gk_port_rd_queues #(
       wire       sendable;
 
       assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
+      assign head_from_new[part] = new_enqueue && (new_part == part)
+                                   && (!q_busy_reg[part] || (send_fire && grant_idx == part
+                                                             && q_head_reg[part] == q_tail_reg[part]));
       assign need = q_busy_reg[part] ? q_need_reg[part] : PIECE_MAX;
       assign sendable = q_busy_reg[part] ? send_clear[q_burst_reg[part]] : new_sendable;
       assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
@@ -112,15 +128,18 @@ module gk_port_rd_queues #(
       .grant_idx(grant_idx)
   );
 
-  assign grant_part  = {{(`GK_PART_W - PART_IDX_W) {1'b0}}, grant_idx};
-  assign offer_new   = !q_busy_reg[grant_idx];
-  assign send_new    = send_fire && offer_new;
-  assign send_idx    = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
-  assign send_burst  = q_burst_reg[grant_idx];
-  assign send_need   = q_busy_reg[grant_idx] ? q_need_reg[grant_idx] : new_need;
+  assign grant_part = {{(`GK_PART_W - PART_IDX_W) {1'b0}}, grant_idx};
+  assign offer_new = !q_busy_reg[grant_idx];
+  assign send_new = send_fire && offer_new;
+  assign send_idx = q_busy_reg[grant_idx] ? q_head_reg[grant_idx] : new_idx;
+  assign send_burst = q_burst_reg[grant_idx];
+  assign send_need = q_busy_reg[grant_idx] ? q_need_reg[grant_idx] : new_need;
+  assign send_head   = !q_busy_reg[grant_idx] ? new_head
+                     : (fetch_reg && fetch_part_reg == grant_idx) ? fetch_head
+                     : q_fields_reg[grant_idx];
   assign new_enqueue = new_valid && !send_new;
-  assign send_fire   = (|eligible) && cand_take;
-  assign cand_valid  = |eligible;
+  assign send_fire = (|eligible) && cand_take;
+  assign cand_valid = |eligible;
 
   // Table fields of a queued head are read by head_idx, which skips the
   // select of the new piece, because they are used only when offer_new is low
@@ -132,7 +151,9 @@ module gk_port_rd_queues #(
   always @(posedge clk) begin
     if (!rst_n) begin
       q_busy_reg <= {NUM_PART{1'b0}};
+      fetch_reg  <= 1'b0;
     end else begin
+      fetch_reg <= fetch;
       for (index = 0; index < NUM_PART; index = index + 1) begin
         if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
           if (q_head_reg[index] == q_tail_reg[index]) begin
@@ -147,6 +168,20 @@ module gk_port_rd_queues #(
   end
 
   always @(posedge clk) begin
+    if (fetch) begin
+      fetch_part_reg <= grant_idx;
+    end
+
+    // A head taken from the split wins over the fetched fields, which
+    // belong to a head sent in the same cycle
+    for (index = 0; index < NUM_PART; index = index + 1) begin
+      if (head_from_new[index]) begin
+        q_fields_reg[index] <= new_head;
+      end else if (fetch_reg && fetch_part_reg == index[PART_IDX_W-1:0]) begin
+        q_fields_reg[index] <= fetch_head;
+      end
+    end
+
     for (index = 0; index < NUM_PART; index = index + 1) begin
       if (send_fire && grant_part == index[`GK_PART_W-1:0] && q_busy_reg[index]) begin
         q_head_reg[index]  <= send_next;
@@ -172,5 +207,10 @@ module gk_port_rd_queues #(
                       && !(send_fire && grant_idx == new_pidx
                            && q_head_reg[new_pidx] == q_tail_reg[new_pidx]);
   assign link_idx = q_tail_reg[new_pidx];
+
+  // A queued head that leaves with a successor behind it fetches the
+  // successor's fields, which are read at send_next
+  assign fetch = send_fire && q_busy_reg[grant_idx]
+                 && (q_head_reg[grant_idx] != q_tail_reg[grant_idx]);
 
 endmodule
