@@ -1,4 +1,5 @@
 rtl/lib/gk_fifo.v
+rtl/lib/gk_popcount.v
 rtl/lib/gk_prio_enc.v
 rtl/lib/gk_ram_1r1w.v
 rtl/lib/gk_ram_1r1w_tiles.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/lib/gk_popcount.v
 rtl/lib/gk_prio_enc.v
 rtl/lib/gk_rr_arb.v
 rtl/lib/gk_wrr_arb.v
