@@ -910,6 +910,18 @@ under a steady read stream. A batch is forced, and ignores tokens, while
 write-backs hold 8 or more data slots or a fill or a write-around waits at
 its bank's queue behind a write-back record.
 
+The engine gives the far scheduler its writes from registers: the
+partitions with a far write ready (``fq_wr_work``) and the number of
+writes ready (``fq_wr_waiting``). Both leave out the write picked in the
+cycle of its grant, so a grant always finds a write of its partition. The
+count is taken over every ready write by an adder tree that does not
+depend on the grant, and one is subtracted when a write is granted. In
+the grant cycle only the partition compare, a 64-input OR and that select
+lie between the grant and the count register, so neither the write
+arbiter nor the adder tree is on the grant path. The buffer and data slot
+counts behind the read room (``fq_rd_room``) are adder trees for the same
+reason, because the room feeds the grant.
+
 6.4 Write-back records
 ----------------------
 

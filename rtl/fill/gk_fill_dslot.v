@@ -45,7 +45,7 @@ module gk_fill_dslot #(
     output wire [BUF_W-1:0] dfree_low,
     output wire             dfree_high_valid,
     output wire [BUF_W-1:0] rdo_dslot,
-    output reg  [  BUF_W:0] dfree_count,
+    output wire [  BUF_W:0] dfree_count,
     output reg  [ BUFS-1:0] data_done
 );
 
@@ -90,12 +90,13 @@ module gk_fill_dslot #(
   localparam [BUF_W-1:0] DSLOT_TOP = DSLOT_MAX[BUF_W-1:0];
   assign rdo_dslot = DSLOT_TOP - dfree_high_rev;
 
-  always @(*) begin
-    dfree_count = {(BUF_W + 1) {1'b0}};
-    for (buffer = 0; buffer < DSLOTS; buffer = buffer + 1) begin
-      dfree_count = dfree_count + {{BUF_W{1'b0}}, !dslot_busy_reg[buffer]};
-    end
-  end
+  gk_popcount #(
+      .N    (DSLOTS),
+      .CNT_W(BUF_W + 1)
+  ) u_dfree_count (
+      .in   (dfree_vec),
+      .count(dfree_count)
+  );
 
   // ==========================================================================
   // Writes in flight

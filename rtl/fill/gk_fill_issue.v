@@ -324,21 +324,33 @@ module gk_fill_issue #(
     end
   end
 
-  // The registered copy leaves out the one picked this cycle, so a grant
-  // always finds a write of its partition.
+  // The registered copies leave out the one picked this cycle, so a grant
+  // always finds a write of its partition. The count is taken over every
+  // candidate and less one for a grant, because a count of the candidates
+  // left after the pick put the far scheduler's grant, the write arbiter
+  // and the adder tree in one cycle.
+  wire [BUF_W:0] cand_count;
+
+  gk_popcount #(
+      .N    (BUFS),
+      .CNT_W(BUF_W + 1)
+  ) u_cand_count (
+      .in   (fwr_cand),
+      .count(cand_count)
+  );
+
   always @(*) begin
-    wr_work_next    = {NUM_PART{1'b0}};
-    wr_waiting_next = {(BUF_W + 1) {1'b0}};
+    wr_work_next = {NUM_PART{1'b0}};
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      if (fwr_cand[buffer] && !(fwr_load && (fwr_pick == buffer[BUF_W-1:0]))) begin
+      if (fwr_cand[buffer] && !fwr_grant[buffer]) begin
         for (part = 0; part < NUM_PART; part = part + 1) begin
           if (part_of[buffer] == part[PART_W-1:0]) begin
             wr_work_next[part] = 1'b1;
           end
         end
-        wr_waiting_next = wr_waiting_next + 1'b1;
       end
     end
+    wr_waiting_next = cand_count - {{BUF_W{1'b0}}, |fwr_ready_vec};
   end
 
   always @(posedge clk) begin

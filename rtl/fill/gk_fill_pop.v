@@ -167,7 +167,6 @@ module gk_fill_pop #(
     end
   endfunction
 
-  integer             buffer;
   integer             bank;
 
   // Hazard results belong to the head that stood in the previous cycle
@@ -195,9 +194,9 @@ module gk_fill_pop #(
   wire             free_low_valid;
   wire             free_high_valid;
   wire [BUF_W-1:0] free_high_rev;
-  reg  [  BUF_W:0] fill_held;
-  reg  [  BUF_W:0] wb_held;
-  reg  [  BUF_W:0] free_count;
+  wire [  BUF_W:0] fill_held;
+  wire [  BUF_W:0] wb_held;
+  wire [  BUF_W:0] free_count;
 
   genvar gbuf;
   generate
@@ -229,16 +228,30 @@ module gk_fill_pop #(
   assign rdo_buf_valid = free_high_valid && dfree_high_valid && !issue_now;
   assign rdo_buf       = BUF_TOP - free_high_rev;
 
-  always @(*) begin
-    fill_held  = {(BUF_W + 1) {1'b0}};
-    wb_held    = {(BUF_W + 1) {1'b0}};
-    free_count = {(BUF_W + 1) {1'b0}};
-    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      fill_held  = fill_held + {{BUF_W{1'b0}}, data[buffer] && !wb[buffer]};
-      wb_held    = wb_held + {{BUF_W{1'b0}}, data[buffer] && wb[buffer]};
-      free_count = free_count + {{BUF_W{1'b0}}, !busy[buffer]};
-    end
-  end
+  // Buffer counts
+  gk_popcount #(
+      .N    (BUFS),
+      .CNT_W(BUF_W + 1)
+  ) u_fill_held (
+      .in   (data & ~wb),
+      .count(fill_held)
+  );
+
+  gk_popcount #(
+      .N    (BUFS),
+      .CNT_W(BUF_W + 1)
+  ) u_wb_held (
+      .in   (data & wb),
+      .count(wb_held)
+  );
+
+  gk_popcount #(
+      .N    (BUFS),
+      .CNT_W(BUF_W + 1)
+  ) u_free_count (
+      .in   (free_vec),
+      .count(free_count)
+  );
 
   // A fill issued by the far scheduler is placed in the cycle after its
   // grant and has both tables to itself then. Other buffered pops keep one
