@@ -13,7 +13,8 @@ module gk_fill_engine_chk #(
     parameter int CREDITS = 4,
     parameter int SLOTS   = 16,
     parameter int SLOT_W  = 4,
-    parameter int SECTOR_W = 36
+    parameter int SECTOR_W = 36,
+    parameter int SET_W   = 13
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,6 +55,10 @@ module gk_fill_engine_chk #(
     input logic [        SLOT_W-1:0] slot_alloc_idx,
     input logic [              15:0] slot_alloc_mask,
     input logic [        SLOT_W-1:0] rdo_slot,
+
+    // Record search
+    input logic [      BANKS-1:0] fsrch_valid,
+    input logic [BANKS*SET_W-1:0] fsrch_set,
 
     // Bank queue heads
     input logic [   BANKS-1:0] head_valid,
@@ -107,6 +112,16 @@ module gk_fill_engine_chk #(
     input logic [    NUM_SP-1:0] rd_poison,
     input logic [  NUM_SP*2-1:0] rd_resp
 );
+
+  // ==========================================================================
+  // Record search
+  // ==========================================================================
+  // Rows are compared with the search of their own set's bank only
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_search_bank
+    a_search_own_bank :
+    assert property (@(posedge clk) rst_n && fsrch_valid[bank] |->
+        fsrch_set[bank*SET_W+:2] == bank[1:0]);
+  end
 
   // ==========================================================================
   // Buffer accounting
@@ -366,7 +381,8 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .CREDITS(`GK_FE_CREDITS),
     .SLOTS  (`GK_WB_RECORDS),
     .SLOT_W (`GK_WB_RECORD_W),
-    .SECTOR_W(`GK_SECTOR_W)
+    .SECTOR_W(`GK_SECTOR_W),
+    .SET_W  (SET_W)
 ) u_fill_engine_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -401,6 +417,8 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .slot_alloc_idx (slot_alloc_idx),
     .slot_alloc_mask(u_slots.alloc_mask),
     .rdo_slot       (rdo_slot),
+    .fsrch_valid    (fsrch_valid),
+    .fsrch_set      (fsrch_set),
     .head_valid     (head_valid),
     .head_op        (head_op),
     .head_ssaddr    (head_ssaddr),

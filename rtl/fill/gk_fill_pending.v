@@ -148,10 +148,13 @@ module gk_fill_pending #(
   // ==========================================================================
   // Fill fields
   // ==========================================================================
+  // On register-file macros in both builds. The small build's 32 rows would
+  // otherwise stay in flops with a 32-way read mux.
   gk_ram_1r1w #(
-      .WIDTH (DATA_W),
-      .DEPTH (ENTRIES),
-      .ADDR_W(ENTRY_W)
+      .WIDTH    (DATA_W),
+      .DEPTH    (ENTRIES),
+      .ADDR_W   (ENTRY_W),
+      .FLOP_BITS(1024)
   ) u_data (
       .clk  (clk),
       .re   (pop_valid),
@@ -166,17 +169,27 @@ module gk_fill_pending #(
   // Record search
   // ==========================================================================
   // A waiting fill keeps its way busy exactly as a fill buffer does. An NT
-  // fill holds no near location and is pushed without a guard.
-  reg [WAYS-1:0] way_bit;
+  // fill holds no near location and is pushed without a guard. A bank
+  // searches only sets of its own, so each row is compared with the search
+  // of its set's bank alone.
+  reg [`GK_BANK_W-1:0] row_bank;
+  reg                  row_hit;
+  reg                  row_sub_hit;
+  reg [      WAYS-1:0] way_bit;
   always @(*) begin
     busy_ways = {BANKS * WAYS{1'b0}};
     busy_sub  = {BANKS * WAYS{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[entry];
-        if (live_reg[entry] && (set_reg[entry] == srch_set[bank*SET_W+:SET_W])) begin
-          busy_ways[bank*WAYS+:WAYS] = busy_ways[bank*WAYS+:WAYS] | way_bit;
-          if (sub_reg[entry] == srch_sub[bank*`GK_SUB_W+:`GK_SUB_W]) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      row_bank = set_reg[entry][`GK_BANK_W-1:0];
+      way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[entry];
+      row_hit = live_reg[entry] && (set_reg[entry] == srch_set[row_bank*SET_W+:SET_W]);
+      row_sub_hit = row_hit && (sub_reg[entry] == srch_sub[row_bank*`GK_SUB_W+:`GK_SUB_W]);
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (row_bank == bank[`GK_BANK_W-1:0]) begin
+          if (row_hit) begin
+            busy_ways[bank*WAYS+:WAYS] = busy_ways[bank*WAYS+:WAYS] | way_bit;
+          end
+          if (row_sub_hit) begin
             busy_sub[bank*WAYS+:WAYS] = busy_sub[bank*WAYS+:WAYS] | way_bit;
           end
         end

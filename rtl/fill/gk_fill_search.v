@@ -61,23 +61,33 @@ module gk_fill_search #(
   // ==========================================================================
   // Record search
   // ==========================================================================
-  // A buffer of an NT buffer op holds no near location.
+  // A buffer of an NT buffer op holds no near location. A bank searches
+  // only sets of its own, so each buffer is compared with the search of its
+  // set's bank alone.
   reg [BANKS*WAYS-1:0] buf_busy_ways;
   reg [BANKS*WAYS-1:0] buf_busy_sub;
   reg [      WAYS-1:0] buf_way_bit;
+  reg [`GK_BANK_W-1:0] buf_bank;
+  reg                  buf_hit;
+  reg                  buf_sub_hit;
   reg [BANKS*WAYS-1:0] busy_ways_reg;
   reg [BANKS*WAYS-1:0] busy_sub_reg;
   always @(*) begin
     buf_busy_ways = {BANKS * WAYS{1'b0}};
     buf_busy_sub  = {BANKS * WAYS{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-        buf_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_of[buffer];
-        if (busy[buffer] && !wb[buffer] && (!acked[buffer] || fix_pend[buffer]) &&
-            (buf_op[buffer*`GK_FE_OP_W+:`GK_FE_OP_W] != `GK_FE_WRITE_AROUND) && !buf_nt[buffer] &&
-            (ssaddr_of[buffer][SUB_W+:SET_W] == fsrch_set[bank*SET_W+:SET_W])) begin
-          buf_busy_ways[bank*WAYS+:WAYS] = buf_busy_ways[bank*WAYS+:WAYS] | buf_way_bit;
-          if (ssaddr_of[buffer][SUB_W-1:0] == fsrch_sub[bank*SUB_W+:SUB_W]) begin
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      buf_bank = ssaddr_of[buffer][SUB_W+:`GK_BANK_W];
+      buf_way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_of[buffer];
+      buf_hit = busy[buffer] && !wb[buffer] && (!acked[buffer] || fix_pend[buffer]) &&
+          (buf_op[buffer*`GK_FE_OP_W+:`GK_FE_OP_W] != `GK_FE_WRITE_AROUND) && !buf_nt[buffer] &&
+          (ssaddr_of[buffer][SUB_W+:SET_W] == fsrch_set[buf_bank*SET_W+:SET_W]);
+      buf_sub_hit = buf_hit && (ssaddr_of[buffer][SUB_W-1:0] == fsrch_sub[buf_bank*SUB_W+:SUB_W]);
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (buf_bank == bank[`GK_BANK_W-1:0]) begin
+          if (buf_hit) begin
+            buf_busy_ways[bank*WAYS+:WAYS] = buf_busy_ways[bank*WAYS+:WAYS] | buf_way_bit;
+          end
+          if (buf_sub_hit) begin
             buf_busy_sub[bank*WAYS+:WAYS] = buf_busy_sub[bank*WAYS+:WAYS] | buf_way_bit;
           end
         end

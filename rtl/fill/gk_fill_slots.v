@@ -156,9 +156,10 @@ module gk_fill_slots #(
   wire [ SLOT_W-1:0] pick_slot;
 
   gk_ram_1r1w #(
-      .WIDTH (FIELD_W),
-      .DEPTH (SLOTS),
-      .ADDR_W(SLOT_W)
+      .WIDTH    (FIELD_W),
+      .DEPTH    (SLOTS),
+      .ADDR_W   (SLOT_W),
+      .FLOP_BITS(256)
   ) u_fields (
       .clk  (clk),
       .re   (load_nrd),
@@ -413,21 +414,31 @@ module gk_fill_slots #(
   // ==========================================================================
   // Record search
   // ==========================================================================
-  // A read-out from the NT buffer holds no near location.
+  // A read-out from the NT buffer holds no near location. A bank searches
+  // only sets of its own, so each record is compared with the search of its
+  // set's bank alone.
   integer                bank;
   reg     [`GK_SUBS-1:0] near_busy;
   reg     [    WAYS-1:0] way_bit;
+  reg     [  BANK_W-1:0] record_bank;
+  reg                    record_hit;
+  reg                    record_sub_hit;
   always @(*) begin
     busy_ways = {BANKS * WAYS{1'b0}};
     busy_sub  = {BANKS * WAYS{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        near_busy = todo_reg[slot] | out_reg[slot];
-        way_bit   = {{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[slot];
-        if (live_reg[slot] && !nt_reg[slot] && (near_busy != {`GK_SUBS{1'b0}}) &&
-            (sector_reg[slot][SET_W-1:0] == srch_set[bank*SET_W+:SET_W])) begin
-          busy_ways[bank*WAYS+:WAYS] = busy_ways[bank*WAYS+:WAYS] | way_bit;
-          if (near_busy[srch_sub[bank*SUB_W+:SUB_W]]) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      near_busy = todo_reg[slot] | out_reg[slot];
+      way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_reg[slot];
+      record_bank = sector_reg[slot][BANK_W-1:0];
+      record_hit = live_reg[slot] && !nt_reg[slot] && (near_busy != {`GK_SUBS{1'b0}}) &&
+          (sector_reg[slot][SET_W-1:0] == srch_set[record_bank*SET_W+:SET_W]);
+      record_sub_hit = record_hit && near_busy[srch_sub[record_bank*SUB_W+:SUB_W]];
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (record_bank == bank[BANK_W-1:0]) begin
+          if (record_hit) begin
+            busy_ways[bank*WAYS+:WAYS] = busy_ways[bank*WAYS+:WAYS] | way_bit;
+          end
+          if (record_sub_hit) begin
             busy_sub[bank*WAYS+:WAYS] = busy_sub[bank*WAYS+:WAYS] | way_bit;
           end
         end
