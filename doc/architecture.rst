@@ -862,6 +862,39 @@ keep their entry until the near write is acknowledged, because the write
 completes only then, and NT fills keep it because it holds the pin of
 their NT buffer slot.
 
+Each bank searches only sets of its own, so every pending row, buffer and
+record is compared with the search of the bank named by its own set bits,
+and the match is steered into that bank's busy ways.
+
+The pending-fill fields sit on register-file macros in both builds. The
+buffer table keeps in flops what is tested for every buffer at once or
+read in the cycle of an event: the state bits, the beat masks, the op, the
+set, subsector, way, partition and slave port, the links to the record and
+the data slot, and the tag, beats and NT slot that the far R path reads
+when a beat arrives. The fields that a single pick reads are written at
+allocation into small two-port RAMs, one per reader, as the table below
+shows.
+
+======================= =================================== ============= ===============
+RAM                     Fields                              Written by    Read by
+======================= =================================== ============= ===============
+Far read                Address, first beat, partition      Allocation    Far read pick
+Near write              Set, subsector, way, beats, NT slot Allocation    Near write pick
+Far write of a fill     Address, beats                      Allocation    Far write pick
+Far write of a read-out Address                             Read-out take Far write pick
+Done                    Tracker entry                       Allocation    Done pick
+Fix-up                  Address, way                        Allocation    Fix-up start
+======================= =================================== ============= ===============
+
+A pick reads its RAM in the cycle it loads, and the RAM output register
+takes the place of the request register, so no request gains a cycle, and
+a stalled request keeps its fields because the RAM is read only at the
+next load. A buffer is picked only after a state bit set at its
+allocation, so a row is never read in the cycle that writes it. A buffered
+pop and a read-out take can allocate two buffers in one cycle, so the
+read-out's far write address has a RAM of its own, and each RAM takes at
+most one write per cycle.
+
 6.2 Regulation
 --------------
 

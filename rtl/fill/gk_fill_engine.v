@@ -316,8 +316,6 @@ module gk_fill_engine #(
   wire [          BUFS-1:0] freeing;
   wire [     BUFS*OP_W-1:0] buf_op;
   wire [          BUFS-1:0] buf_nt;
-  wire [ BUFS*`GK_NT_W-1:0] buf_nt_slot;
-  wire [  BUFS*ENTRY_W-1:0] buf_entry;
   wire [        BUFS*2-1:0] buf_port;
   wire [    BUFS*TAG_W-1:0] buf_tag;
   wire [   BUFS*BEAT_W-1:0] buf_first;
@@ -325,6 +323,7 @@ module gk_fill_engine #(
   wire [ BUFS*SSADDR_W-1:0] buf_ssaddr;
   wire [    BUFS*SET_W-1:0] buf_set;
   wire [    BUFS*WAY_W-1:0] buf_way;
+  wire [          BUFS-1:0] buf_near_port;
   wire [   BUFS*PART_W-1:0] buf_part;
   wire [   BUFS*SLOT_W-1:0] buf_slot;
   wire [    BUFS*BEATS-1:0] buf_need;
@@ -601,16 +600,24 @@ module gk_fill_engine #(
       .fwr_sent      (buf_fwr_sent),
       .buf_op        (buf_op),
       .buf_nt        (buf_nt),
-      .buf_nt_slot   (buf_nt_slot),
-      .buf_first     (buf_first),
-      .buf_last      (buf_last),
-      .buf_ssaddr    (buf_ssaddr),
-      .buf_way       (buf_way),
+      .buf_near_port (buf_near_port),
       .buf_part      (buf_part),
       .buf_slot      (buf_slot),
       .buf_need      (buf_need),
       .buf_stored    (buf_stored),
       .buf_poison    (buf_poison),
+      .alloc_valid   (alloc_valid),
+      .alloc_buf     (free_low),
+      .alloc_op      (alloc_op),
+      .alloc_ssaddr  (alloc_ssaddr),
+      .alloc_first   (alloc_first),
+      .alloc_last    (alloc_last),
+      .alloc_way     (alloc_way),
+      .alloc_part    (alloc_part),
+      .alloc_nt_slot (alloc_nt_slot),
+      .rdo_take      (rdo_take),
+      .rdo_buf       (rdo_buf),
+      .rdo_ssaddr    ({rdo_sector, rdo_sub}),
       .slot_dep_clear(slot_dep_clear),
       .nwd_jobs      (nwd_jobs),
       .fwd_jobs      (fwd_jobs),
@@ -855,10 +862,12 @@ module gk_fill_engine #(
       .wdone_pend    (buf_wdone_pend & ~buf_fix_pend),
       .rel_pend      (buf_rel_pend),
       .buf_err       (buf_err),
-      .buf_entry     (buf_entry),
       .buf_port      (buf_port),
       .buf_tag       (buf_tag),
       .buf_set       (buf_set),
+      .alloc_valid   (alloc_valid),
+      .alloc_buf     (free_low),
+      .alloc_entry   (alloc_entry),
       .done_sent     (done_sent),
       .wdone_sent    (wdone_sent),
       .rel_sent      (rel_sent),
@@ -885,14 +894,13 @@ module gk_fill_engine #(
   // Buffer table
   // ==========================================================================
   gk_fill_table #(
-      .NUM_NP (NUM_NP),
-      .SET_W  (SET_W),
-      .WAY_W  (WAY_W),
-      .ENTRY_W(ENTRY_W),
-      .BUFS   (BUFS),
-      .BUF_W  (BUF_W),
-      .SLOTS  (SLOTS),
-      .SLOT_W (SLOT_W)
+      .NUM_NP(NUM_NP),
+      .SET_W (SET_W),
+      .WAY_W (WAY_W),
+      .BUFS  (BUFS),
+      .BUF_W (BUF_W),
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W)
   ) u_table (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -900,7 +908,6 @@ module gk_fill_engine #(
       .free_low       (free_low),
       .dfree_low      (dfree_low),
       .alloc_op       (alloc_op),
-      .alloc_entry    (alloc_entry),
       .alloc_port     (alloc_port),
       .alloc_tag      (alloc_tag),
       .alloc_first    (alloc_first),
@@ -976,8 +983,6 @@ module gk_fill_engine #(
       .freeing        (freeing),
       .buf_op         (buf_op),
       .buf_nt         (buf_nt),
-      .buf_nt_slot    (buf_nt_slot),
-      .buf_entry      (buf_entry),
       .buf_port       (buf_port),
       .buf_tag        (buf_tag),
       .buf_first      (buf_first),
@@ -985,6 +990,7 @@ module gk_fill_engine #(
       .buf_ssaddr     (buf_ssaddr),
       .buf_set        (buf_set),
       .buf_way        (buf_way),
+      .buf_near_port  (buf_near_port),
       .buf_part       (buf_part),
       .buf_slot       (buf_slot),
       .buf_need       (buf_need),
@@ -1046,8 +1052,10 @@ module gk_fill_engine #(
       .clk          (clk),
       .rst_n        (rst_n),
       .fix_pend     (buf_fix_pend),
-      .buf_ssaddr   (buf_ssaddr),
-      .buf_way      (buf_way),
+      .alloc_valid  (alloc_valid),
+      .alloc_buf    (free_low),
+      .alloc_ssaddr (alloc_ssaddr),
+      .alloc_way    (alloc_way),
       .fix_clear    (fix_clear),
       .fix_clear_buf(fix_clear_buf),
       .fix_valid    (fix_valid),

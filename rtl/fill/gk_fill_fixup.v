@@ -14,11 +14,13 @@ module gk_fill_fixup #(
     // ------------------------------------------------------------------------
     // Buffers waiting for a fix-up
     // ------------------------------------------------------------------------
-    input  wire [             BUFS-1:0] fix_pend,
-    input  wire [BUFS*`GK_SSADDR_W-1:0] buf_ssaddr,
-    input  wire [       BUFS*WAY_W-1:0] buf_way,
-    output wire                         fix_clear,
-    output wire [            BUF_W-1:0] fix_clear_buf,
+    input  wire [        BUFS-1:0] fix_pend,
+    input  wire                    alloc_valid,
+    input  wire [       BUF_W-1:0] alloc_buf,
+    input  wire [`GK_SSADDR_W-1:0] alloc_ssaddr,
+    input  wire [       WAY_W-1:0] alloc_way,
+    output wire                    fix_clear,
+    output wire [       BUF_W-1:0] fix_clear_buf,
 
     // ------------------------------------------------------------------------
     // Request to the tag banks
@@ -40,14 +42,12 @@ module gk_fill_fixup #(
   // Far data errors are rare, so fix-ups are sent one after the other. The
   // buffer keeps its subsector busy until the bank has decided the row
   // update, so no later lookup of the sector can read the subsector valid.
-  reg                 request_reg;
-  reg                 wait_reg;
-  reg  [   BUF_W-1:0] buf_reg;
-  reg  [SSADDR_W-1:0] ssaddr_reg;
-  reg  [   WAY_W-1:0] way_reg;
+  reg              request_reg;
+  reg              wait_reg;
+  reg  [BUF_W-1:0] buf_reg;
 
-  wire                pick_valid;
-  wire [   BUF_W-1:0] pick;
+  wire             pick_valid;
+  wire [BUF_W-1:0] pick;
 
   gk_prio_enc #(
       .N    (BUFS),
@@ -65,14 +65,10 @@ module gk_fill_fixup #(
       request_reg <= 1'b0;
       wait_reg    <= 1'b0;
       buf_reg     <= {BUF_W{1'b0}};
-      ssaddr_reg  <= {SSADDR_W{1'b0}};
-      way_reg     <= {WAY_W{1'b0}};
     end else begin
       if (start) begin
         request_reg <= 1'b1;
         buf_reg     <= pick;
-        ssaddr_reg  <= buf_ssaddr[pick*SSADDR_W+:SSADDR_W];
-        way_reg     <= buf_way[pick*WAY_W+:WAY_W];
       end else if (request_reg && fix_ready) begin
         request_reg <= 1'b0;
         wait_reg    <= 1'b1;
@@ -82,9 +78,27 @@ module gk_fill_fixup #(
     end
   end
 
+  // ==========================================================================
+  // Fix-up address
+  // ==========================================================================
+  // Written when the buffer is allocated and read when its fix-up starts.
+  // The output holds until the next start, which comes after fix_done.
+  gk_ram_1r1w #(
+      .WIDTH    (SSADDR_W + WAY_W),
+      .DEPTH    (BUFS),
+      .ADDR_W   (BUF_W),
+      .FLOP_BITS(1024)
+  ) u_fields (
+      .clk  (clk),
+      .re   (start),
+      .raddr(pick),
+      .rdata({fix_ssaddr, fix_way}),
+      .we   (alloc_valid),
+      .waddr(alloc_buf),
+      .wdata({alloc_ssaddr, alloc_way})
+  );
+
   assign fix_valid     = request_reg;
-  assign fix_ssaddr    = ssaddr_reg;
-  assign fix_way       = way_reg;
   assign fix_clear     = wait_reg && fix_done;
   assign fix_clear_buf = buf_reg;
   assign idle          = !request_reg && !wait_reg;

@@ -22,25 +22,37 @@ module gk_fill_issue #(
     // ------------------------------------------------------------------------
     // Buffer table
     // ------------------------------------------------------------------------
-    input wire [             BUFS-1:0] busy,
-    input wire [             BUFS-1:0] wb,
-    input wire [             BUFS-1:0] link,
-    input wire [             BUFS-1:0] frd_pend,
-    input wire [             BUFS-1:0] copy_pend,
-    input wire [             BUFS-1:0] nw_sent,
-    input wire [             BUFS-1:0] fwr_sent,
-    input wire [ BUFS*`GK_FE_OP_W-1:0] buf_op,
-    input wire [             BUFS-1:0] buf_nt,
-    input wire [    BUFS*`GK_NT_W-1:0] buf_nt_slot,
-    input wire [  BUFS*`GK_BEAT_W-1:0] buf_first,
-    input wire [  BUFS*`GK_BEAT_W-1:0] buf_last,
-    input wire [BUFS*`GK_SSADDR_W-1:0] buf_ssaddr,
-    input wire [       BUFS*WAY_W-1:0] buf_way,
-    input wire [  BUFS*`GK_PART_W-1:0] buf_part,
-    input wire [      BUFS*SLOT_W-1:0] buf_slot,
-    input wire [   BUFS*`GK_BEATS-1:0] buf_need,
-    input wire [   BUFS*`GK_BEATS-1:0] buf_stored,
-    input wire [   BUFS*`GK_BEATS-1:0] buf_poison,
+    input wire [            BUFS-1:0] busy,
+    input wire [            BUFS-1:0] wb,
+    input wire [            BUFS-1:0] link,
+    input wire [            BUFS-1:0] frd_pend,
+    input wire [            BUFS-1:0] copy_pend,
+    input wire [            BUFS-1:0] nw_sent,
+    input wire [            BUFS-1:0] fwr_sent,
+    input wire [BUFS*`GK_FE_OP_W-1:0] buf_op,
+    input wire [            BUFS-1:0] buf_nt,
+    input wire [            BUFS-1:0] buf_near_port,
+    input wire [ BUFS*`GK_PART_W-1:0] buf_part,
+    input wire [     BUFS*SLOT_W-1:0] buf_slot,
+    input wire [  BUFS*`GK_BEATS-1:0] buf_need,
+    input wire [  BUFS*`GK_BEATS-1:0] buf_stored,
+    input wire [  BUFS*`GK_BEATS-1:0] buf_poison,
+
+    // ------------------------------------------------------------------------
+    // Issue fields, written when a buffer is allocated
+    // ------------------------------------------------------------------------
+    input wire                    alloc_valid,
+    input wire [       BUF_W-1:0] alloc_buf,
+    input wire [ `GK_FE_OP_W-1:0] alloc_op,
+    input wire [`GK_SSADDR_W-1:0] alloc_ssaddr,
+    input wire [  `GK_BEAT_W-1:0] alloc_first,
+    input wire [  `GK_BEAT_W-1:0] alloc_last,
+    input wire [       WAY_W-1:0] alloc_way,
+    input wire [  `GK_PART_W-1:0] alloc_part,
+    input wire [    `GK_NT_W-1:0] alloc_nt_slot,
+    input wire                    rdo_take,
+    input wire [       BUF_W-1:0] rdo_buf,
+    input wire [`GK_SSADDR_W-1:0] rdo_ssaddr,
 
     // ------------------------------------------------------------------------
     // Write-back records and data store room
@@ -117,39 +129,24 @@ module gk_fill_issue #(
   localparam integer BEAT_MAX = BEATS - 1;
   localparam [BEAT_W-1:0] BEAT_TOP = BEAT_MAX[BEAT_W-1:0];
 
-  function automatic near_port_of;
-    input [SSADDR_W-1:0] ssaddr;
-    begin
-      near_port_of = (NUM_NP > 1) ? ssaddr[SUB_W] : 1'b0;
-    end
-  endfunction
-
-  integer                buffer;
-  integer                port;
-  integer                part;
+  integer              buffer;
+  integer              port;
+  integer              part;
 
   // ==========================================================================
   // Buffer fields
   // ==========================================================================
-  wire    [    OP_W-1:0] op_of    [0:BUFS-1];
-  wire    [  BEAT_W-1:0] first_of [0:BUFS-1];
-  wire    [  BEAT_W-1:0] last_of  [0:BUFS-1];
-  wire    [SSADDR_W-1:0] ssaddr_of[0:BUFS-1];
-  wire    [   WAY_W-1:0] way_of   [0:BUFS-1];
-  wire    [  PART_W-1:0] part_of  [0:BUFS-1];
-  wire    [  SLOT_W-1:0] slot_of  [0:BUFS-1];
-  wire    [   BEATS-1:0] need_of  [0:BUFS-1];
-  wire    [   BEATS-1:0] stored_of[0:BUFS-1];
-  wire    [   BEATS-1:0] poison_of[0:BUFS-1];
+  wire    [  OP_W-1:0] op_of    [0:BUFS-1];
+  wire    [PART_W-1:0] part_of  [0:BUFS-1];
+  wire    [SLOT_W-1:0] slot_of  [0:BUFS-1];
+  wire    [ BEATS-1:0] need_of  [0:BUFS-1];
+  wire    [ BEATS-1:0] stored_of[0:BUFS-1];
+  wire    [ BEATS-1:0] poison_of[0:BUFS-1];
 
   genvar gbuf;
   generate
     for (gbuf = 0; gbuf < BUFS; gbuf = gbuf + 1) begin : g_field
       assign op_of[gbuf]     = buf_op[gbuf*OP_W+:OP_W];
-      assign first_of[gbuf]  = buf_first[gbuf*BEAT_W+:BEAT_W];
-      assign last_of[gbuf]   = buf_last[gbuf*BEAT_W+:BEAT_W];
-      assign ssaddr_of[gbuf] = buf_ssaddr[gbuf*SSADDR_W+:SSADDR_W];
-      assign way_of[gbuf]    = buf_way[gbuf*WAY_W+:WAY_W];
       assign part_of[gbuf]   = buf_part[gbuf*PART_W+:PART_W];
       assign slot_of[gbuf]   = buf_slot[gbuf*SLOT_W+:SLOT_W];
       assign need_of[gbuf]   = buf_need[gbuf*BEATS+:BEATS];
@@ -159,14 +156,102 @@ module gk_fill_issue #(
   endgenerate
 
   // ==========================================================================
+  // Issue field RAMs
+  // ==========================================================================
+  // Each pick reads its own RAM in the cycle it loads, and the RAM output
+  // stands for the request until the next load. A buffer is picked only
+  // after a state bit set by its allocation, so a row is never read in the
+  // cycle that writes it. Read-outs keep their far write address apart from
+  // the fills, so each RAM takes one write per cycle.
+  localparam FRD_W = SSADDR_W + BEAT_W + PART_W;
+  localparam NW_W = SET_W + SUB_W + WAY_W + 2 * BEAT_W + 1 + `GK_NT_W;
+  localparam FWR_W = SSADDR_W + 2 * BEAT_W;
+  localparam FIELD_FLOP_BITS = 1024;
+
+  wire [OP_W-1:0] alloc_base = alloc_op & ~({{(OP_W - 1) {1'b0}}, 1'b1} << `GK_FE_NT_BIT);
+  wire alloc_partial = (alloc_base == `GK_FE_WRITE_HIT) || (alloc_base == `GK_FE_WRITE_FULL);
+  wire [BEAT_W-1:0] alloc_nw_first = alloc_partial ? alloc_first : {BEAT_W{1'b0}};
+  wire [BEAT_W-1:0] alloc_nw_last = alloc_partial ? alloc_last : BEAT_TOP;
+
+  wire [FRD_W-1:0] frd_word;
+  wire [NW_W-1:0] nw_word;
+  wire [FWR_W-1:0] fwr_fill_word;
+  wire [SSADDR_W-1:0] fwr_rdo_ssaddr;
+
+  gk_ram_1r1w #(
+      .WIDTH    (FRD_W),
+      .DEPTH    (BUFS),
+      .ADDR_W   (BUF_W),
+      .FLOP_BITS(FIELD_FLOP_BITS)
+  ) u_frd_fields (
+      .clk  (clk),
+      .re   (frd_load),
+      .raddr(frd_pick),
+      .rdata(frd_word),
+      .we   (alloc_valid),
+      .waddr(alloc_buf),
+      .wdata({alloc_ssaddr, alloc_first, alloc_part})
+  );
+
+  gk_ram_1r1w #(
+      .WIDTH    (NW_W),
+      .DEPTH    (BUFS),
+      .ADDR_W   (BUF_W),
+      .FLOP_BITS(FIELD_FLOP_BITS)
+  ) u_nw_fields (
+      .clk(clk),
+      .re(nw_load),
+      .raddr(nw_pick),
+      .rdata(nw_word),
+      .we(alloc_valid),
+      .waddr(alloc_buf),
+      .wdata({
+        alloc_ssaddr[SUB_W+:SET_W],
+        alloc_ssaddr[SUB_W-1:0],
+        alloc_way,
+        alloc_nw_first,
+        alloc_nw_last,
+        alloc_op[`GK_FE_NT_BIT],
+        alloc_nt_slot
+      })
+  );
+
+  gk_ram_1r1w #(
+      .WIDTH    (FWR_W),
+      .DEPTH    (BUFS),
+      .ADDR_W   (BUF_W),
+      .FLOP_BITS(FIELD_FLOP_BITS)
+  ) u_fwr_fields (
+      .clk  (clk),
+      .re   (fwr_load),
+      .raddr(fwr_pick),
+      .rdata(fwr_fill_word),
+      .we   (alloc_valid),
+      .waddr(alloc_buf),
+      .wdata({alloc_ssaddr, alloc_first, alloc_last})
+  );
+
+  gk_ram_1r1w #(
+      .WIDTH    (SSADDR_W),
+      .DEPTH    (BUFS),
+      .ADDR_W   (BUF_W),
+      .FLOP_BITS(FIELD_FLOP_BITS)
+  ) u_rdo_fields (
+      .clk  (clk),
+      .re   (fwr_load),
+      .raddr(fwr_pick),
+      .rdata(fwr_rdo_ssaddr),
+      .we   (rdo_take),
+      .waddr(rdo_buf),
+      .wdata(rdo_ssaddr)
+  );
+
+  // ==========================================================================
   // Far read issue
   // ==========================================================================
-  reg                 frd_valid_reg;
-  reg  [   BUF_W-1:0] frd_buf_reg;
-  reg  [SSADDR_W-1:0] frd_ssaddr_reg;
-  reg  [  BEAT_W-1:0] frd_beat_reg;
-  reg  [  PART_W-1:0] frd_part_reg;
-  wire [    BUFS-1:0] frd_grant;
+  reg              frd_valid_reg;
+  reg  [BUF_W-1:0] frd_buf_reg;
+  wire [ BUFS-1:0] frd_grant;
 
   gk_rr_arb #(
       .N    (BUFS),
@@ -184,47 +269,44 @@ module gk_fill_issue #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      frd_valid_reg  <= 1'b0;
-      frd_buf_reg    <= {BUF_W{1'b0}};
-      frd_ssaddr_reg <= {SSADDR_W{1'b0}};
-      frd_beat_reg   <= {BEAT_W{1'b0}};
-      frd_part_reg   <= {PART_W{1'b0}};
+      frd_valid_reg <= 1'b0;
+      frd_buf_reg   <= {BUF_W{1'b0}};
     end else if (frd_load) begin
-      frd_valid_reg  <= 1'b1;
-      frd_buf_reg    <= frd_pick;
-      frd_ssaddr_reg <= ssaddr_of[frd_pick];
-      frd_beat_reg   <= first_of[frd_pick];
-      frd_part_reg   <= part_of[frd_pick];
+      frd_valid_reg <= 1'b1;
+      frd_buf_reg   <= frd_pick;
     end else if (frd_ready) begin
       frd_valid_reg <= 1'b0;
     end
   end
 
-  assign frd_valid  = frd_valid_reg;
-  assign frd_buf    = frd_buf_reg;
-  assign frd_ssaddr = frd_ssaddr_reg;
-  assign frd_beat   = frd_beat_reg;
-  assign frd_part   = frd_part_reg;
+  assign frd_valid = frd_valid_reg;
+  assign frd_buf = frd_buf_reg;
+  assign {frd_ssaddr, frd_beat, frd_part} = frd_word;
 
   // ==========================================================================
   // Near writes
   // ==========================================================================
   reg                 nw_valid_reg;
-  reg  [ NEAR_AW-1:0] nw_addr_reg;
   reg  [   BUF_W-1:0] nw_buf_reg;
-  reg  [  BEAT_W-1:0] nw_first_reg;
-  reg  [  BEAT_W-1:0] nw_last_reg;
-  reg                 nw_port_reg;
-  reg                 nw_nt_reg;
-  reg  [`GK_NT_W-1:0] nw_slot_reg;
   reg  [  NUM_NP-1:0] nw_room;
   reg  [    BUFS-1:0] nw_ready_vec;
   wire [    BUFS-1:0] nw_grant;
+  wire [   SET_W-1:0] nw_set;
+  wire [   SUB_W-1:0] nw_sub;
+  wire [   WAY_W-1:0] nw_way;
+  wire [  BEAT_W-1:0] nw_first;
+  wire [  BEAT_W-1:0] nw_last;
+  wire                nw_to_nt;
+  wire [`GK_NT_W-1:0] nw_nt_slot;
+
+  assign {nw_set, nw_sub, nw_way, nw_first, nw_last, nw_to_nt, nw_nt_slot} = nw_word;
+
+  wire nw_port_now = !nw_to_nt && (NUM_NP > 1) && nw_set[0];
 
   always @(*) begin
     for (port = 0; port < NUM_NP; port = port + 1) begin
       nw_room[port] = ({1'b0, nwd_jobs[port*(JOB_W+1)+:JOB_W+1]} +
-                       {{JOB_W{1'b0}}, nw_valid_reg && (nw_port_reg == port[0])}) < JOBS;
+                       {{JOB_W{1'b0}}, nw_valid_reg && (nw_port_now == port[0])}) < JOBS;
     end
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
       nw_ready_vec[buffer] = busy[buffer] && !wb[buffer] && !nw_sent[buffer] &&
@@ -232,7 +314,7 @@ module gk_fill_issue #(
           ((stored_of[buffer] & need_of[buffer]) == need_of[buffer]) &&
           !frd_pend[buffer] && !copy_pend[buffer] &&
           !link[buffer] &&
-          nw_room[buf_nt[buffer]?1'b0 : near_port_of(ssaddr_of[buffer])];
+          nw_room[buf_nt[buffer]?1'b0 : buf_near_port[buffer]];
     end
   end
 
@@ -250,46 +332,26 @@ module gk_fill_issue #(
 
   assign nw_load = (|nw_grant) && (!nw_valid_reg || nw_ready);
 
-  wire [SSADDR_W-1:0] nw_ssaddr = ssaddr_of[nw_pick];
-  wire nw_partial = (op_of[nw_pick] == `GK_FE_WRITE_HIT) || (op_of[nw_pick] == `GK_FE_WRITE_FULL);
-  wire nw_to_nt = buf_nt[nw_pick];
-  wire [BEAT_W-1:0] nw_first = nw_partial ? first_of[nw_pick] : {BEAT_W{1'b0}};
-  wire [BEAT_W-1:0] nw_last = nw_partial ? last_of[nw_pick] : BEAT_TOP;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       nw_valid_reg <= 1'b0;
-      nw_addr_reg  <= {NEAR_AW{1'b0}};
       nw_buf_reg   <= {BUF_W{1'b0}};
-      nw_first_reg <= {BEAT_W{1'b0}};
-      nw_last_reg  <= {BEAT_W{1'b0}};
-      nw_port_reg  <= 1'b0;
-      nw_nt_reg    <= 1'b0;
-      nw_slot_reg  <= {`GK_NT_W{1'b0}};
     end else if (nw_load) begin
       nw_valid_reg <= 1'b1;
-      nw_addr_reg <= {
-        nw_ssaddr[SUB_W+:SET_W], way_of[nw_pick], nw_ssaddr[SUB_W-1:0], nw_first, 6'd0
-      };
-      nw_buf_reg <= nw_pick;
-      nw_first_reg <= nw_first;
-      nw_last_reg <= nw_last;
-      nw_port_reg <= nw_to_nt ? 1'b0 : near_port_of(nw_ssaddr);
-      nw_nt_reg <= nw_to_nt;
-      nw_slot_reg <= buf_nt_slot[nw_pick*`GK_NT_W+:`GK_NT_W];
+      nw_buf_reg   <= nw_pick;
     end else if (nw_ready) begin
       nw_valid_reg <= 1'b0;
     end
   end
 
   assign nw_valid      = nw_valid_reg;
-  assign nw_addr       = nw_addr_reg;
+  assign nw_addr       = {nw_set, nw_way, nw_sub, nw_first, 6'd0};
   assign nw_buf        = nw_buf_reg;
-  assign nw_beat_first = nw_first_reg;
-  assign nw_beat_last  = nw_last_reg;
-  assign nw_port       = nw_port_reg;
-  assign nw_nt         = nw_nt_reg;
-  assign nw_slot       = nw_slot_reg;
+  assign nw_beat_first = nw_first;
+  assign nw_beat_last  = nw_last;
+  assign nw_port       = nw_port_now;
+  assign nw_nt         = nw_to_nt;
+  assign nw_slot       = nw_nt_slot;
   assign nw_accept     = nw_valid_reg && nw_ready;
 
   // ==========================================================================
@@ -297,11 +359,8 @@ module gk_fill_issue #(
   // ==========================================================================
   reg fwr_valid_reg;
   reg [BUF_W-1:0] fwr_buf_reg;
-  reg [SSADDR_W-1:0] fwr_ssaddr_reg;
   reg [PART_W-1:0] fwr_part_reg;
   reg [BEATS-1:0] fwr_poison_reg;
-  reg [BEAT_W-1:0] fwr_first_reg;
-  reg [BEAT_W-1:0] fwr_last_reg;
   wire fwd_room = ({1'b0, fwd_jobs} + {{JOB_W{1'b0}}, fwr_valid_reg}) < JOBS;
   reg [BUFS-1:0] fwr_ready_vec;
   wire [BUFS-1:0] fwr_grant;
@@ -384,44 +443,39 @@ module gk_fill_issue #(
   // A write-around sends its own beats. A read-out buffer holds its
   // record's address, partition and poison since the read-out was taken.
   wire fwr_around = !wb[fwr_pick];
+  reg  fwr_around_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fwr_valid_reg  <= 1'b0;
+      fwr_around_reg <= 1'b0;
       fwr_buf_reg    <= {BUF_W{1'b0}};
-      fwr_ssaddr_reg <= {SSADDR_W{1'b0}};
       fwr_part_reg   <= {PART_W{1'b0}};
       fwr_poison_reg <= {BEATS{1'b0}};
-      fwr_first_reg  <= {BEAT_W{1'b0}};
-      fwr_last_reg   <= {BEAT_W{1'b0}};
-    end else if (fwr_load && fwr_around) begin
-      fwr_valid_reg  <= 1'b1;
-      fwr_buf_reg    <= fwr_pick;
-      fwr_ssaddr_reg <= ssaddr_of[fwr_pick];
-      fwr_part_reg   <= part_of[fwr_pick];
-      fwr_poison_reg <= {BEATS{1'b0}};
-      fwr_first_reg  <= first_of[fwr_pick];
-      fwr_last_reg   <= last_of[fwr_pick];
     end else if (fwr_load) begin
       fwr_valid_reg  <= 1'b1;
+      fwr_around_reg <= fwr_around;
       fwr_buf_reg    <= fwr_pick;
-      fwr_ssaddr_reg <= ssaddr_of[fwr_pick];
       fwr_part_reg   <= part_of[fwr_pick];
-      fwr_poison_reg <= poison_of[fwr_pick];
-      fwr_first_reg  <= {BEAT_W{1'b0}};
-      fwr_last_reg   <= BEAT_TOP;
+      fwr_poison_reg <= fwr_around ? {BEATS{1'b0}} : poison_of[fwr_pick];
     end else if (fwr_ready) begin
       fwr_valid_reg <= 1'b0;
     end
   end
 
-  assign fwr_valid  = fwr_valid_reg;
-  assign fwr_buf    = fwr_buf_reg;
-  assign fwr_ssaddr = fwr_ssaddr_reg;
-  assign fwr_part   = fwr_part_reg;
+  wire [SSADDR_W-1:0] fwr_fill_ssaddr;
+  wire [  BEAT_W-1:0] fwr_fill_first;
+  wire [  BEAT_W-1:0] fwr_fill_last;
+
+  assign {fwr_fill_ssaddr, fwr_fill_first, fwr_fill_last} = fwr_fill_word;
+
+  assign fwr_valid = fwr_valid_reg;
+  assign fwr_buf = fwr_buf_reg;
+  assign fwr_ssaddr = fwr_around_reg ? fwr_fill_ssaddr : fwr_rdo_ssaddr;
+  assign fwr_part = fwr_part_reg;
   assign fwr_poison = fwr_poison_reg;
-  assign fwr_first  = fwr_first_reg;
-  assign fwr_last   = fwr_last_reg;
+  assign fwr_first = fwr_around_reg ? fwr_fill_first : {BEAT_W{1'b0}};
+  assign fwr_last = fwr_around_reg ? fwr_fill_last : BEAT_TOP;
   assign fwr_accept = fwr_valid_reg && fwr_ready;
 
 endmodule

@@ -22,10 +22,12 @@ module gk_fill_report #(
     input  wire [               BUFS-1:0] wdone_pend,
     input  wire [               BUFS-1:0] rel_pend,
     input  wire [               BUFS-1:0] buf_err,
-    input  wire [       BUFS*ENTRY_W-1:0] buf_entry,
     input  wire [             BUFS*2-1:0] buf_port,
     input  wire [BUFS*`GK_PORT_TAG_W-1:0] buf_tag,
     input  wire [         BUFS*SET_W-1:0] buf_set,
+    input  wire                           alloc_valid,
+    input  wire [              BUF_W-1:0] alloc_buf,
+    input  wire [            ENTRY_W-1:0] alloc_entry,
     output wire [               BUFS-1:0] done_sent,
     output reg  [               BUFS-1:0] wdone_sent,
     output wire [               BUFS-1:0] rel_sent,
@@ -109,9 +111,12 @@ module gk_fill_report #(
   // Tracker completion
   // ==========================================================================
   reg                  done_valid_reg;
-  reg  [  ENTRY_W-1:0] done_entry_reg;
+  reg                  done_buf_reg;
+  reg  [  ENTRY_W-1:0] done_other_reg;
+  wire [  ENTRY_W-1:0] done_buf_entry;
   wire [DONE_SRCS-1:0] done_req = {poison_pend_reg, none_pend_reg, done_pend};
   wire [    SRC_W-1:0] done_pick;
+  wire                 done_pick_buf = (|done_req) && !done_pick[BUF_W];
 
   gk_rr_arb #(
       .N    (DONE_SRCS),
@@ -128,22 +133,40 @@ module gk_fill_report #(
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
-      done_entry_reg <= {ENTRY_W{1'b0}};
+      done_buf_reg   <= 1'b0;
+      done_other_reg <= {ENTRY_W{1'b0}};
     end else begin
       done_valid_reg <= |done_req;
+      done_buf_reg   <= done_pick_buf;
       if (done_grant[DONE_POIS]) begin
-        done_entry_reg <= poison_entry_reg;
+        done_other_reg <= poison_entry_reg;
       end else if (done_grant[DONE_NONE]) begin
-        done_entry_reg <= none_entry_reg;
-      end else begin
-        done_entry_reg <= buf_entry[done_pick*ENTRY_W+:ENTRY_W];
+        done_other_reg <= none_entry_reg;
       end
     end
   end
 
+  // The tracker entry of a buffer is written at allocation and read by the
+  // done pick. A buffer is picked only after its allocation edge. Buffers
+  // are the sources below BUFS, a power of two.
+  gk_ram_1r1w #(
+      .WIDTH    (ENTRY_W),
+      .DEPTH    (BUFS),
+      .ADDR_W   (BUF_W),
+      .FLOP_BITS(256)
+  ) u_entries (
+      .clk  (clk),
+      .re   (done_pick_buf),
+      .raddr(done_pick[BUF_W-1:0]),
+      .rdata(done_buf_entry),
+      .we   (alloc_valid),
+      .waddr(alloc_buf),
+      .wdata(alloc_entry)
+  );
+
   assign done_sent  = done_grant[BUFS-1:0];
   assign done_valid = done_valid_reg;
-  assign done_entry = done_entry_reg;
+  assign done_entry = done_buf_reg ? done_buf_entry : done_other_reg;
 
   // ==========================================================================
   // Write completion, one picker per slave port

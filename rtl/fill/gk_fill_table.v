@@ -4,14 +4,13 @@
 `include "gk_defs.vh"
 
 module gk_fill_table #(
-    parameter NUM_NP  = `GK_NUM_NP,
-    parameter SET_W   = `GK_SET_W,
-    parameter WAY_W   = `GK_WAY_W,
-    parameter ENTRY_W = `GK_TRK_W,
-    parameter BUFS    = 1 << `GK_FILL_BUF_W,
-    parameter BUF_W   = `GK_FILL_BUF_W,
-    parameter SLOTS   = `GK_WB_RECORDS,
-    parameter SLOT_W  = `GK_WB_RECORD_W
+    parameter NUM_NP = `GK_NUM_NP,
+    parameter SET_W  = `GK_SET_W,
+    parameter WAY_W  = `GK_WAY_W,
+    parameter BUFS   = 1 << `GK_FILL_BUF_W,
+    parameter BUF_W  = `GK_FILL_BUF_W,
+    parameter SLOTS  = `GK_WB_RECORDS,
+    parameter SLOT_W = `GK_WB_RECORD_W
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,7 +22,6 @@ module gk_fill_table #(
     input wire [         BUF_W-1:0] free_low,
     input wire [         BUF_W-1:0] dfree_low,
     input wire [   `GK_FE_OP_W-1:0] alloc_op,
-    input wire [       ENTRY_W-1:0] alloc_entry,
     input wire [               1:0] alloc_port,
     input wire [`GK_PORT_TAG_W-1:0] alloc_tag,
     input wire [    `GK_BEAT_W-1:0] alloc_first,
@@ -115,8 +113,6 @@ module gk_fill_table #(
     // ------------------------------------------------------------------------
     output wire [   BUFS*`GK_FE_OP_W-1:0] buf_op,
     output wire [               BUFS-1:0] buf_nt,
-    output wire [      BUFS*`GK_NT_W-1:0] buf_nt_slot,
-    output wire [       BUFS*ENTRY_W-1:0] buf_entry,
     output wire [             BUFS*2-1:0] buf_port,
     output wire [BUFS*`GK_PORT_TAG_W-1:0] buf_tag,
     output wire [    BUFS*`GK_BEAT_W-1:0] buf_first,
@@ -124,6 +120,7 @@ module gk_fill_table #(
     output wire [  BUFS*`GK_SSADDR_W-1:0] buf_ssaddr,
     output wire [         BUFS*SET_W-1:0] buf_set,
     output wire [         BUFS*WAY_W-1:0] buf_way,
+    output wire [               BUFS-1:0] buf_near_port,
     output wire [    BUFS*`GK_PART_W-1:0] buf_part,
     output wire [        BUFS*SLOT_W-1:0] buf_slot,
     output wire [     BUFS*`GK_BEATS-1:0] buf_need,
@@ -222,7 +219,6 @@ module gk_fill_table #(
   reg     [    OP_W-1:0] op_mem                         [0:BUFS-1];
   reg     [    BUFS-1:0] nt_reg;
   reg     [`GK_NT_W-1:0] nt_slot_mem                    [0:BUFS-1];
-  reg     [ ENTRY_W-1:0] entry_mem                      [0:BUFS-1];
   reg     [         1:0] port_mem                       [0:BUFS-1];
   reg     [   TAG_W-1:0] tag_mem                        [0:BUFS-1];
   reg     [  BEAT_W-1:0] first_mem                      [0:BUFS-1];
@@ -256,22 +252,21 @@ module gk_fill_table #(
   genvar gtable;
   generate
     for (gtable = 0; gtable < BUFS; gtable = gtable + 1) begin : g_flat
-      assign buf_op[gtable*OP_W+:OP_W]              = op_mem[gtable];
-      assign buf_nt_slot[gtable*`GK_NT_W+:`GK_NT_W] = nt_slot_mem[gtable];
-      assign buf_entry[gtable*ENTRY_W+:ENTRY_W]     = entry_mem[gtable];
-      assign buf_port[gtable*2+:2]                  = port_mem[gtable];
-      assign buf_tag[gtable*TAG_W+:TAG_W]           = tag_mem[gtable];
-      assign buf_first[gtable*BEAT_W+:BEAT_W]       = first_mem[gtable];
-      assign buf_last[gtable*BEAT_W+:BEAT_W]        = last_mem[gtable];
-      assign buf_ssaddr[gtable*SSADDR_W+:SSADDR_W]  = ssaddr_mem[gtable];
-      assign buf_set[gtable*SET_W+:SET_W]           = ssaddr_mem[gtable][SUB_W+:SET_W];
-      assign buf_way[gtable*WAY_W+:WAY_W]           = way_mem[gtable];
-      assign buf_part[gtable*PART_W+:PART_W]        = part_mem[gtable];
-      assign buf_slot[gtable*SLOT_W+:SLOT_W]        = slot_mem[gtable];
-      assign buf_need[gtable*BEATS+:BEATS]          = need_mem[gtable];
-      assign buf_stored[gtable*BEATS+:BEATS]        = stored_reg[gtable];
-      assign buf_poison[gtable*BEATS+:BEATS]        = poison_reg[gtable];
-      assign buf_dslot[gtable*BUF_W+:BUF_W]         = dslot_mem[gtable];
+      assign buf_op[gtable*OP_W+:OP_W]             = op_mem[gtable];
+      assign buf_port[gtable*2+:2]                 = port_mem[gtable];
+      assign buf_tag[gtable*TAG_W+:TAG_W]          = tag_mem[gtable];
+      assign buf_first[gtable*BEAT_W+:BEAT_W]      = first_mem[gtable];
+      assign buf_last[gtable*BEAT_W+:BEAT_W]       = last_mem[gtable];
+      assign buf_ssaddr[gtable*SSADDR_W+:SSADDR_W] = ssaddr_mem[gtable];
+      assign buf_set[gtable*SET_W+:SET_W]          = ssaddr_mem[gtable][SUB_W+:SET_W];
+      assign buf_way[gtable*WAY_W+:WAY_W]          = way_mem[gtable];
+      assign buf_near_port[gtable]                 = (NUM_NP > 1) && ssaddr_mem[gtable][SUB_W];
+      assign buf_part[gtable*PART_W+:PART_W]       = part_mem[gtable];
+      assign buf_slot[gtable*SLOT_W+:SLOT_W]       = slot_mem[gtable];
+      assign buf_need[gtable*BEATS+:BEATS]         = need_mem[gtable];
+      assign buf_stored[gtable*BEATS+:BEATS]       = stored_reg[gtable];
+      assign buf_poison[gtable*BEATS+:BEATS]       = poison_reg[gtable];
+      assign buf_dslot[gtable*BUF_W+:BUF_W]        = dslot_mem[gtable];
     end
   endgenerate
 
@@ -509,7 +504,6 @@ module gk_fill_table #(
     if (alloc_valid) begin
       op_mem[free_low] <= alloc_base;
       nt_slot_mem[free_low] <= alloc_nt_slot;
-      entry_mem[free_low] <= alloc_entry;
       port_mem[free_low] <= alloc_port;
       tag_mem[free_low] <= alloc_tag;
       first_mem[free_low] <= alloc_first;

@@ -581,6 +581,67 @@ module tb_gk_fill;
     end
   end
 
+  // Buffer field RAMs. No row may be read in the cycle that writes it,
+  // because the RAM would return the old word. Reads in the first cycle
+  // after the write and reads of one row in consecutive cycles are counted.
+  localparam int FIELD_RAMS = 6;
+  string       field_ram_name[FIELD_RAMS] = '{"far read", "near write", "far write", "read-out", "done", "fix-up"};
+  logic [FIELD_RAMS-1:0] field_re;
+  logic [FIELD_RAMS-1:0] field_we;
+  logic [BUF_W-1:0]      field_raddr[FIELD_RAMS];
+  logic [BUF_W-1:0]      field_waddr[FIELD_RAMS];
+  int                    field_same[FIELD_RAMS];
+  int                    field_after[FIELD_RAMS];
+  int                    field_b2b[FIELD_RAMS];
+  logic [FIELD_RAMS-1:0] field_re_reg;
+  logic [FIELD_RAMS-1:0] field_we_reg;
+  logic [BUF_W-1:0]      field_raddr_reg[FIELD_RAMS];
+  logic [BUF_W-1:0]      field_waddr_reg[FIELD_RAMS];
+
+  assign field_re[0]    = u_dut.u_issue.u_frd_fields.re;
+  assign field_we[0]    = u_dut.u_issue.u_frd_fields.we;
+  assign field_raddr[0] = u_dut.u_issue.u_frd_fields.raddr;
+  assign field_waddr[0] = u_dut.u_issue.u_frd_fields.waddr;
+  assign field_re[1]    = u_dut.u_issue.u_nw_fields.re;
+  assign field_we[1]    = u_dut.u_issue.u_nw_fields.we;
+  assign field_raddr[1] = u_dut.u_issue.u_nw_fields.raddr;
+  assign field_waddr[1] = u_dut.u_issue.u_nw_fields.waddr;
+  assign field_re[2]    = u_dut.u_issue.u_fwr_fields.re && !u_dut.buf_wb[u_dut.u_issue.u_fwr_fields.raddr];
+  assign field_we[2]    = u_dut.u_issue.u_fwr_fields.we;
+  assign field_raddr[2] = u_dut.u_issue.u_fwr_fields.raddr;
+  assign field_waddr[2] = u_dut.u_issue.u_fwr_fields.waddr;
+  assign field_re[3]    = u_dut.u_issue.u_rdo_fields.re && u_dut.buf_wb[u_dut.u_issue.u_rdo_fields.raddr];
+  assign field_we[3]    = u_dut.u_issue.u_rdo_fields.we;
+  assign field_raddr[3] = u_dut.u_issue.u_rdo_fields.raddr;
+  assign field_waddr[3] = u_dut.u_issue.u_rdo_fields.waddr;
+  assign field_re[4]    = u_dut.u_report.u_entries.re;
+  assign field_we[4]    = u_dut.u_report.u_entries.we;
+  assign field_raddr[4] = u_dut.u_report.u_entries.raddr;
+  assign field_waddr[4] = u_dut.u_report.u_entries.waddr;
+  assign field_re[5]    = u_dut.u_fixup.u_fields.re;
+  assign field_we[5]    = u_dut.u_fixup.u_fields.we;
+  assign field_raddr[5] = u_dut.u_fixup.u_fields.raddr;
+  assign field_waddr[5] = u_dut.u_fixup.u_fields.waddr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      field_re_reg <= '0;
+      field_we_reg <= '0;
+    end else begin
+      for (int ram = 0; ram < FIELD_RAMS; ram++) begin
+        if (field_re[ram]) begin
+          if (field_we[ram] && field_raddr[ram] == field_waddr[ram]) field_same[ram]++;
+          if (field_we_reg[ram] && field_raddr[ram] == field_waddr_reg[ram]) field_after[ram]++;
+          if (field_re_reg[ram] && field_raddr[ram] == field_raddr_reg[ram]) field_b2b[ram]++;
+        end
+        field_raddr_reg[ram] <= field_raddr[ram];
+        field_waddr_reg[ram] <= field_waddr[ram];
+      end
+      field_re_reg <= field_re;
+      field_we_reg <= field_we;
+    end
+  end
+
   // The engine must not report idle while a dispatched entry is open; a
   // dispatch reaches the queue one cycle after it is presented. Entries
   // still waiting in the testbench's bank queues are not dispatched yet.
@@ -1939,11 +2000,21 @@ module tb_gk_fill;
     $display("table timing: read-out after record write %0d, same cycle %0d, back-to-back %0d, chained records %0d, buffer issue after write %0d",
              rdo_after_alloc, rdo_same_alloc, rdo_back2back, rec_chained, buf_after_alloc);
     if (rdo_same_alloc != 0) fail($sformatf("%0d read-outs of a record in the cycle that wrote it", rdo_same_alloc));
+    for (int ram = 0; ram < FIELD_RAMS; ram++) begin
+      $display("%s fields: read after write %0d, same cycle %0d, back-to-back %0d",
+               field_ram_name[ram], field_after[ram], field_same[ram], field_b2b[ram]);
+      if (field_same[ram] != 0)
+        fail($sformatf("%0d reads of a %s row in the cycle that wrote it", field_same[ram], field_ram_name[ram]));
+    end
     if (test_name == "tight") begin
       if (rdo_after_alloc == 0) fail("no read-out in the first cycle after its record was written");
       if (rdo_back2back == 0) fail("no read-outs of one record in consecutive cycles");
       if (rec_chained == 0) fail("no record allocated behind a live record of its sector");
       if (buf_after_alloc == 0) fail("no buffer issued in the first cycle after its allocation");
+    end
+    if (test_name == "random") begin
+      if (field_after[0] == 0) fail("no far read fields read in the first cycle after their write");
+      if (field_after[4] == 0) fail("no done entry read in the first cycle after its write");
     end
     if (ops_done != ops_made) fail($sformatf("%0d ops made, %0d done", ops_made, ops_done));
     if (rel_count < op_count[1] + op_count[2] + op_count[3] + op_count[4])
