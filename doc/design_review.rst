@@ -696,3 +696,147 @@ buffer were not restructured and were not part of this review.
        entries were narrowed. The suggested link from the T3 sector search
        was not built, and the excess is listed among the known issues.
      - ``make area`` and the tracker's share of ``make synth``
+
+Review of the second table organisation
+=======================================
+
+The new table organisations of the slave port, the tag bank, the NT buffer,
+the request tracker and the fill and eviction engine were read before their
+RTL was written, by a reviewer who had no part in them, against the
+specification and the RTL of the time, and each plan's cell savings were
+recomputed against the unit's budget. For the tag bank
+the reviewer worked a row pushed and found in one cycle, lookups of one row
+at distances one to four behind a row write, a replay whose row is
+rewritten, a repair and a soft error between two reads, a full row queue, a
+reset in mid-operation and the read-hit path. For the slave port the
+reviewer worked a candidate word written and read in one cycle,
+back-to-back sends of one queue, the tail sent while a new piece joins,
+entry reuse after a piece ends, the write side's join, a full piece table, a
+reset in mid-operation, the read-hit path and the all-hit R rate. For the NT
+buffer the reviewer worked probes of all four banks against entries and
+leaving entries of other banks, a grant of the entry being read, a kept
+replacement candidate, a walk visit that meets a grant of its entry, a full
+buffer and a reset in mid-operation, and found no fault. For the request
+tracker the reviewer worked a sector tail found at T3 and carried to T6
+against every decision in between, back-to-back chains of one sector, a
+chain whose head leaves, a tail entry freed and reused, a replaying head
+that re-searches, a payload read while its entry is rewritten, the free
+entry picks with fewer free entries than ports, a reset in mid-operation
+and the read-hit path, and found no fault other than the budget. For the
+fill and eviction engine the reviewer worked an allocation and a pick of one
+buffer in one cycle, an allocation beside a read-out take, a buffer freed
+and reused after its last report, a far read, near write or far write held
+while its buffer is rewritten, the copy and fix-up registers, the pending
+payload on a macro, a reset in mid-operation and the per-bank search of
+every row. Every RAM wrapper returns the old word when one address is
+written and read in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A6
+     - The tag RAM of the small build at 2,048 sets (512 rows per bank,
+       652-bit rows) is restricted to macros at least as deep as the array.
+       Only the 2048 x 39 macro qualifies, so each bank takes 17 of them
+       (70,567 um^2 with halo) instead of six 256 x 256 macros
+       (19,668 um^2), to save a 2:1 mux of about 660 cells.
+     - Area
+     - The full-depth choice is made only where the bank has 2,048 rows
+       (large build).
+     - ``GK_TOP=gk_tag_bank bash syn/pnr.sh synth`` (small build, 256 sets), whose tag RAM macros are unchanged
+   * - A7
+     - With the row queue pushed at the T5 edge, the capacity and NT grants
+       reach the queue's staging choice through a priority encoder into the
+       queue RAM's read address, and the lookup ready through the queue
+       count. Both started at T6 registers before. A T5 lookup is also
+       counted twice in the queue count.
+     - Timing
+     - The staging exclusion and the kept test use the registered match of
+       the T5 row against the queued rows whenever T5 holds a lookup, so the
+       decision reaches only the write enable and the valid bits. The T6
+       push term leaves the queue count.
+     - Tag unit case test_queue_full and the unit synthesis slack (``GK_TOP=gk_tag_bank bash syn/synth.sh``)
+   * - A8
+     - With the first three steps of the plan the large tag bank is about
+       51,000 generic cells, about 78,500 ASAP7 cells at the unit's flow
+       ratio of 1.54, against 60,000, and about 72,000 with the hint slice
+       step. The small build at 256 sets reaches about 38,500 against
+       40,000.
+     - Area
+     - Not fixed. The hint slice stays in flops, because on eight 128 x 64
+       register files with one bit of each word used it would take about
+       3,720 um^2 of macros per bank, several times the area of the flops.
+       The excess of both builds is listed among the known issues.
+     - ``GK_TOP=gk_tag_bank bash syn/synth.sh`` and ``make synth``
+   * - A9
+     - A partition's read queue holds H then M. H is sent and the candidate
+       RAM is read for M. In the next cycle M, the tail, is sent while a new
+       piece N of the partition is split and becomes the head. The head
+       payload register is loaded at one edge from the RAM (M) and from the
+       split (N), and with the RAM load last N is sent with M's address.
+     - Data corruption
+     - The split load wins, and the RAM word loads the register only when
+       its queue's head is not sent in that cycle. A checker compares the
+       head payload with the table copy of the head entry.
+     - Port unit case tables in both builds and the assertion a_head_fields of gk_port_rd_tables_chk in every run
+   * - A10
+     - A write piece joins its queue when the staging register flushes its
+       last chunk, a cycle or more after its last beat, when the split
+       already holds the next piece's address. An empty queue also offers
+       the piece in that cycle. With the address only in a RAM written at
+       the join, the write data and the direct offer have no source, and a
+       same-cycle read returns the entry's previous address.
+     - Data corruption
+     - The piece address travels with the staging register and feeds the
+       RAM write, the direct offer and the head payload at the join.
+     - Port unit runs random, stress and o2 and the assertions a_head_fields and a_head_done_fields of gk_port_wr_tables_chk
+   * - A11
+     - With every step of the plan the slave port is about 98,000 ASAP7
+       cells in the large build and 93,000 in the small build, against
+       60,000 in both (after step 1 alone, about 106,000 and 102,000).
+     - Area
+     - None within the plan. The excess is listed among the known issues
+       with the slot lists and the write side's tables as the largest items
+       left.
+     - ``GK_TOP=gk_slave_port bash syn/synth.sh`` and ``make synth``
+   * - A12
+     - With every change of the plan the large tracker keeps about 213,000
+       to 227,000 ASAP7 cells against 120,000. A generic synthesis gives the
+       whole pool 13,085 cells and the entries 117,760, so the new free-entry
+       picks remove at most about 10,000. The small tracker comes to about
+       34,000 generic cells, about 40,400 ASAP7 cells, on its budget of
+       40,000 with no margin.
+     - Area
+     - Not fixed. The pick change was built last and its saving was not
+       measured, and the excess is listed among the known issues. Central
+       decoding of the decision buses was costed and saves nothing.
+     - ``GK_TOP=gk_tracker bash syn/synth.sh`` and ``make synth``
+   * - A13
+     - A search row compared only with its own bank's search needs a 4:1
+       select and one compare in place of four compares, about a third
+       less, and the OR trees into each bank's busy-way vector stay as they
+       are. The step saves about 10,000 generic cells in the large build
+       and 4,000 in the small build, against 40,000 to 50,000 and 15,000
+       expected.
+     - Area
+     - The step is kept, since it is exact, and counted at its true saving.
+       The OR trees need a different organisation of the busy-way answer.
+     - Fill unit runs busy and tight, and the assertion a_search_own_bank
+       of the fill engine checker in every run
+   * - A14
+     - With every step of the plan the fill and eviction engine keeps about
+       293,000 ASAP7 cells in the large build against 120,000 and about
+       183,000 in the small build against 100,000. Four of the eleven new
+       register files (396 um^2 each) hold the 7-bit write-done tags, which
+       stay in flops for the far R path, and each removes only a select of
+       about 440 cells.
+     - Area
+     - The write-done tag reads are left as they are, and the excess is
+       listed among the known issues with its figure.
+     - ``bash syn/area.sh gk_fill_engine`` and ``make synth``
