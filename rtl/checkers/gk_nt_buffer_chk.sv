@@ -41,6 +41,7 @@ module gk_nt_buffer_chk #(
     input logic [        BANKS-1:0] maint_busy,
     input logic [ BANKS*ADDR_W-1:0] maint_ssaddr,
     input logic [       ADDR_W-1:0] grant_wb_ssaddr,
+    input logic                     victim_read_found,
     input logic [       SLOT_W-1:0] victim_read_slot,
     input logic [       SLOT_W-1:0] walk_read_reg,
     input logic                     walk_visit,
@@ -250,8 +251,9 @@ module gk_nt_buffer_chk #(
   // Payload RAMs
   // ==========================================================================
   // The victim RAM is read at the tree's choice, which leaves out the only
-  // entry that a grant writes, and its word is the victim's address
-  assert property ((|fill_grant) |-> (victim_read_slot != grant_slot))
+  // entry that a grant writes, and its word is the victim's address. With
+  // no entry found the read address is not an entry and its word is unused.
+  assert property ((|fill_grant) && victim_read_found |-> (victim_read_slot != grant_slot))
   else $error("NT buffer: victim RAM read of entry %0d while a grant writes it", grant_slot);
 
   assert property ((|fill_grant) && valid_reg[grant_slot] |->
@@ -454,6 +456,7 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .maint_busy        (maint_busy),
     .maint_ssaddr      (maint_ssaddr),
     .grant_wb_ssaddr   (grant_wb_ssaddr),
+    .victim_read_found (u_tags.lru_found),
     .victim_read_slot  (u_tags.lru_slot),
     .walk_read_reg     (u_tags.walk_read_reg),
     .walk_visit        (u_tags.walk_visit),
