@@ -1278,47 +1278,60 @@ clock arrivals over every register clock pin.
 
 A unit is laid out only at 40,000 cells or fewer after synthesis. About
 30,000 cells route in an hour on an idle machine, and about 60,000 cells
-take 18 GB of memory in the flow, which the build machine cannot give.
-The table below gives each unit's standard cells after the flow's
-synthesis step (``GK_TOP=<unit> bash syn/pnr.sh synth``, small build,
-256 sets) against its budget of Section 9.1 Area. Macros are not
-counted. A unit whose layout cannot finish here is over its budget, and
-its area is the first thing to cut before it is laid out.
+take 18 GB of memory in the flow, which the build machine cannot give. A
+unit past that size is listed in ``syn/pnr_units.txt`` by its child
+modules, each laid out in its place, and ``syn/pnr_check.sh`` confirms
+from the RTL hierarchy that every module instance lies in one listed
+unit. The port read half (gk_port_rd) and the NT tags (gk_nt_tags) hold
+most of their logic themselves rather than in children, so they are
+listed whole, although both are past 40,000 cells.
+The table below gives each unit's standard cells from the flow's own
+synthesis of the unit as its top (``GK_TOP=<unit> bash syn/synth.sh``,
+with ``GK_BUILD=small`` for the small build), measured on this version's
+RTL, beside its budget of Section 9.1 Area. Macros are not counted. The
+small build's units do not depend on the set count, except the tag bank,
+whose small figure is for 256 sets (``GK_TOP=gk_tag_bank bash
+syn/pnr.sh synth``). Units not restructured in this version keep the
+small-build figures of their last layout or synthesis. A unit whose
+layout cannot finish here is over its budget, and its area is the first
+thing to cut before it is laid out.
 
-========================== ========== ========= ============ ===============================
-Unit                       Cells      Macros    Budget       Result
-========================== ========== ========= ============ ===============================
-gk_far_sched and regulator 18,399     0         20,000       Laid out
-gk_capacity                8,192      0         15,000 (1)   Laid out
-gk_maint                   3,405      0         15,000 (1)   Laid out
-gk_rsp_mux (per port)      2,480      0         15,000 (1)   Laid out, SOURCES=3, SRC_W=2
-gk_regs                    33,763     0         30,000       Over budget, listed
-gk_near_sched              34,992     2         30,000       Over budget, laid out
-gk_nt_route                2,543      0         60,000 (2)   Listed
-gk_tag_bank (one bank)     39,838     45        40,000       Within budget, not laid out
-gk_tracker                 74,263     0         40,000       Over budget, not laid out
-gk_nt_buffer               81,155     16        60,000 (2)   Over budget, not laid out
-gk_slave_port (one port)   119,240    18        60,000       Over budget, not laid out
-gk_fill_engine             not known  not known 100,000      Synthesis stopped in ABC
-========================== ========== ========= ============ ===============================
+========================== ============ ============ ============ ============ ===========================
+Unit                       Large cells  Large budget Small cells  Small budget Worst setup slack, large
+========================== ============ ============ ============ ============ ===========================
+gk_slave_port (per port)   103,031      60,000       92,222       60,000       -36.9 ps (input to output)
+gk_tag_bank (per bank)     76,712       60,000       46,842       40,000       +14.1 ps
+gk_tracker                 196,180      120,000      49,169       40,000       +172.8 ps
+gk_nt_buffer, gk_nt_route  69,074       60,000       65,480       60,000       +95.3 ps
+gk_fill_engine             332,277 (2)  120,000      213,590      100,000      +350.9 ps (2)
+gk_far_sched and regulator not run      30,000       18,399       20,000
+gk_capacity                not run      20,000 (1)   8,016        15,000 (1)
+gk_maint                   not run      20,000 (1)   3,405        15,000 (1)
+gk_rsp_mux (per port)      not run      20,000 (1)   2,480        15,000 (1)
+gk_regs                    not run      50,000       33,763       30,000
+gk_near_sched              not run      50,000       34,992       30,000
+========================== ============ ============ ============ ============ ===========================
 
-(1) The capacity unit, the maintenance engine and the two response muxes
-share one budget. Together they hold 16,557 cells.
+(1) The capacity unit, the maintenance engine and the response muxes
+share one budget.
 
-(2) The NT buffer budget covers gk_nt_buffer and gk_nt_route.
-
-The tracker, NT buffer and slave port counts are from the RTL before the
-latest changes to those units (59,614 cells for the tracker by
-``syn/synth.sh``). The fill engine's synthesis was stopped after two
-hours in ABC.
+(2) Measured after the write-count change of Section 6.3 and before the
+fill engine's table restructuring. The large synthesis of the merged
+fill engine did not finish in time for this version.
 
 The large build is synthesized whole by ``make synth``, which keeps
 every module's hierarchy. The table below gives each unit's standard
 cells per instance from that run, counted by instance path in the
 synthesized database, against the large-build budget of Section 9.1 Area.
 The figures are from the version with the boundary register slices, the
-victim lock hand-off and the split tracker. Logic that sits in the top
-module itself, such as the near read-out slices, is counted apart.
+victim lock hand-off and the split tracker, before the restructuring of
+the slave port, tag bank, tracker, NT buffer and fill engine tables whose
+own figures are given above. Logic that sits in the top module itself,
+such as the near read-out slices, is counted apart. The whole block was
+synthesized again after the fill engine's write-count change of Section
+6.3 and before the table restructuring, with 1,766,279 cells and 442
+macros, and met the 3,000 ps clock at the WC corner with +61.1 ps of
+setup slack.
 
 ============================== ========= ======= =========
 Unit (instances)               Cells     Macros  Budget
@@ -1341,11 +1354,10 @@ Whole block                    1,764,848 442     1,000,000
 
 The table below gives the last stage reached by each listed unit, as
 printed by ``syn/pnr_summary.py``. Each unit was run by ``syn/pnr.sh``.
-The maintenance engine and the near scheduler were run with the port
-delays of Section 10 referenced to their own register clock. The other
-rows are from earlier layouts with the port delays measured from the
-ideal clock edge, and those units have not been rerun with the current
-constraints. Slack is in ps, and total negative slack is 0 in every row.
+Every row but the registers' was run with the port delays of Section 10
+referenced to the unit's own register clock, on RTL that is unchanged in
+this version. The registers' row is from an earlier layout with the port
+delays measured from the ideal clock edge. Slack is in ps, and total negative slack is 0 in every row.
 The response mux and the NT route unit are placed at 10% and 2% core
 utilization, because their 2,106 and 3,486 pins need a longer die edge
 than their cells give at 30%.
@@ -1353,10 +1365,10 @@ than their cells give at 30%.
 ============== ============ ====== =========== ======== ======== ======== ======== ======
 Unit           Stage        Cells  Utilization WC setup WC hold  BC setup BC hold  Result
 ============== ============ ====== =========== ======== ======== ======== ======== ======
-gk_far_sched   Final        18,291 30.7 %      442.1    32.5     799.3    21.7     Pass
-gk_capacity    Final        8,571  31.5 %      306.7    12.8     789.2    13.8     Pass
+gk_far_sched   Final        23,409 30.9 %      377.0    32.5     827.6    26.0     Pass
+gk_capacity    Final        8,016  31.6 %      304.4    94.7     791.8    43.6     Pass
 gk_maint       Final        3,524  31.3 %      1,514.9  76.3     1,842.7  43.2     Pass
-gk_rsp_mux     Final        4,354  13.9 %      530.1    27.4     861.3    30.6     Pass
+gk_rsp_mux     Final        4,354  13.9 %      530.1    72.8     861.3    55.6     Pass
 gk_nt_route    Final        2,813  2.2 %       573.7    32.5     870.3    26.0     Pass
 gk_regs        Clock tree   36,636 32.4 %      456.5    71.2     972.7    0.1      Fail
 gk_near_sched  Final        36,026 31.4 %      385.7    32.5     850.0    26.0     Pass
