@@ -327,7 +327,8 @@ decision. M56 to M65 were drawn from the write-back record links and
 their payload RAM and from the tracker's link search, wakeup, lookup and
 entry modules. `draw.sh` now draws from given line ranges and skips loop
 headers and lines that already have a row. The rows that moved point at
-their new lines, and none left the table. In the eight-core run 50 were killed, M21,
+their new lines, and M66 to M76 left the table again (see Known
+issues). In the eight-core run 50 were killed, M21,
 M29 and M53 were proved equivalent by eqy, and M17, M59 and M65 survived.
 M17 is waived as before, and M59 and M65 are waived with their reasons,
 one past the two waivers that the mutant rules allow (see Known issues).
