@@ -474,15 +474,15 @@ ps, and total negative slack is 0 in every row.
 | `gk_capacity` | this version | finish | 8,016 | 31.6% | +304.4 | +94.7 | +791.8 | +43.6 | 8,311 | 0 | 0 | pass |
 | `gk_rsp_mux` | this version | finish | 4,354 | 13.9% | +530.1 | +72.8 | +861.3 | +55.6 | 5,931 | 0 | 0 | pass |
 | `gk_nt_route` | this version | finish | 2,813 | 2.2% | +573.7 | +32.5 | +870.3 | +26.0 | 4,521 | 0 | 0 | pass |
-| `gk_regs` | previous, ideal edge | clock tree | 36,636 | 32.4% | +456.5 | +71.2 | +972.7 | +0.1 | - | - | - | fail, detailed routing not finished |
+| `gk_regs` | this version | finish | 33,087 | 30.7% | +273.0 | +63.4 | +1,033.1 | +36.9 | 33,199 | 0 | 0 | pass |
 
 The near scheduler's clock tree and global-route repairs found no hold
 violation and inserted no hold buffer, and its detailed routing reached
-no violation after 7 iterations in 36 minutes, at 13.4 GB. The
-registers' row is from a layout with port delays from the ideal edge,
-whose detailed routing was stopped by the memory limit (10.6 GB after 49
-minutes). They were not laid out again on this version, because the
-machine was shared with other builds throughout. The children of the
+no violation after 7 iterations in 36 minutes, at 13.4 GB.
+The registers were laid out again on this version with the referenced
+port delays, alone on the idle 8-core machine (`GK_RUN=gk_regs
+GK_TOP=gk_regs NUM_CORES=8 bash syn/pnr.sh finish`): 24.7 minutes, at
+most 14.7 GB resident, and they pass. The children of the
 units past 40,000 cells, the port read half and the NT tags have not
 been laid out.
 
@@ -509,8 +509,7 @@ does not yet pass. Every feature listed above is built and runs at the
 top level, and no data corruption or hang is known within the conditions
 that the specification states. A release still needs the following.
 
-- `make pnr` passing on every unit of `syn/pnr_units.txt`: the
-  registers' detailed routing, the children of the slave port, tracker,
+- `make pnr` passing on every unit of `syn/pnr_units.txt`: the children of the slave port, tracker,
   tag bank, NT buffer and fill engine, and the port read half and NT
   tags after they are split into modules small enough to lay out here.
 - `make synth` of the merged RTL, with setup slack of zero or more at
@@ -574,10 +573,8 @@ failing it.
   against 30,000 in the small build at 256 sets).
 - `make pnr` fails, and the whole target was not run on this version.
   The far scheduler, capacity unit, response mux, NT route, near
-  scheduler and maintenance engine pass with the referenced port delays
-  (see Layout). The registers' last layout, with delays from the ideal
-  edge, was stopped in detailed routing by the memory limit and was not
-  repeated. The children of the slave port, tracker, tag bank, NT buffer
+  scheduler, maintenance engine and registers pass with the referenced
+  port delays (see Layout). The children of the slave port, tracker, tag bank, NT buffer
   and fill engine, the port read half and the NT tags have not been laid
   out, and the last two are past 40,000 cells with most of their logic
   in the parent itself, so they need splitting into modules before they
