@@ -372,6 +372,15 @@ and an entry that it makes the sector's tail is matched from the
 register. The release history that wakes in-flight replays is one cycle
 longer for the same reason.
 
+A lookup refused for a record that is released between its T3 search and
+the cycle in which its decision is applied finds the release in that
+history and is woken at once, not after the 255-cycle in-flight timeout.
+From a release in its T3 cycle, the path through T4 to T6, the decision
+register, the wakeup, the pick and the payload RAM read to T1 takes about
+eight cycles. The new lookup must therefore be presented to its bank
+within 16 cycles of the release when the bank takes a lookup every cycle
+and no other entry or port piece waits for it.
+
 2.4 Sector chains and ownership
 -------------------------------
 

@@ -28,6 +28,13 @@ module tb_gk_tracker;
   localparam int STAGES = 6;
   localparam int BOUND = 3 * NUM_SP + 1;
 
+  // A lookup refused for a record that is released while it is still in
+  // the tag pipeline must be looked up again within 16 cycles of the
+  // release. The path from a release in its T3 cycle to the new T1 is
+  // about eight cycles, and the bound stays far below the 255-cycle
+  // in-flight timeout that a lost release would cost.
+  localparam int INFLIGHT_RETRY_BOUND = 16;
+
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
@@ -197,6 +204,8 @@ module tb_gk_tracker;
     bit                  replay_fifo;
     int                  replay_cycle;
     bit                  wait_rel;
+    int                  rel_offset;
+    int                  rel_cycle;
     int                  refusals[$];
   } request_t;
 
@@ -230,6 +239,8 @@ module tb_gk_tracker;
   int       stat_refused = 0;
   int       stat_reissued = 0;
   int       max_wait = 0;
+  int       retry_checks = 0;
+  int       max_retry_late = 0;
   int       waited               [  NUM_SP];
   int       commit_cycle = -1000;
   int       over_released = 0;
@@ -292,6 +303,8 @@ module tb_gk_tracker;
     r.replay_fifo  = 1'b0;
     r.replay_cycle = 0;
     r.wait_rel     = 1'b0;
+    r.rel_offset   = -1;
+    r.rel_cycle    = -1;
     req.push_back(r);
     outstanding++;
     port_queue[port][part].push_back(req.size() - 1);
@@ -454,11 +467,14 @@ module tb_gk_tracker;
       kind   = `GK_DEC_DISPATCH;
       reason = 0;
     end
-    if (kind == `GK_DEC_REPLAY && reason == `GK_RPL_INFLIGHT && !chance(rel_lost_pct)) begin
-      rel_t rel;
-      rel.set = set_of(req[id].ssaddr);
-      rel.at  = cycle + int'(below(40));
-      rel_queue.push_back(rel);
+    // requests of the pipeline release test schedule their own release
+    if (kind == `GK_DEC_REPLAY && reason == `GK_RPL_INFLIGHT && req[id].rel_offset < 0) begin
+      if (!chance(rel_lost_pct)) begin
+        rel_t rel;
+        rel.set = set_of(req[id].ssaddr);
+        rel.at  = cycle + int'(below(40));
+        rel_queue.push_back(rel);
+      end
     end
   endtask
 
@@ -521,6 +537,18 @@ module tb_gk_tracker;
     end
   endtask
 
+  // The release reaches the tracker rel_offset cycles after the T3 cycle of
+  // the first lookup, so offsets 0 to 4 cover T3 to the cycle in which the
+  // decision is applied
+  task automatic schedule_pipeline_release(input int id);
+    rel_t rel;
+    if (req[id].rel_offset < 0 || req[id].decided || req[id].rel_cycle >= 0) return;
+    rel.set = set_of(req[id].ssaddr);
+    rel.at  = cycle + req[id].rel_offset;
+    rel_queue.push_back(rel);
+    req[id].rel_cycle = rel.at + 1;
+  endtask
+
   task automatic drive_banks();
     logic [         BANKS-1:0] srch_valid_v = '0;
     logic [ BANKS*ENTRY_W-1:0] srch_entry_v = '0;
@@ -535,6 +563,7 @@ module tb_gk_tracker;
     for (int bank = 0; bank < BANKS; bank++) begin
       advance_bank(bank);
       if (pipe[bank][3].valid) begin
+        schedule_pipeline_release(pipe[bank][3].id);
         srch_valid_v[bank]                     = 1'b1;
         srch_entry_v[bank*ENTRY_W+:ENTRY_W]    = ENTRY_W'(pipe[bank][3].entry);
         srch_sector_v[bank*SECTOR_W+:SECTOR_W] = sector_of(pipe[bank][3].ssaddr);
@@ -680,6 +709,20 @@ module tb_gk_tracker;
         if (req[id].decided && cycle < req[id].ready_cycle)
           fail($sformatf("request %0d retried at %0d before %0d", id, cycle, req[id].ready_cycle));
         if (req[id].wait_rel) fail($sformatf("request %0d retried with no release or timeout", id));
+        if (req[id].decided && req[id].rel_offset >= 0) begin
+          int late = cycle - req[id].rel_cycle;
+          retry_checks++;
+          if (late > max_retry_late) max_retry_late = late;
+          if (late > INFLIGHT_RETRY_BOUND)
+            fail($sformatf(
+                 "request %0d released at offset %0d retried %0d cycles after the release (bound %0d)",
+                 id,
+                 req[id].rel_offset,
+                 late,
+                 INFLIGHT_RETRY_BOUND
+                 ));
+          req[id].rel_offset = -1;
+        end
         if (req[id].replay_fifo) begin
           if (replay_order[bank].size() == 0 || replay_order[bank][0] != id)
             fail($sformatf("request %0d retried ahead of an older replay", id));
@@ -1037,6 +1080,29 @@ module tb_gk_tracker;
     wait_drained(3000);
   endtask
 
+  // Records released while the refused lookup is still in the tag
+  // pipeline, one request at a time on every bank
+  task automatic test_inflight_release();
+    int first_count = retry_checks;
+    int checked;
+    $display("test inflight_release");
+    set_knobs(100, 0, 0);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int offset = 0; offset <= 4; offset++) begin
+        int id = add_request(bank % NUM_SP, 0, 1'b1, address(4 * (600 + offset) + bank, 0), 1'b0);
+        req[id].refusals.push_back(`GK_RPL_INFLIGHT);
+        req[id].rel_offset = offset;
+        wait_drained(2000);
+        if (req[id].rel_offset >= 0) fail($sformatf("request %0d was not looked up again", id));
+      end
+    end
+    $display("  %0d retries, the latest %0d cycles after its release (bound %0d)",
+             retry_checks - first_count, max_retry_late, INFLIGHT_RETRY_BOUND);
+    checked = retry_checks - first_count;
+    if (checked != 5 * BANKS)
+      fail($sformatf("%0d retries checked, expected %0d", checked, 5 * BANKS));
+  endtask
+
   // Reserved partition 0 against a flood from the others
   task automatic test_reserve();
     $display("test reserve");
@@ -1362,6 +1428,7 @@ module tb_gk_tracker;
     if (test == "all" || test == "random") test_random(3000, 6);
     if (test == "all" || test == "random") test_random(3000, 64);
     if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "inflight_release") test_inflight_release();
 
     $display(
         "  chain %0d, replay %0d, woken %0d, inflight timeouts %0d, withdrawn %0d, waiting cycles %0d",
