@@ -95,6 +95,11 @@ export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 2 2
 
+# Hold is repaired to a 20 ps margin at clock tree synthesis and global
+# routing, because detailed routing took up to 4 ps from input-to-macro
+# hold paths that global routing had left just above zero.
+export HOLD_SLACK_MARGIN  = 20
+
 # ----------------------------------------------------------------------------
 # Host
 # ----------------------------------------------------------------------------

@@ -20,10 +20,13 @@ set input_delay_max   900
 set input_delay_min    40
 set output_delay_max  900
 set output_delay_min  -20
+set registered_delay  300
 
 # A unit laid out alone takes the same delays on its ports. Each path
 # between two units is then checked in two halves of 2100 ps, which holds
-# at the top only where one side of the boundary is a register.
+# at the top only where one side of the boundary is a register. Where the
+# other side is known to be a register, the port takes the registered
+# delay below instead.
 #
 # rst_n is synchronous, so it is timed as one more data input.
 set data_inputs [all_inputs -no_clocks]
@@ -60,6 +63,30 @@ set_input_delay  -clock clk -max $input_delay_max  -reference_pin $reference_pin
 set_input_delay  -clock clk -min $input_delay_min  -reference_pin $reference_pin $data_inputs
 set_output_delay -clock clk -max $output_delay_max -reference_pin $reference_pin [all_outputs]
 set_output_delay -clock clk -min $output_delay_min -reference_pin $reference_pin [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Registered ports of a unit laid out alone
+# ----------------------------------------------------------------------------
+# syn/pnr_check.sh lists the port bits of each unit that meet a register
+# elsewhere in the block with no logic between: an input driven by a flop
+# or a clocked RAM read, or an output that loads only flop, RAM write and
+# macro input pins. Such a port needs only the register's clock-to-Q or
+# setup time and a wire beyond the unit, so its maximum delay is 300 ps.
+# syn/pnr.sh names the list in GK_PORT_BUDGET, and the whole block and
+# the gate-level netlists are synthesized without one.
+if {[info exists ::env(GK_PORT_BUDGET)] && $::env(GK_PORT_BUDGET) ne {}} {
+    source $::env(GK_PORT_BUDGET)
+    set registered_inputs  [get_ports -quiet $gk_registered_inputs]
+    set registered_outputs [get_ports -quiet $gk_registered_outputs]
+    if {[llength $registered_inputs] > 0} {
+        set_input_delay -clock clk -max $registered_delay -reference_pin $reference_pin \
+            $registered_inputs
+    }
+    if {[llength $registered_outputs] > 0} {
+        set_output_delay -clock clk -max $registered_delay -reference_pin $reference_pin \
+            $registered_outputs
+    }
+}
 
 # ----------------------------------------------------------------------------
 # Port drive and load

@@ -66,6 +66,14 @@ if [ -n "${cores}" ]; then
     flow+=(NUM_CORES="${cores}")
 fi
 
+# Ports that meet a register elsewhere in the block take the registered
+# delay of the SDC, from the list that syn/pnr_check.sh writes.
+if [ "${top}" != "gk_slc" ]; then
+    budget="${root}/build/syn/pnr_check/budgets/${GK_RUN:-${top}}.tcl"
+    [ -s "${budget}" ] || fail "no port budget ${budget}, run syn/pnr_check.sh first"
+    export GK_PORT_BUDGET="${budget}"
+fi
+
 echo "pnr: running the flow to ${stage}, log in ${out}/flow.log"
 "${flow[@]}" "${stage}" >> "${out}/flow.log" 2>&1 || fail "flow stopped before ${stage}, see ${out}/flow.log"
 

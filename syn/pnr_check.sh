@@ -29,7 +29,8 @@ done
 # built. The macro models are read as black boxes.
 mapfile -t sources < <(grep -v '^[+-]' rtl/gk_slc_units.f)
 mapfile -t macros < <(grep /fake dv/unit/lib/asap7/asap7_models.f)
-rm -f "${out}/defaults.json" "${out}/tree.json" "${out}/cells.json"
+rm -rf "${out}/defaults.json" "${out}/tree.json" "${out}/cells.json" "${out}/design.json" \
+    "${out}/instances.txt" "${out}/budgets"
 yosys -q -l "${out}/yosys.log" -p "
     read_verilog -sv -D GK_BUILD_SMALL -D GK_PNR_SETS -I rtl/include ${sources[*]}
     read_verilog -sv -lib ${macros[*]}
@@ -40,6 +41,12 @@ yosys -q -l "${out}/yosys.log" -p "
     hierarchy -top gk_slc
     proc
     tee -q -o ${out}/cells.json stat -json
+    design -save elaborated
+    opt_clean
+    opt_dff
+    opt_clean
+    write_json ${out}/design.json
+    design -load elaborated
     delete t:\$* t:\$paramod* %d
     write_json ${out}/tree.json
 " > /dev/null 2>&1 || fail "Yosys could not read the small build, see ${out}/yosys.log"
@@ -105,7 +112,10 @@ failures = []
 used = set()
 
 
-def walk(name, path):
+instances = []
+
+
+def walk(name, path, chain):
     for cell, info in tree[name]["cells"].items():
         kind = info["type"]
         if kind not in tree or tree[kind].get("attributes", {}).get("blackbox"):
@@ -125,16 +135,33 @@ def walk(name, path):
             own = sum(count for kind_name, count in cells[kind].items() if kind_name.startswith("$"))
             if own:
                 print(f"pnr check: {module} ({where}) keeps {own} cells of its own outside its children")
-            walk(kind, where)
+            walk(kind, where, f"{chain}/{cell}")
         else:
             print(f"pnr check: {where} in {module}, whole")
+            listed = [key for key, choices in allowed.items() if len(choices) > 1]
+            run = module + "".join(f"_{key}{given.get(key)}" for key in sorted(listed))
+            instances.append(f"{run} {chain}/{cell}")
 
 
-walk("gk_slc", "gk_slc")
+walk("gk_slc", "gk_slc", "gk_slc")
+with open(f"{out}/instances.txt", "w") as handle:
+    handle.write("\n".join(instances) + "\n")
 failures += [f"{module} is listed but not in the small build" for module in units if module not in used]
 for failure in failures:
     print(f"pnr check: FAIL: {failure}")
 if failures:
     sys.exit(1)
-print(f"pnr check: PASS: every module of the small build lies in a unit of {units_path}")
 EOT
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+# The ports of each unit that connect straight to a register elsewhere in
+# the block take the registered port delays of syn/constraints.sdc.
+mkdir -p "${out}/budgets"
+python3 syn/port_budget.py "${out}/design.json" "${out}/instances.txt" "${out}/budgets" ||
+    fail "port budgets could not be computed"
+for run in $(python3 syn/pnr_summary.py --units "${list}" --runs | awk '{ print $1 }'); do
+    [ -s "${out}/budgets/${run}.tcl" ] || fail "no port budget for ${run}"
+done
+echo "pnr check: PASS: every module of the small build lies in a unit of ${list}"
