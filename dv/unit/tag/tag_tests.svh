@@ -853,6 +853,28 @@
   endtask
 
   // ==========================================================================
+  // Row writes of the set named on the idle maintenance input
+  // ==========================================================================
+  // With no lookup entering, T1 loads the maintenance request fields, so the
+  // empty T2 to T5 stages carry the row of mreq_set. A queued write of that
+  // row must still reach the RAM while T5 is empty.
+  task automatic test_idle_row();
+    int row = 36;
+    mreq_set = set_of(row);
+    repeat (8) @(posedge clk);
+    for (int k = 0; k < 4; k++)
+      issue(make(`GK_OP_WRITE, row, tag_of(1700 + k), k, k % 3, 40));
+    drain();
+    compare_arrays("idle row single");
+    for (int k = 0; k < 12; k++)
+      issue(make(k % 3 == 0 ? `GK_OP_READ : `GK_OP_WRITE, row, tag_of(1700 + k % 6), 4 + k % 8,
+                 k % 3, 1 + k % 4));
+    drain();
+    compare_arrays("idle row train");
+    mreq_set = '0;
+  endtask
+
+  // ==========================================================================
   // Reset in mid-traffic, then a lookup waiting for the first ready cycle
   // ==========================================================================
   task automatic test_reset_in_traffic();
@@ -920,6 +942,7 @@
     test_ecc_snoop();
     test_reset_in_traffic();
     test_random(20000);
+    test_idle_row();
 
     $display("decisions %0d: stream %0d dispatch %0d chain %0d replay %0d", decisions,
              kind_count[`GK_DEC_STREAM], kind_count[`GK_DEC_DISPATCH], kind_count[`GK_DEC_CHAIN],

@@ -146,6 +146,7 @@ module tb_gk_tag_bank;
   logic                          spclr_valid = 1'b0;
   logic [SET_W-1:0]              spclr_set = '0;
   logic                          mreq_ready;
+  logic [SET_W-1:0]              mreq_set = '0;
   logic                          mrsp_valid;
   logic                          mrsp_retry;
   logic [SET_W-1:0]              mrsp_set;
@@ -299,7 +300,7 @@ module tb_gk_tag_bank;
       .fix_done            (fix_done),
       .mreq_valid          (1'b0),
       .mreq_ready          (mreq_ready),
-      .mreq_set            ('0),
+      .mreq_set            (mreq_set),
       .mreq_way            ('0),
       .mreq_op             (`GK_OP_CLEAN),
       .mreq_scope          (2'd0),
