@@ -11,8 +11,10 @@ rtl/lib/gk_secded_dec.v
 rtl/lib/gk_secded_enc.v
 rtl/lib/gk_wrr_arb.v
 rtl/port/gk_port_rd.v
+rtl/port/gk_port_rd_bursts.v
 rtl/port/gk_port_rd_intake.v
 rtl/port/gk_port_rd_order.v
+rtl/port/gk_port_rd_pieces.v
 rtl/port/gk_port_rd_queues.v
 rtl/port/gk_port_rd_out.v
 rtl/port/gk_port_rd_slots.v

@@ -41,5 +41,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/gk_slc.v" -match "*mt_addr*"
 lint_off -rule UNUSEDSIGNAL -file "*/gk_slc.v" -match "*mt_part*"
 
 // Only the error bit of a response matters: EXOKAY never arrives, and DECERR is returned as SLVERR
-lint_off -rule UNUSEDSIGNAL -file "*/gk_port_rd.v" -match "*rsp_resp*"
+lint_off -rule UNUSEDSIGNAL -file "*/gk_port_rd_bursts.v" -match "*rsp_resp*"
 lint_off -rule UNUSEDSIGNAL -file "*/gk_port_wr.v" -match "*wdone_resp*"
