@@ -1282,9 +1282,12 @@ take 18 GB of memory in the flow, which the build machine cannot give. A
 unit past that size is listed in ``syn/pnr_units.txt`` by its child
 modules, each laid out in its place, and ``syn/pnr_check.sh`` confirms
 from the RTL hierarchy that every module instance lies in one listed
-unit. The port read half (gk_port_rd) and the NT tags (gk_nt_tags) hold
-most of their logic themselves rather than in children, so they are
-listed whole, although both are past 40,000 cells.
+unit. The NT tags (gk_nt_tags) hold most of their logic themselves
+rather than in children, so they are listed whole, although they are past
+40,000 cells. The port read half (gk_port_rd) holds no logic of its own.
+Its piece table (gk_port_rd_pieces) and its burst table with the output
+sequencer (gk_port_rd_bursts) are modules of their own, so it is listed
+by its children.
 The table below gives each unit's standard cells from the flow's own
 synthesis of the unit as its top (``GK_TOP=<unit> bash syn/synth.sh``,
 with ``GK_BUILD=small`` for the small build), measured on this version's
