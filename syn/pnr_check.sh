@@ -52,7 +52,9 @@ yosys -q -l "${out}/yosys.log" -p "
 # parameters of every covered instance that differ from the module's
 # defaults must be those of its line, and every line must match an
 # instance. Logic that a module listed by its children holds itself is
-# laid out in no unit, and its cells before mapping are reported.
+# laid out in no unit, and its cells before mapping are reported. An
+# instance of a parameterized child is named $paramod too, and is not
+# counted as such logic.
 python3 - "${list}" "${out}" << 'EOT'
 import json
 import sys
@@ -122,7 +124,8 @@ def walk(name, path):
         if any(given.get(key) not in allowed.get(key, {defaults[module].get(key)}) for key in set(given) | set(allowed)):
             failures.append(f"{module} ({where}) has the parameters {shown}")
         if layout == "children":
-            own = sum(count for kind_name, count in cells[kind].items() if kind_name.startswith("$"))
+            own = sum(count for kind_name, count in cells[kind].items()
+                      if kind_name.startswith("$") and not kind_name.startswith("$paramod"))
             if own:
                 print(f"pnr check: {module} ({where}) keeps {own} cells of its own outside its children")
             walk(kind, where)
