@@ -60,6 +60,9 @@ rtl/fill/gk_fill_report.v
 rtl/fill/gk_fill_slots.v
 rtl/fill/gk_fill_store.v
 rtl/nt/gk_nt_lru.v
+rtl/nt/gk_nt_entries.v
+rtl/nt/gk_nt_match.v
+rtl/nt/gk_nt_visit.v
 rtl/nt/gk_nt_tags.v
 rtl/nt/gk_nt_store.v
 rtl/nt/gk_nt_route.v

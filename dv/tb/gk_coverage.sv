@@ -254,14 +254,14 @@ module gk_coverage (
       if (|gk_tb_top.u_dut.u_nt.u_tags.fill_grant) begin
         nt_cg.sample(NT_FILL);
         if (gk_tb_top.u_dut.u_nt.u_tags.grant_wb) nt_cg.sample(NT_DISPLACE_DIRTY);
-        else if (gk_tb_top.u_dut.u_nt.u_tags.valid_reg[gk_tb_top.u_dut.u_nt.u_tags.grant_slot])
+        else if (gk_tb_top.u_dut.u_nt.u_tags.u_entries.valid_reg[gk_tb_top.u_dut.u_nt.u_tags.grant_slot])
           nt_cg.sample(NT_DISPLACE_CLEAN);
       end
       for (int bank = 0; bank < BANKS; bank++)
         if (gk_tb_top.u_dut.u_nt.u_tags.take_valid[bank])
           nt_cg.sample(gk_tb_top.u_dut.u_nt.u_tags.take_write[bank] ? NT_WRITE_HIT : NT_READ_HIT);
-      if (|gk_tb_top.u_dut.u_nt.u_tags.fill_req && gk_tb_top.u_dut.u_nt.u_tags.cand_valid &&
-          gk_tb_top.u_dut.u_nt.u_tags.pin_reg[gk_tb_top.u_dut.u_nt.u_tags.grant_slot])
+      if (|gk_tb_top.u_dut.u_nt.u_tags.fill_req && gk_tb_top.u_dut.u_nt.u_tags.u_entries.cand_valid &&
+          gk_tb_top.u_dut.u_nt.u_tags.u_entries.pin_reg[gk_tb_top.u_dut.u_nt.u_tags.grant_slot])
         nt_cg.sample(NT_PIN_HOLDS_FILL);
     end
 
