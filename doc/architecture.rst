@@ -691,9 +691,14 @@ at one.
 4.1 Entries and probes
 ----------------------
 
-gk_nt_tags holds the 64 entries. Only the bits that choose an entry are
-kept in flops, and the payload that a single reader needs is kept in RAMs
-written at the grant. The fields of an entry are listed below.
+gk_nt_tags holds the 64 entries in its child modules. gk_nt_entries keeps
+the state of every entry, the leaving table, the LRU ranks and the
+replacement choice and grant. Two gk_nt_match instances keep the compare
+keys of 32 entries each and answer the probes for them, and gk_nt_visit
+gives the entry views of the visit ports. Only the bits that choose an
+entry are kept in flops, and the payload that a single reader needs is
+kept in RAMs written at the grant. The fields of an entry are listed
+below.
 
 =====================  ====  =======  ====================================================
 Field                  Bits  Held in  Meaning
@@ -1282,9 +1287,9 @@ take 18 GB of memory in the flow, which the build machine cannot give. A
 unit past that size is listed in ``syn/pnr_units.txt`` by its child
 modules, each laid out in its place, and ``syn/pnr_check.sh`` confirms
 from the RTL hierarchy that every module instance lies in one listed
-unit. The port read half (gk_port_rd) and the NT tags (gk_nt_tags) hold
-most of their logic themselves rather than in children, so they are
-listed whole, although both are past 40,000 cells.
+unit. The port read half (gk_port_rd) holds most of its logic itself
+rather than in children, so it is listed whole, although it is past
+40,000 cells.
 The table below gives each unit's standard cells from the flow's own
 synthesis of the unit as its top (``GK_TOP=<unit> bash syn/synth.sh``,
 with ``GK_BUILD=small`` for the small build), measured on this version's
