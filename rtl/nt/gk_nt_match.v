@@ -1,5 +1,5 @@
 // ============================================================================
-// gk_nt_match.v : compare keys and probes of NT entry group
+// gk_nt_match.v : compare keys and probes of one group of NT entries
 // ============================================================================
 `include "gk_defs.vh"
 
