@@ -1264,7 +1264,21 @@ The clock is 3,000 ps. Every data port has the top's delays on it, a
 maximum of 900 ps and a minimum of 40 ps on inputs, and a maximum of
 900 ps and a minimum of -20 ps on outputs, and no path carries a timing
 exception. A path between two units is therefore checked in two halves
-at the unit boundary. A unit passes when every signal net is routed, the
+at the unit boundary. Where the other side of a port bit is a register
+with no logic between, that half needs only the register's clock-to-Q
+delay or setup time and a wire, so the bit takes a maximum delay of
+300 ps instead. ``syn/pnr_check.sh`` finds these bits in the small build
+after ``proc`` and ``opt_dff``, with the hierarchy kept: an input driven
+by a flop, a clocked RAM read port or another module's registered
+output, and an output whose every load is a flop's data, enable or reset
+pin, a RAM write or clocked read port, or a macro input. A bit counts
+only when it is registered in every instance of the unit.
+``syn/port_budget.py`` writes the list of each unit, and ``syn/pnr.sh``
+passes it to the SDC. Hold is repaired to a margin of 20 ps, because
+detailed routing took up to 4 ps from input-to-macro hold paths that
+global routing had left just above zero.
+
+A unit passes when every signal net is routed, the
 detailed router leaves no violation, and no setup or hold slack is
 negative at the slow (WC) or fast (BC) corner on the extracted
 parasitics.
