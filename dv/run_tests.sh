@@ -45,16 +45,17 @@ known_reason() {
 }
 
 # ----------------------------------------------------------------------------
-# One run, called by the generated makefile: -r name build seed [plusargs]
+# One run, called by the generated makefile: -r name build seed stem stop
+# [plusargs]
 # ----------------------------------------------------------------------------
 # The verdict goes to a result file. The recipe fails only under -x, so that
 # make stops starting runs after the first failure.
 if [ "${1:-}" = "-r" ]; then
   shift
-  name=$1 build=$2 seed=$3 stop=$4
-  shift 4
+  name=$1 build=$2 seed=$3 stem=$4 stop=$5
+  shift 5
   load_known > /dev/null
-  log="$build_dir/logs/${name}_${build}_${seed}.log"
+  log="$build_dir/logs/$stem.log"
   start=$(date +%s)
   TIMEFORMAT=%U
   { time timeout "$wall_limit" "$build_dir/$build/Vgk_tb_top" +GK_TEST="$name" +GK_SEED="$seed" \
@@ -116,9 +117,12 @@ if [ -r "$durations" ]; then
   done < "$durations"
 fi
 
-# Test list: test build seed [plusargs]
+# Test list: test build seed [plusargs]. A list may name one test, build
+# and seed twice with other plusargs, so every later entry of the same
+# three gets its own log stem.
 entries=()
 declare -A used
+declare -A seen
 while read -r name build seed extra; do
   case "$name" in '' | '#'*) continue ;; esac
   if [[ ! "$build" =~ ^(large|small)$ || ! "$seed" =~ ^[0-9]+$ ]]; then
@@ -134,7 +138,11 @@ while read -r name build seed extra; do
   # Without an earlier figure, a large-build run is taken to cost ten small ones
   default=10
   [ "$build" = large ] && default=100
-  entries+=("${cost["$name $build $seed"]:-$default} $name $build $seed ${extra:-}")
+  key="$name $build $seed"
+  seen[$key]=$((${seen[$key]:-0} + 1))
+  stem="${name}_${build}_${seed}"
+  [ "${seen[$key]}" -gt 1 ] && stem+="_${seen[$key]}"
+  entries+=("${cost[$key]:-$default} $name $build $seed $stem ${extra:-}")
   used[$build]=1
 done < "$list"
 if [ ${#entries[@]} -eq 0 ]; then
@@ -176,14 +184,14 @@ mapfile -t ordered < <(printf '%s\n' "${entries[@]}" | sort -s -k1,1nr)
     printf '{ echo "FAIL build %s (log in %s/%s.log)"; exit 1; }\n' "$build" "$build_dir" "$build"
   done
   for index in "${!ordered[@]}"; do
-    read -r _ name build seed extra <<< "${ordered[$index]}"
+    read -r _ name build seed stem extra <<< "${ordered[$index]}"
     if [ "$first_fail" = 1 ]; then
       echo "run$index: $build"
     else
       echo "run$index:"
     fi
-    printf '\t@if [ -e %s/%s.built ]; then bash dv/run_tests.sh -r %s %s %s %s %s; fi\n' \
-      "$build_dir" "$build" "$name" "$build" "$seed" "$first_fail" "$extra"
+    printf '\t@if [ -e %s/%s.built ]; then bash dv/run_tests.sh -r %s %s %s %s %s %s; fi\n' \
+      "$build_dir" "$build" "$name" "$build" "$seed" "$stem" "$first_fail" "$extra"
   done
 } > "$runs_mk"
 
@@ -207,8 +215,8 @@ passed=0
 failed=0
 waived=0
 new_costs=()
-while read -r _ name build seed _; do
-  result="$build_dir/logs/${name}_${build}_${seed}.result"
+while read -r _ name build seed stem extra; do
+  result="$build_dir/logs/$stem.result"
   if [ -s "$result" ]; then
     read -r verdict _ _ _ rest < "$result"
     new_costs+=("$name $build $seed $(sed -n 's/^[0-9]*s cpu \([0-9.]*\)s.*/\1/p' <<< "$rest")")
@@ -217,15 +225,17 @@ while read -r _ name build seed _; do
     rest="not run (build failed or run stopped)"
   fi
   why=$(known_reason "$name" "$build" "$seed")
+  label="$name $build $seed"
+  [ "${seen["$label"]}" -gt 1 ] && label+=" {${extra:-no plusargs}}"
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS $name $build $seed $rest${why:+ (listed as a known issue)}"
+    echo "PASS $label $rest${why:+ (listed as a known issue)}"
   elif [ -n "$why" ]; then
     waived=$((waived + 1))
-    echo "KNOWN $name $build $seed $rest [known issue: $why]"
+    echo "KNOWN $label $rest [known issue: $why]"
   else
     failed=$((failed + 1))
-    echo "FAIL $name $build $seed $rest"
+    echo "FAIL $label $rest"
   fi
 done < <(printf '%s\n' "${entries[@]}" | sort -k3,3 -k2,2)
 for log in "$build_dir"/logs/*.log; do
