@@ -23,14 +23,23 @@ fail() {
 # Tools, cell models and units
 # ----------------------------------------------------------------------------
 [ -f "${FLOW_HOME:-}/Makefile" ] || { echo "FAIL gates: no OpenROAD flow in FLOW_HOME"; exit 1; }
-for tool in yosys openroad make awk iverilog vvp verilator timeout; do
+for tool in yosys openroad make awk iverilog vvp verilator timeout /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "FAIL gates: $tool not found"; exit 1; }
 done
 cell_models=()
+cell_libs=()
 for group in AO INVBUF OA SEQ SIMPLE; do
   model=$(compgen -G "$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_${group}_RVT_TT_*.v" | head -1)
   [ -n "$model" ] || { echo "FAIL gates: no ASAP7 $group cell model"; exit 1; }
   cell_models+=("$model")
+  lib=$(compgen -G "$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_${group}_RVT_TT_nldm_*.lib*" | head -1)
+  [ -n "$lib" ] || { echo "FAIL gates: no ASAP7 $group liberty file"; exit 1; }
+  cell_libs+=("$lib")
+done
+macro_libs=()
+for macro in $(sed -n 's|.*/\(fake[a-z0-9_]*\)\.sv$|\1|p' "$macro_models"); do
+  [ -f "$FLOW_HOME/platforms/asap7/lib/NLDM/$macro.lib" ] || { echo "FAIL gates: no liberty file of $macro"; exit 1; }
+  macro_libs+=("$FLOW_HOME/platforms/asap7/lib/NLDM/$macro.lib")
 done
 
 # A line that starts with white space continues the outputs of the unit above
@@ -86,7 +95,8 @@ synthesize() {
 # ----------------------------------------------------------------------------
 # The ports, instance, input drive and output checks of the testbench are
 # written from the netlist's port declarations. An output listed as
-# field@valid is checked only while its valid bit (or lane) is 1.
+# field@valid is checked only while its valid bit (or lane) is 1, and an
+# input listed as name=0 is held at zero under random inputs too.
 reset_check() {
   local unit=$1 out=$build/$2/reset_$1 mode
   mkdir -p "$out"
@@ -106,12 +116,19 @@ END {
     printf "  %s %s %s;\n", dir[port[i]] == "input" ? "reg" : "wire", range[port[i]], port[i]
   printf "  %s u_dut (\n", unit
   for (i = 1; i <= ports; i++) printf "      .%s(%s)%s\n", port[i], port[i], i < ports ? "," : ""
-  printf "  );\n  task drive_inputs;\n    input random;\n    begin\n"
-  for (i = 1; i <= ports; i++) if (dir[port[i]] == "input" && port[i] != "clk" && port[i] != "rst_n")
-    printf "      %s = random ? {%d{$random(seed)}} : %d'd0;\n", port[i], int((width[port[i]] + 31) / 32), width[port[i]]
-  printf "    end\n  endtask\n  task check_outputs;\n    begin\n"
   count = split(list, control, " ")
+  for (i = 1; i <= count; i++) if (split(control[i], pair, "=") == 2) {
+    if (dir[pair[1]] != "input" || pair[2] != "0") { print "no input " control[i] > "/dev/stderr"; bad = 1 }
+    held[pair[1]] = 1
+  }
+  printf "  );\n  task drive_inputs;\n    input random;\n    begin\n"
+  for (i = 1; i <= ports; i++) if (dir[port[i]] == "input" && port[i] != "clk" && port[i] != "rst_n") {
+    if (held[port[i]]) { printf "      %s = %d'd0;\n", port[i], width[port[i]]; continue }
+    printf "      %s = random ? {%d{$random(seed)}} : %d'd0;\n", port[i], int((width[port[i]] + 31) / 32), width[port[i]]
+  }
+  printf "    end\n  endtask\n  task check_outputs;\n    begin\n"
   for (i = 1; i <= count; i++) {
+    if (control[i] ~ /=/) continue
     valid = ""; name = control[i]
     if (split(control[i], pair, "@") == 2) { name = pair[1]; valid = pair[2] }
     if (dir[name] != "output" || (valid != "" && dir[valid] != "output")) { print "no output " control[i] > "/dev/stderr"; bad = 1; continue }
@@ -199,6 +216,7 @@ wait
 
 # A unit replaces its RTL when every one of its netlists was written
 netlists=()
+wrappers=()
 declare -A missing
 for task in "${tasks[@]}"; do
   read -r unit module _ <<< "$task"
@@ -216,44 +234,88 @@ for unit in "${selected[@]}"; do
   variant=$(tr ',' '\n' <<< "${params[$unit]}" | grep '/' || true)
   if [ -n "$variant" ]; then
     wrapper "$unit" "${variant%%=*}" "$(tr '/' ' ' <<< "${variant#*=}")" > "$build/$unit/$unit.v" || continue
-    netlists+=("$build/$unit/$unit.v")
+    wrappers+=("$build/$unit/$unit.v")
   fi
   replaced+=("$unit")
 done
+
+echo "units took $(($(date +%s) - start)) s"
+
+# ----------------------------------------------------------------------------
+# Netlists on the liberty cell functions
+# ----------------------------------------------------------------------------
+# The Verilator build over the ASAP7 Verilog cell models was stopped after
+# 83 minutes. For the top-level tests each netlist is therefore flattened
+# onto the logic functions that the PDK's liberty files give its cells, and
+# the Verilog models serve the reset check in Icarus only. A cell without
+# a liberty function is left undefined, so its netlist fails here.
+cell_functions() {
+  local netlist=$1 out=$2 module
+  module=$(basename "$netlist" .v)
+  yosys -q -l "$out/$module.log" -p "read_liberty -ignore_miss_func ${cell_libs[*]}
+    read_liberty -lib ${macro_libs[*]}
+    read_verilog $netlist
+    hierarchy -check -top $module
+    setattr -mod -unset keep_hierarchy *
+    flatten
+    opt_expr
+    opt_merge
+    opt_clean -purge
+    write_verilog -noattr $out/$module.v" > /dev/null 2>&1 && touch "$out/$module.done"
+}
 
 # ----------------------------------------------------------------------------
 # Top-level tests with the unit netlists
 # ----------------------------------------------------------------------------
 # The unit RTL and its bound checkers leave the small-build file list, and
-# the netlists, cell models and macro models take their place. The testbench
-# makefile does not track the netlists, so the build starts afresh. The
-# tests run only when every selected unit has a netlist.
+# the flattened netlists, wrappers and macro models take their place. The
+# testbench makefile does not track the netlists, so the build starts
+# afresh. The tests run only when every selected unit has a netlist.
 units=$(printf '%s\n' "${selected[@]}" | paste -sd '|')
 if [ ${#replaced[@]} -ne ${#selected[@]} ]; then
   fail "top-level tests not run, no netlist of $(printf '%s\n' "${selected[@]}" "${replaced[@]}" | sort | uniq -u | xargs)"
 else
   out=$build/top
   rm -rf "$out"
-  mkdir -p "$out"
+  mkdir -p "$out/flat"
+  phase=$(date +%s)
+  for netlist in "${netlists[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 2; done
+    cell_functions "$netlist" "$out/flat" &
+  done
+  wait
+  flat=()
+  for netlist in "${netlists[@]}"; do
+    module=$(basename "$netlist" .v)
+    [ -f "$out/flat/$module.done" ] || { fail "$module on liberty cell functions ($out/flat/$module.log)"; continue; }
+    flat+=("$out/flat/$module.v")
+  done
+  echo "flattening took $(($(date +%s) - phase)) s"
   {
     printf '%s\n' -Wno-PINNOTFOUND +define+GK_PNR_SETS +define+GK_GATES
     while read -r file; do
       [[ "$file" == [+-]* ]] || ! grep -qE "^module ($units)\b" "$file" && echo "$file"
     done < rtl/gk_slc_units.f
     grep -L -E "^bind ($units) " rtl/checkers/*.sv
-    printf '%s\n' "${netlists[@]}" "${cell_models[@]}"
+    printf '%s\n' "${flat[@]}" "${wrappers[@]}"
     cat "$macro_models"
   } > "$out/design.f"
-  if timeout 5400 make -f dv/dv.mk DV_BUILD="$out/dv" DV_COVERAGE=0 DV_COVER_SRCS= DV_JOBS="$jobs" \
-    DV_RTL_SMALL="-f $out/design.f" "$out/dv/small/Vgk_tb_top" > "$out/dv_build.log" 2>&1; then
+  phase=$(date +%s)
+  if [ ${#flat[@]} -eq ${#netlists[@]} ] &&
+    timeout 5400 /usr/bin/time -v -o "$out/dv_build.time" \
+      make -f dv/dv.mk DV_BUILD="$out/dv" DV_COVERAGE=0 DV_COVER_SRCS= DV_JOBS="$jobs" \
+      DV_RTL_SMALL="-f $out/design.f" "$out/dv/small/Vgk_tb_top" > "$out/dv_build.log" 2>&1; then
+    echo "top-level build took $(($(date +%s) - phase)) s, at most" \
+      "$(awk '/Maximum resident/ { printf "%.1f", $NF / 1048576 }' "$out/dv_build.time") GiB in one process"
     for test in $tests; do
       seed=""
       read -r _ _ seed plusargs < <(awk -v test="$test" '$1 == test && $2 == "small"' dv/tests/list.txt)
       [ -n "${seed:-}" ] || { fail "top-level $test: no small run in dv/tests/list.txt"; continue; }
+      phase=$(date +%s)
       timeout 1800 "$out/dv/small/Vgk_tb_top" +GK_TEST="$test" +GK_SEED="$seed" +verilator+seed+"$seed" \
         $plusargs > "$out/${test}_$seed.log" 2>&1
       if grep -q "^GK_RESULT PASS" "$out/${test}_$seed.log"; then
-        echo "PASS top-level $test small seed $seed with ${units//|/ }"
+        echo "PASS top-level $test small seed $seed in $(($(date +%s) - phase)) s with ${units//|/ }"
       else
         fail "top-level $test small seed $seed ($out/${test}_$seed.log)"
       fi
