@@ -182,7 +182,7 @@ pnr:
 # Unit netlists from reset out of X in Icarus and in the top-level
 # testbench (outside CI)
 gates:
-	bash dv/gates/run.sh
+	JOBS=$(JOBS) bash dv/gates/run.sh
 
 clean:
 	rm -rf $(BUILD)
