@@ -467,90 +467,84 @@ cg_regulator        Far grants for reads and writes with and without tokens, and
 Gate-level checks
 =================
 
-make gates synthesizes each unit listed in dv/gates/units.txt through the
-OpenROAD flow, in the small build with 256 sets as make pnr lays the units
-out, and runs two checks on the flow's synthesis netlist (1_2_yosys.v). The
-whole block does not synthesize in reasonable time on the 8-core machine,
-so the checks are made unit by unit. The list holds exactly the units of
-syn/pnr_units.txt, with the parameters they are laid out with, and the run
-fails before any synthesis if it does not. Each of these units gets both
-checks. The tag bank is not laid out, and it is checked from X only, once
-for each value of BANK because its four instances differ in that
-parameter. Both checks use the ASAP7 standard-cell Verilog models of the
-flow's platform directory, read where they lie, and the project's own
-macro models in dv/unit/lib/asap7. make gates is not part of CI.
+make gates synthesizes every module that gk_slc instantiates, in the small
+build with 256 sets, through the OpenROAD flow with syn/config.mk, and runs
+two checks on each synthesis netlist (1_2_yosys.v). dv/gates/units.txt
+lists the units with the parameters of their instances in gk_slc, and the
+run fails before any synthesis when gk_slc instantiates a module that the
+list lacks. The tag bank is synthesized once for each value of BANK,
+because its four instances differ in that parameter. The whole block does
+not synthesize in reasonable time on the 8-core machine, so the netlists
+are made unit by unit, two at a time, and the top-level tests use all of
+them together. make gates is not part of CI.
 
 Reset from X
 ------------
 
 The testbench dv/gates/gk_gates_reset_tb.v runs one netlist in Icarus
-Verilog, where every flop and macro output starts at X. The instance, the
-input drive and the output checks are written from the netlist's port
+Verilog with the ASAP7 standard-cell Verilog models of the flow's platform
+directory, read where they lie, and the project's own macro models in
+dv/unit/lib/asap7. Every flop and macro output starts at X. The instance,
+the input drive and the output checks are written from the netlist's port
 declarations. rst_n is held low for one rising edge, the shortest reset
-that the specification allows. Every control output of the unit must then
-be 0 or 1 at every falling edge for 1,200 cycles, which covers the 1,024
-cycles of the initialization walk. A field that qualifies a transfer is
-checked only while the transfer's valid is 1, because it comes from a
-payload register without reset. Where the valid is a vector, each lane of
-the field is checked with its own valid bit. The run is made twice, once
-with every input at 0 and once with every input other than the clock and
-reset drawn from $random after each edge. The macro contents start
-random, as in the macro models, and not at X. A unit's reset check runs
-while the next unit is synthesized.
+that the specification allows. Every control output listed for the unit in
+dv/gates/units.txt must then be 0 or 1 at every falling edge for 1,200
+cycles, which covers the 1,024 cycles of the initialization walk. A field
+that qualifies a transfer is checked only while the transfer's valid is 1,
+because it comes from a payload register without reset. Where the valid is
+a vector, each lane of the field is checked with its own valid bit. The
+run is made twice, once with every input at 0 and once with every input
+other than the clock and reset drawn from $random after each edge. The
+macro contents start random, as in the macro models, and not at X. A
+unit's reset check runs while the next unit is synthesized.
 
-The control outputs are listed below.
+Random inputs can break the protocol of a unit's neighbour. An answer that
+names a request by its tag or buffer makes the unit read that request's
+fields, which are written only when the request is made, so a random tag
+reads a payload register that was never written. The inputs below are
+therefore held at 0 in the random run too, and units.txt gives the reason
+above each unit. The paths behind them are exercised by the top-level
+tests only.
 
-=============== ==============================================================
-Unit            Control outputs (qualified field @ its valid)
-=============== ==============================================================
-gk_far_sched    frd_ready, frr_valid, fwr_ready, fwd_ready, fb_valid,
-                fq_grant_valid, mon_rd_valid, mon_wr_valid, m_far_awvalid,
-                m_far_wvalid, m_far_wlast, m_far_bready, m_far_arvalid,
-                m_far_rready, idle
-gk_capacity     grant
-gk_maint        mt_busy, mt_done, mreq_valid
-gk_rsp_mux      in_ready, out_valid
-gk_regs         s_apb_pready, s_apb_pslverr, mt_start, spclr_valid, irq
-gk_near_sched   nr_credit, rd_valid, nw_ready, nwd_ready, nb_valid, nrd_ready,
-                nrr_valid, m_near_awvalid, m_near_wvalid, m_near_bready,
-                m_near_arvalid, m_near_rready, idle,
-                rd_poison @ rd_valid, rd_resp @ rd_valid, nb_resp @ nb_valid,
-                nrr_resp @ nrr_valid, m_near_wlast @ m_near_wvalid
-gk_nt_route     f_nw_ready, f_nwd_ready, f_nrd_ready, f_nrr_valid, n_nw_valid,
-                n_nwd_valid, n_nrd_valid, n_nrr_ready, s_wc_valid, s_wd_valid,
-                s_rc_valid, s_ro_ready, f_nrr_resp @ f_nrr_valid,
-                n_nwd_last @ n_nwd_valid
-gk_tag_bank     init_busy, lk_ready, srch_valid, fsrch_valid, cap_req_valid,
-                cap_charge_valid, cap_drop_valid, dec_valid, nr_valid,
-                fe_valid, nt_t5_match, nt_take, nt_req, hint_displace_ready,
-                nt_maint_visit, nt_maint_take, mon_valid, mon_vsub_inc,
-                mon_vsub_dec, mon_ecc_dec, err_valid, spclr_done, fix_ready,
-                fix_done, mreq_ready, mrsp_valid,
-                cap_req_victim_valid @ cap_req_valid,
-                cap_charge_victim_valid @ cap_charge_valid,
-                fe_wb_valid @ fe_valid, nt_take_write @ nt_take,
-                nt_maint_clean @ nt_maint_take, nt_maint_inval @ nt_maint_take,
-                mon_hit @ mon_valid, mon_miss @ mon_valid,
-                mrsp_retry @ mrsp_valid
-=============== ==============================================================
+============== ==================================================== ===========================================
+Unit           Inputs held at 0                                     Field read for a request never made
+============== ==================================================== ===========================================
+gk_slave_port  rsp_valid, wdone_valid                               Piece slot, burst and partition
+gk_fill_engine frr_valid, fb_valid, nb_valid, ntb_valid, nrr_valid  Buffer operation, near location, subsector
+gk_fill_engine fq_grant_valid                                       Link of the partition's waiting fill list
+gk_nt_buffer   take_valid                                           Entry owner
+============== ==================================================== ===========================================
+
+The far scheduler grants a read only to a partition whose fq_rd_work bit
+is set, so a random grant pops an empty list. A take is held because the
+tag bank takes a hit only on a valid entry that its probe matched, and
+never in the cycle in which its own fill is granted. The NT buffer's maint_busy is read from read address registers
+without reset, and the tag bank uses it only together with maint_valid, so
+it is checked as a field of maint_valid.
 
 Top-level tests
 ---------------
 
 The top-level testbench is built once with Verilator in the small build
-with 256 sets (GK_PNR_SETS), with the netlists of every unit listed for layout, the
-cell models and the macro models in place of those units' RTL files. The
-units' bound checkers and the cover points are left out because they read
-signals inside the units, and under GK_GATES the testbench top also drops
-its tag and hint array access. Verilator 5.052 takes the ASAP7 models as
-they are. It evaluates their sequential UDP tables, connects the delayed
-signals of $setuphold to their inputs and ignores the rest of the specify
-blocks, so no rewritten netlist is needed. The netlist has no parameters,
-so the parameter overrides on the units' instances in gk_slc are waived
-(PINNOTFOUND), and the units list gives the values with which each unit
-is synthesized, equal to those overrides. A unit with one netlist per
-value of a parameter gets a wrapper with its own module header that
-selects the netlist of each instance by that value. Given unit names,
+with 256 sets (GK_PNR_SETS), with every unit's netlist and the macro models
+in place of the units' RTL files. The units' bound checkers and the cover
+points are left out because they read signals inside the units, and under
+GK_GATES the testbench top also drops its tag and hint array access. The
+worked_sequences test therefore reports its hint table comparison as not
+run.
+
+Verilator is not given the ASAP7 Verilog cell models, because a build with
+them was stopped after 83 minutes. Yosys first flattens each netlist onto
+the logic functions that the ASAP7 liberty files (RVT, typical corner)
+give its cells, and writes it out as assignments and flops. The flattened
+netlist goes through constant folding, merging of identical gates and
+removal of unused ones, and nothing else. A cell without a function in the
+liberty files stays undefined, so its netlist fails. The netlist has no
+parameters, so the parameter overrides on the units' instances in gk_slc
+are waived (PINNOTFOUND), and the units list gives the values with which
+each unit is synthesized, equal to those overrides. A unit with one
+netlist per value of a parameter gets a wrapper with its own module header
+that selects the netlist of each instance by that value. Given unit names,
 dv/gates/run.sh checks only those units and builds the top level with
 their netlists alone.
 
@@ -558,35 +552,57 @@ The tests worked_sequences (exact mode, in which the reference model
 predicts every hit, miss and victim) and random_traffic (concurrent mode,
 data and final memory image checked) are run with the small-build seed and
 plusargs of dv/tests/list.txt. A test passes when its log ends with
-GK_RESULT PASS. A missing tool, model, netlist or list entry, an unparsed
-line of the units list, a crash and a time-out (30 minutes for a
-simulation, 90 minutes for the top-level build) all fail the run.
+GK_RESULT PASS. A missing tool, model, liberty file, netlist or list entry,
+an unparsed line of the units list, a crash and a time-out (30 minutes for
+a simulation, 90 minutes for the top-level build) all fail the run.
 
 Results
 -------
 
-The results of one run of make gates on this version, which passed, are
-listed below. Cells are the ASAP7 standard cells of the synthesis netlist,
-and macros are counted apart. Reset is the check from X with inputs at 0
-and with random inputs. The two top-level tests ran in one build with the
-seven netlists of the units listed for layout together.
+The results of the last run of make gates on this version are listed
+below. Cells are the ASAP7 standard cells of the synthesis netlist, and
+macros are counted apart. Reset is the check from X with inputs at 0 and
+with random inputs. Both top-level tests passed in one build with all
+sixteen netlists (713,743 cells), worked_sequences in 5 s and
+random_traffic in 4 s, so they are not repeated per row. The slave port
+netlist serves both of its instances.
 
-=================== ======= ====== ============ ================ ==============
-Netlist             Cells   Macros Reset        worked_sequences random_traffic
-=================== ======= ====== ============ ================ ==============
-gk_far_sched        18,399  0      pass, pass   pass             pass
-gk_capacity         8,192   0      pass, pass   pass             pass
-gk_maint            3,405   0      pass, pass   pass             pass
-gk_rsp_mux          2,480   0      pass, pass   pass             pass
-gk_regs             33,763  0      pass, pass   pass             pass
-gk_near_sched       28,705  2      pass, pass   pass             pass
-gk_nt_route         2,543   0      pass, pass   pass             pass
-gk_tag_bank, BANK 0 49,410  37     pass, pass   not run          not run
-gk_tag_bank, BANK 1 49,373  37     pass, pass   not run          not run
-gk_tag_bank, BANK 2 49,373  37     pass, pass   not run          not run
-gk_tag_bank, BANK 3 49,459  37     pass, pass   not run          not run
-=================== ======= ====== ============ ================ ==============
+=================== ======= ====== ============= ===============
+Netlist             Cells   Macros Reset, zero   Reset, random
+=================== ======= ====== ============= ===============
+gk_fill_engine      211,488 45     pass          fail
+gk_slave_port       92,222  22     pass          pass
+gk_nt_buffer        62,931  22     pass          pass
+gk_tracker          46,157  2      pass          pass
+gk_tag_bank, BANK 0 46,842  37     pass          pass
+gk_tag_bank, BANK 1 46,900  37     pass          pass
+gk_tag_bank, BANK 2 46,900  37     pass          pass
+gk_tag_bank, BANK 3 46,922  37     pass          pass
+gk_far_sched        23,378  0      pass          pass
+gk_capacity         7,638   0      pass          pass
+gk_maint            3,405   0      pass          pass
+gk_rsp_mux          2,480   0      pass          pass
+gk_regs             33,763  0      pass          pass
+gk_near_sched       34,992  2      pass          pass
+gk_nt_route         2,543   0      pass          pass
+gk_reg_slice        5,182   0      pass          pass
+=================== ======= ====== ============= ===============
 
-The run took 45 minutes on the shared machine. The syntheses took between
-46 s and 165 s per listed unit and 499 s for the four tag bank netlists. Both checks are functional. The specify
-blocks of the cell models are not used and no delays are annotated.
+The run took 56 minutes on the shared machine. Synthesis and the reset
+checks of all units took 1,255 s, two at a time, the flattening 306 s, and
+the top-level build 1,817 s, of which Verilator took 604 s and at most
+8.0 GiB in one process, and the C++ compile the rest.
+
+The fill engine fails with random inputs because its frr_ready is unknown
+from cycle 10 while frr_valid is 0. gk_fill_forward decodes the operation
+and port of the buffer that frr_buf names whether a beat is offered or
+not, and that buffer's fields were never written. At the top level frr_buf
+comes from the far R register slice, whose data register has no reset, so
+frr_ready is unknown there too while a copy from a write data buffer runs
+before the first far read. Every user of frr_ready takes it together with
+frr_valid, so no state becomes unknown, but the check fails as it should.
+The run above did not yet hold fq_grant_valid, and its fill engine also
+showed unknown outputs from cycle 37 (24,521 unknown values in all). The
+random check of the fill engine alone was repeated with fq_grant_valid
+held and gave 22 unknown values, and the 20 that the testbench reports are
+all frr_ready.
