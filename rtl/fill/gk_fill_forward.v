@@ -239,8 +239,8 @@ module gk_fill_forward #(
 
   wire [OP_W-1:0] f0_op = buf_op[frr_buf*OP_W+:OP_W];
   wire f0_in_range = (frr_beat >= buf_first[frr_buf*BEAT_W+:BEAT_W]) && (frr_beat <= buf_last[frr_buf*BEAT_W+:BEAT_W]);
-  wire f0_fwd = (f0_op == `GK_FE_READ_FILL) && f0_in_range;
-  wire f0_merge = (f0_op == `GK_FE_WRITE_FILL) && f0_in_range;
+  wire f0_fwd = frr_valid && (f0_op == `GK_FE_READ_FILL) && f0_in_range;
+  wire f0_merge = frr_valid && (f0_op == `GK_FE_WRITE_FILL) && f0_in_range;
   wire [1:0] f0_port = buf_port[frr_buf*2+:2];
   wire f0_port_free = !(copy_issue && (copy_port_reg == f0_port));
 
