@@ -79,7 +79,7 @@ the mutant copies reuse the object files of the unchanged modules.
 | `make model` | Murphi models of the sector protocol (outside CI, needs the `rumur` package) |
 | `make area` | Cells, flop bits and macros per unit from a generic Yosys synthesis of each unit with the hierarchy kept, both builds (`AREA_BUILDS` selects), followed by each unit's child modules two levels deep with their cells per instance and in total (outside CI) |
 | `make synth`, `make pnr` | ASAP7 synthesis of the large build, and layout of the small build at 256 sets unit by unit from `syn/pnr_units.txt`, one unit after another, ending with one summary row per unit and failing when any unit did not finish (outside CI); `GK_TOP=<module> bash syn/synth.sh` synthesizes one unit as its own top, and `GK_TOP=<module> bash syn/pnr.sh <stage>` runs one unit of the small build to one stage |
-| `make gates` | Synthesizes each unit of `dv/gates/units.txt` in the small build with 256 sets, checks in Icarus that its netlist leaves a one-cycle reset from X with every control output known, and runs `worked_sequences` and `random_traffic` in the small-build testbench with the netlists of the units of `syn/pnr_units.txt` in place of their RTL (outside CI) |
+| `make gates` | Synthesizes each unit of `dv/gates/units.txt` in the small build with 256 sets, checks in Icarus that its netlist leaves a one-cycle reset from X with every control output known, and runs `worked_sequences` and `random_traffic` in the small-build testbench with every unit's netlist, flattened onto the liberty cell functions, in place of its RTL (outside CI) |
 
 The runs of `dv/tests/list.txt` keep every test in at least one build
 and every small-build run. Every run that measures a target of the requirements keeps the build and conditions that
@@ -316,8 +316,8 @@ four bursts (depth 6). Each property is also a concurrent assertion in the
 bound checkers (`gk_tracker_chk`, `gk_port_rd_order_chk`) that runs in
 every top-level test.
 
-The mutant table `dv/mutants/mutants.tsv` has 56 live rows over ten units,
-30 of them in control logic, and says that they are deliberate test bugs.
+The mutant table `dv/mutants/mutants.tsv` has 66 live rows over ten units,
+34 of them in control logic, and says that they are deliberate test bugs.
 M44 was written by hand, not drawn. It restores the victim lock rule that
 the hand-off replaced, and `wait_bounds` fails on it in both builds. M45
 to M52 were drawn from the lock's waiting bits, the capacity unit's drop
@@ -325,13 +325,20 @@ refusal and announced drops, and the register slice, and M53 to M55
 beside M29, M39 and M43, whose loop bounds over fixed arrays change no
 decision. M56 to M65 were drawn from the write-back record links and
 their payload RAM and from the tracker's link search, wakeup, lookup and
-entry modules. `draw.sh` now draws from given line ranges and skips loop
-headers and lines that already have a row. The rows that moved point at
-their new lines, and M66 to M76 left the table again (see Known
-issues). In the eight-core run 50 were killed, M21,
-M29 and M53 were proved equivalent by eqy, and M17, M59 and M65 survived.
-M17 is waived as before, and M59 and M65 are waived with their reasons,
-one past the two waivers that the mutant rules allow (see Known issues).
+entry modules, and M66 to M76 from the lines that the restructured port,
+tag bank and NT tables changed. `draw.sh` draws from given line ranges
+and skips loop headers and lines that already have a row. Rows whose
+lines moved into new modules point at their new lines.
+
+M21, M29, M53, M65 and M67 are proved equivalent by eqy. M65 and M67 are
+proved through a view of their module that forces one reset cycle and
+shows a field only while its valid is set, so each proof states the rule
+of the module's neighbour that it rests on. M59 is caught by the
+tracker unit test's `inflight_release` case, which bounds the retry of a
+lookup whose in-flight record is released during its lookup at 16 cycles
+(it takes 260 cycles on the mutant), and M72 by the tag unit test's
+`idle_row` case. M17, M70 and M75 are waived with their reasons, one past
+the two waivers that the mutant rules allow (see Known issues).
 
 ## Synthesis and area
 
@@ -492,13 +499,33 @@ against the RTL), two at a time, and checks in Icarus with the ASAP7 cell
 models that each netlist leaves a one-cycle reset from X with every
 control output known for 1,200 cycles (inputs held at 0, then driven
 randomly). Fields that travel with a valid are checked only while their
-valid is set. A wrapper picks one of the four tag bank netlists by its
-BANK parameter. It then builds the small-build testbench once with every
-unit's netlist in place of its RTL and runs `worked_sequences` (seed 62)
-and `random_traffic` (seed 13) against the reference model. The
-netlists of the slave port, tracker, fill engine, NT buffer and tag bank
-are synthesized, not laid out. The results of its one partial run are
-under Known issues.
+valid is set, and the answers that name a request by its tag or buffer
+(listed with their reasons in `units.txt`) are held at 0 in the random
+run too, because a random tag reads a payload that was never written. A
+wrapper picks one of the four tag bank netlists by its BANK parameter.
+The small-build testbench is then built once with every unit's netlist
+in place of its RTL, each flattened by Yosys onto the logic functions of
+the ASAP7 liberty cells, because a Verilator build over the ASAP7
+Verilog cell models was stopped after 83 minutes. It runs
+`worked_sequences` (seed 62) and `random_traffic` (seed 13) against the
+reference model. The netlists are synthesized, not laid out, and no
+delays are annotated.
+
+`make gates` ran to the end once, on the RTL before the port read half
+and the NT tags were split and before the fill forward change below, in
+56 minutes on the shared machine (units 1,255 s, flattening 306 s, and
+the top-level build 1,817 s at a peak of 8.0 GiB). Both top-level tests
+passed with all sixteen netlists (713,743 cells): `worked_sequences`
+checked 54 beats and gave its miss counts of 3 and 4 on target, and
+`random_traffic` checked 2,308 beats and a final image of 992 beats.
+Every netlist passed the reset check with inputs at 0 and at random,
+except the fill engine with random inputs, whose `frr_ready` was unknown
+from cycle 10 while `frr_valid` was 0. The fill forward decoded the
+operation of the buffer that `frr_buf` names whether or not a beat was
+offered, and at the top level `frr_buf` comes from the far R slice's
+data register, which has no reset. Its merge and forward flags are now
+qualified with `frr_valid`. The per-unit results are in the test plan's
+gate-level section.
 
 ## Release status
 
@@ -509,18 +536,17 @@ does not yet pass. Every feature listed above is built and runs at the
 top level, and no data corruption or hang is known within the conditions
 that the specification states. A release still needs the following.
 
-- `make pnr` passing on every unit of `syn/pnr_units.txt`: the children of the slave port, tracker,
-  tag bank, NT buffer and fill engine, and the port read half and NT
-  tags after they are split into modules small enough to lay out here.
+- `make pnr` passing on every unit of `syn/pnr_units.txt`, run as the
+  one target. The units that do not yet pass are listed under Known
+  issues.
 - `make synth` of the merged RTL, with setup slack of zero or more at
   3,000 ps and a run under two hours.
 - The units inside their cell budgets, which the layout of the large
   units depends on.
-- `make gates` run to the end over every unit, with every netlist in the
-  top-level testbench.
-- `make model` and the runs of `dv/tests/list_long.txt` on the release
-  version, with their results given here. Neither was run on this
-  version.
+- `make gates` on the release version, with the fill engine's reset
+  check from X with random inputs passing.
+- `make model` and every run of `dv/tests/list_long.txt` on the release
+  version, with their results given here.
 
 ## Known issues
 
@@ -579,47 +605,30 @@ failing it.
   out, and the last two are past 40,000 cells with most of their logic
   in the parent itself, so they need splitting into modules before they
   can be laid out here.
-- `make gates` now synthesizes and checks every unit that gk_slc
-  instantiates, but it did not run to the end on this version. On the
-  RTL before the restructuring, the far scheduler, capacity unit,
-  maintenance engine, response mux, registers, near read-out slice and
-  tracker passed the reset check from X, and tag bank 0 and the tracker
-  passed it with random inputs too. The slave port (`s_wready`,
-  `load_valid`, `want`, `req_valid` from cycle 15) and the fill engine
-  (`wdb_rd_valid`, `rd_valid` from cycle 2) showed unknown outputs with
-  random inputs, which may come from inputs that the bench drives
-  against the protocol and was not examined. The NT buffer showed
-  `maint_busy` unknown in the first cycle with inputs at zero. That
-  output qualifies a maintenance visit and comes from an unreset read
-  address register, so the bench should treat it as a field of the
-  visit. Tag banks 1 to 3, the near scheduler and the NT route were not
-  rerun with the corrected bench, and the top-level build with every
-  netlist was stopped after 83 minutes, so `worked_sequences` and
-  `random_traffic` have not run on netlists.
+- `make gates` was run on the RTL before the port read half and NT tags
+  were split and before the fill forward qualified its flags with
+  `frr_valid`, not on this version. The splits were proved equivalent by
+  eqy before against after, which does not cover the RAM macro contents.
+  The gate-level checks are functional only, and nothing checks that the
+  liberty functions match the ASAP7 Verilog cell models. The testbench
+  cannot read the hint table inside a netlist, so `worked_sequences`
+  reports that comparison as not run.
 - The all-hit bandwidth of 256-byte reads in the large build fell from
   94.1% to 91.6% in this version (`perf_bandwidth`), still above the 90%
   target. It fell with the tag bank's restructuring (91.6% on the tag
   bank's change alone, 94.1% on the slave port's), and the cause was not
   examined.
-- The lines that the restructured slave port, tag bank and NT tables
-  changed have no mutant row in the table. Rows M66 to M76 were drawn
-  from them and run once outside CI against their unit tests. M66, M68,
-  M69, M73, M74 and M76 were killed, and M67 (`o_fresh_reg` reset value
-  in `gk_port_rd.v`), M70 (`patch_way` select in `gk_tag_decide.v`), M72
-  (`early_hit` in `gk_tag_row_queue.v`) and M75 (`oldest_kept` of a free
-  candidate in `gk_nt_tags.v`) survived. M67 and M75 look equivalent (a
-  reset value and a payload that is never used), and M70 and M72 were
-  not analysed. The two waivers that the mutant rules allow are used, so
-  the rows were taken out of the table again, against the rule that a
-  drawn row stays. They wait for tests that catch M70 and M72 and for
-  equivalence proofs of M67 and M75, and their numbers stay out of use.
-- Three mutant rows are waived, one past the limit of two. M59 (the
-  tracker's release history) changes only how long a lookup replayed for
-  an in-flight record waits before it retries, up to 255 cycles, and no
-  test bounds that wait. M65 (a streamed entry's successor flag) is not
-  observable by reasoning, without a proof. Both survived the tracker
-  unit test. A test that bounds the in-flight replay wait and an
-  equivalence proof of M65 would bring the waivers back to one.
+- Three mutant rows are waived, one past the limit of two. M17 (a reset
+  value in the fill forward) and M70 (the `patch_way` select of the tag
+  decision) are not observable by reasoning, because M17's register is
+  read only while a valid that resets to 0 is set, and M70 changes a
+  fix-up's way only if its sector were present in two ways of one set. M75 (the kept flag of a free
+  NT candidate) changes only payloads that their qualifiers hide. eqy
+  cannot prove M70 at its module, because the one-way-per-sector rule
+  holds over the tag RAM outside it, and the M17 and M75 proofs in the
+  style of M65 did not finish at full size within the 600 s that a
+  mutant row is given. The tag unit test drives no fix-up or
+  maintenance visit, so M70 is reached only at the top level.
 - The near return buffer holds 4 entries per near port in both builds,
   which lowers the large build's all-hit bandwidth with 256-byte reads
   from 98.0% to the figure above.
@@ -706,10 +715,10 @@ failing it.
   seed of `cap_drop_race`.
 - CI keeps every test in at least one build, and 30 tests now run only in
   the small build. Their large-build runs are in `dv/tests/list_long.txt`,
-  which was not run on this version.
-- The gate-level checks are functional only: no delays are annotated and
-  the cell models' timing blocks are ignored. The reset check runs 1,200
-  cycles with one seed.
+  which was run only in part on this version (see Running).
+- The reset check from X runs 1,200 cycles with one seed, and the
+  random run holds the answers that name a request at 0, so the paths
+  behind them are exercised by the top-level tests only.
 - The unit tests are not instrumented for coverage. The covergroups read
   internal signal names in the tag bank, NT buffer and far scheduler.
 - Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
