@@ -596,7 +596,11 @@ failing it.
   times its area. Registers, near scheduler, and capacity with
   maintenance and response muxes were not restructured and stay over as
   before (registers 33,763 against 30,000 and near scheduler 34,992
-  against 30,000 in the small build at 256 sets).
+  against 30,000 in the small build at 256 sets). Splitting the NT tags
+  into modules for layout grew them from 52,811 to 61,515 cells in the
+  small build (`GK_TOP=gk_nt_tags bash syn/pnr.sh synth`), because
+  logic is no longer shared across the new boundaries. The port read
+  half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version.
   The far scheduler, capacity unit, response mux, NT route, near
   scheduler, maintenance engine and registers pass with the referenced
