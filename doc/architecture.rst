@@ -1383,50 +1383,16 @@ Whole block                    1,764,848 442     1,000,000
 10.2 Results
 ------------
 
-The table below gives the last stage reached by each listed unit, as
-printed by ``syn/pnr_summary.py``. Each unit was run by ``syn/pnr.sh``.
-Every row but the registers' was run with the port delays of Section 10
-referenced to the unit's own register clock, on RTL that is unchanged in
-this version. The registers' row is from an earlier layout with the port
-delays measured from the ideal clock edge. Slack is in ps, and total negative slack is 0 in every row.
-The response mux and the NT route unit are placed at 10% and 2% core
-utilization, because their 2,106 and 3,486 pins need a longer die edge
-than their cells give at 30%.
-
-============== ============ ====== =========== ======== ======== ======== ======== ======
-Unit           Stage        Cells  Utilization WC setup WC hold  BC setup BC hold  Result
-============== ============ ====== =========== ======== ======== ======== ======== ======
-gk_far_sched   Final        23,409 30.9 %      377.0    32.5     827.6    26.0     Pass
-gk_capacity    Final        8,016  31.6 %      304.4    94.7     791.8    43.6     Pass
-gk_maint       Final        3,524  31.3 %      1,514.9  76.3     1,842.7  43.2     Pass
-gk_rsp_mux     Final        4,354  13.9 %      530.1    72.8     861.3    55.6     Pass
-gk_nt_route    Final        2,813  2.2 %       573.7    32.5     870.3    26.0     Pass
-gk_regs        Clock tree   36,636 32.4 %      456.5    71.2     972.7    0.1      Fail
-gk_near_sched  Final        36,026 31.4 %      385.7    32.5     850.0    26.0     Pass
-============== ============ ====== =========== ======== ======== ======== ======== ======
-
-Every finished unit has all signal nets routed and no violation left by
-the detailed router. The far scheduler's worst setup path runs from
-``fq_wr_work`` to ``fq_grant_part``, combinational from input to output.
-
-The registers passed clock tree synthesis and global routing. Their
-detailed routing was stopped by the memory limit after 49 minutes in its
-first pass at 10.6 GB, while other jobs shared the machine, so their
-routed figures are not known.
-
-With the port delays measured from the ideal clock edge, the near
-scheduler stopped at clock tree synthesis. The resizer found 3,070 hold
-endpoints at up to -328.7 ps, most of them the R slice's front register,
-and stopped at its limit of 7,658 hold buffers with -173.8 ps left.
-
-With the referenced port delays the near scheduler and the maintenance
-engine were laid out to the final database on three cores
-(``NUM_CORES=3 GK_TOP=<unit> bash syn/pnr.sh <stage>``, the near
-scheduler in the stages ``synth``, ``cts``, ``grt`` and ``finish``).
-Clock tree synthesis and global routing found no hold violation in the
-near scheduler, so no hold buffer was inserted. Global routing left no
-overflow, and the detailed router reached no violations after seven
-iterations, in 36 minutes at a peak of 13.4 GB.
+The last stage and figures of every listed unit are given in the
+README's layout table, as printed by ``syn/pnr_summary.py``. Each unit
+was run by ``syn/pnr.sh``. The near scheduler stopped at clock tree
+synthesis with the port delays measured from the ideal clock edge: the
+resizer found 3,070 hold endpoints at up to -328.7 ps, most of them the
+R slice's front register, and stopped at its limit of 7,658 hold buffers
+with -173.8 ps left. With the referenced port delays, clock tree
+synthesis and global routing found no hold violation in it, and the
+detailed router reached no violations after seven iterations, in 36
+minutes at a peak of 13.4 GB.
 
 The clock arrivals that the referenced delays rest on are given in the
 table below for the final databases, over both corners, in ps after the

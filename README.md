@@ -91,38 +91,40 @@ capacity replay cover point, keep a large-build run. Longer versions,
 extra seeds and the other large-build runs are in
 `dv/tests/list_long.txt` (`make test-long`).
 
-`.ci/run` was run on clean clones of this version with an empty HOME, on
-all eight cores of the shared 23 GiB machine, while `make synth` of the
-large build, unit syntheses, a unit layout and other builds also ran
-(load average 13 to 20). The first run, on the merged RTL, failed on
-the two mutant survivors described below, and its large-build
-`perf_isolation` run stopped on an NT buffer checker assertion about a
-victim RAM read with no entry behind it, which the listed known issue
-of that run hid. The assertion was
-narrowed to reads whose word is used, and the second run, on the RTL
-and tests of this version, gave the figures below. Only documents and
-the text of the known-issue reasons changed after it, besides the mutant
-waivers below. A run held to two
-cores was started beside the first and stopped after 75 minutes, far
-from done, because it shared its two cores with the other jobs, so the
-two-core time of this version was not measured. The previous version
-took 56.6 minutes on two cores with 35 mutant rows, and this version
-runs 56.
+`.ci/run` was run once on a clean clone of this version's code with an
+empty HOME, on all eight cores of the shared 23 GiB machine, while unit
+layouts and a gate-level synthesis also ran (load average 10 to 17). It
+passed in 2,686 s (44.8 min), with 8,433 s of user and 589 s of system
+processor time. Only the README and the architecture document's layout
+section changed after it. The two-core time of this version was not
+measured: its processor time alone comes to about 75 minutes on two
+cores, against the 90 minutes allowed, so the margin is small. The
+previous version took 56.6 minutes on two cores with 35 mutant rows,
+and this version runs 66.
 
-| Phase | Eight cores, seconds after the start of `make ci` |
-|-------|---------------------------------------------------|
-| Proofs and both testbench builds | 0 to 363 |
-| Top-level runs, 98 | 363 to 3,032 |
-| Mutants, 56 rows | 363 to 3,299 |
-| Whole `make ci` | 3,299 (55.0 min) |
+| Phase | Eight cores, seconds after the start of `.ci/run` |
+|-------|----------------------------------------------------|
+| Proofs (all passed by) | 156 |
+| First mutant verdict, after both testbench builds | 680 |
+| Top-level runs, 98, summary | 2,545 |
+| Coverage report | 2,547 |
+| Last mutant verdict and the end of `make ci` | 2,686 |
 
 In that run 94 top-level runs passed and 4 failed as listed known
 issues, lint, elab, the unit tests, the proofs and coverage passed
-(99.7% of lines, 99.4% of branches, all 114 cover points), and 50
-mutant rows were killed, 3 proved equivalent and 3 survived. M17 was
-waived, and M59 and M65 survived the tracker unit test and failed the
-run. They were then waived with their reasons, past the limit of two
-(see Known issues), so `.ci/run` was not run again on the final table.
+(99.7% of lines, 3,907 of 3,920, 99.4% of branches, 1,726 of 1,736, and
+all 114 cover points), and of the 66 mutant rows 58 were killed, 5 were
+proved equivalent by eqy and 3 survived as waived.
+
+`make test-long` was run in part, on the RTL before the port read half
+and NT tags were split, with two jobs on the shared machine, and stopped
+after 128 minutes. The 82 runs that had ended all passed, which is every
+large-build run of `dv/tests/list_long.txt` but 14 short ones. The 45
+small-build runs and those 14 did not start. `perf_share` (large, seed
+63) gave 94.1% far utilization and at most 0.03% share error,
+`wait_bounds` (large) a longest same-set miss wait of 2,694 cycles
+against its bound of 12,220, and `nt_traffic` (large, seeds 81 and 82)
+2,232 and 2,113 NT fills with 538 and 499 dirty write-backs.
 `dv/tests/durations.txt` holds each run's processor
 seconds from an earlier two-core run, so the longest runs start first.
 
@@ -261,11 +263,12 @@ The features below are built and run at the top level in `make test`.
 ## Measured results
 
 The figures below were measured by `make test` (the top-level test named in
-each row) in the eight-core clean-clone run described under Running,
-except the large-build `perf_isolation` figures, which come from a rerun
-of that test alone after its checker was corrected (see Running). A
-large-build figure that comes from `make test-long` says so, and
-`make test-long` was not run on this version.
+each row) in the previous version's eight-core clean-clone run. This
+version's run (see Running) gave the same `perf_latency`,
+`perf_bandwidth` and `perf_isolation` figures, and `perf_share` gave a
+worst share error of 0.03% in the large build. The other rows were not
+compared again. A large-build figure that comes from `make test-long`
+says so.
 
 | Figure | Target | Large build | Small build | Measured by |
 |--------|--------|-------------|-------------|-------------|
@@ -445,53 +448,121 @@ port sit on the same balanced clock tree. Taken from the ideal edge, the
 40 ps input hold fell about 300 ps inside the unit's clock insertion
 delay, and the near scheduler's layout stopped at clock tree synthesis
 with 3,070 hold endpoints even with its R and B register slices. The SDC
-states the assumption, and top-level timing must confirm it. There is no
-other timing exception. The units, their parameters and any lowered core
-utilization are listed in `syn/pnr_units.txt`, and `syn/pnr_summary.py`
-ends the run with the table below and fails on a missing report or an
-unparsed line.
+states the assumption, and top-level timing must confirm it.
+
+A port bit that meets a register elsewhere in the block with no logic
+between takes a 300 ps maximum delay instead, because the other half of
+its path is only a clock-to-Q or setup time and a wire. `syn/pnr_check.sh`
+finds these bits in the RTL hierarchy (Section 10 of the architecture
+document gives the rule), and `syn/pnr.sh` hands each unit's list to the
+SDC. With 900 ps on both ends, the tag resolve unit's path from the
+compare unit's T5 registers to the row queue's RAM failed by 522 ps at
+synthesis and by 745 ps after clock tree repair. Hold is repaired to a
+20 ps margin, because detailed routing took up to 4 ps from
+input-to-macro hold paths that global routing had left just above zero
+(`gk_tracker_wake`, -3.9 ps at BC before the margin). There is no timing
+exception. The units, their parameters and any lowered core utilization
+are listed in `syn/pnr_units.txt`, and `syn/pnr_summary.py` ends the run
+with the table below and fails on a missing report or an unparsed line.
 
 `make pnr` first runs `syn/pnr_check.sh`, which reads the small build at
 256 sets with Yosys and fails when a module instance lies in no unit of
 the list or its parameters differ from its line. A unit past 40,000
 cells is listed by its children, each laid out in its place: the slave
-port, tracker and its entry groups, tag bank, NT buffer, fill engine and
-its data path. The port read half (`gk_port_rd`) and the NT tags
-(`gk_nt_tags`) are listed whole, because most of their logic is their
-own and not in a child, and both are past 40,000 cells. The far
-scheduler, capacity unit, maintenance engine, response mux, registers,
-near scheduler, NT route and the near read-out slice are listed whole.
-The list gives one run per value of a value list (the four tag bank
-numbers), 48 runs in all, one after another (`make pnr PNR_DRY=echo`
-prints them).
+port and its read half, the tracker and its entry groups, the tag bank,
+the NT buffer and its tags, and the fill engine and its data path. The
+port read half and the NT tags held most of their logic themselves, so
+in this version that logic moved into modules of its own (the read
+half's piece table and burst table, and the NT tags' entry state, two
+compare key halves and visit views). eqy proved each of them equivalent
+before against after, flattened with the RAMs as black boxes or flop
+models, in the small build and, for the NT tags, the large build too.
+The far scheduler, capacity unit, maintenance engine, response mux,
+registers, near scheduler, NT route and the near read-out slice are
+listed whole. The list gives one run per value of a value list (the four
+tag bank numbers and the two NT key halves), 50 runs in all, one after
+another (`make pnr PNR_DRY=echo` prints them). Units whose pins would
+crowd the die edge at 30% are placed at a lower utilization, so that
+the edge holds no more than about 8 pins per micron.
 
-The rows below were printed by `syn/pnr_summary.py` after each unit was
-run by `syn/pnr.sh`, all with the referenced port delays, on RTL that is
-unchanged in this version. The far scheduler, capacity unit, response mux
-and NT route were laid out again on this version while the machine was
-shared with other builds. The near scheduler and maintenance engine rows
-are from the previous version, on the same RTL and delays. Slack is in
-ps, and total negative slack is 0 in every row.
+The rows below come from `syn/pnr.sh finish` runs of each unit on this
+version, several at a time on the shared 8-core machine beside other
+builds, and not from one `make pnr`, which was not run as a whole.
+Memory allowed one layout of about 25,000 cells at a time, and three
+detailed routings (`gk_tag_front` bank 0, `gk_tag_compare` and
+`gk_nt_store`) were stopped by the kernel's out-of-memory killer at 8 to
+11 GB. The seven rows of the earlier layout are from the previous
+version, on RTL unchanged since, with 900 ps on every port and no hold
+margin. The registered delays only relax setup and the margin only adds
+hold buffers, so those passes stand, but they were not rerun. A row that
+did not finish gives the last stage reached, and its setup slack at
+synthesis is before placement and sizing. Slack is in ps. 30 of the 50
+runs pass.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
 |------|----------------|-------|-------|-------------|----------|---------|----------|---------|------|----------|-----|--------|
-| `gk_near_sched` | this version | finish | 36,026 | 31.4% | +385.7 | +32.5 | +850.0 | +26.0 | 37,018 | 0 | 0 | pass |
-| `gk_maint` | this version | finish | 3,524 | 31.3% | +1,514.9 | +76.3 | +1,842.7 | +43.2 | 3,649 | 0 | 0 | pass |
-| `gk_far_sched` | this version | finish | 23,409 | 30.9% | +377.0 | +32.5 | +827.6 | +26.0 | 24,553 | 0 | 0 | pass |
-| `gk_capacity` | this version | finish | 8,016 | 31.6% | +304.4 | +94.7 | +791.8 | +43.6 | 8,311 | 0 | 0 | pass |
-| `gk_rsp_mux` | this version | finish | 4,354 | 13.9% | +530.1 | +72.8 | +861.3 | +55.6 | 5,931 | 0 | 0 | pass |
-| `gk_nt_route` | this version | finish | 2,813 | 2.2% | +573.7 | +32.5 | +870.3 | +26.0 | 4,521 | 0 | 0 | pass |
-| `gk_regs` | this version | finish | 33,087 | 30.7% | +273.0 | +63.4 | +1,033.1 | +36.9 | 33,199 | 0 | 0 | pass |
+| `gk_far_sched` | earlier layout, same RTL | finish | 23,409 | 30.9% | +377.0 | +32.5 | +827.6 | +26.0 | 24,553 | 0 | 0 | pass |
+| `gk_capacity` | earlier layout, same RTL | finish | 8,016 | 31.6% | +304.4 | +94.7 | +791.8 | +43.6 | 8,311 | 0 | 0 | pass |
+| `gk_maint` | earlier layout, same RTL | finish | 3,524 | 31.3% | +1,514.9 | +76.3 | +1,842.7 | +43.2 | 3,649 | 0 | 0 | pass |
+| `gk_rsp_mux` | earlier layout, same RTL | finish | 4,354 | 13.9% | +530.1 | +72.8 | +861.3 | +55.6 | 5,931 | 0 | 0 | pass |
+| `gk_regs` | earlier layout, same RTL | finish | 33,087 | 30.7% | +273.0 | +63.4 | +1,033.1 | +36.9 | 33,199 | 0 | 0 | pass |
+| `gk_near_sched` | earlier layout, same RTL | finish | 36,026 | 31.4% | +385.7 | +32.5 | +850.0 | +26.0 | 37,018 | 0 | 0 | pass |
+| `gk_nt_route` | earlier layout, same RTL | finish | 2,813 | 2.2% | +573.7 | +32.5 | +870.3 | +26.0 | 4,521 | 0 | 0 | pass |
+| `gk_reg_slice` | this version | finish | 6,525 | 34.3% | +1,251.8 | +63.7 | +1,675.6 | +42.6 | 6,996 | 0 | 0 | pass |
+| `gk_port_rd_intake` | this version | finish | 1,978 | 33.3% | +371.6 | +65.8 | +829.9 | +45.6 | 2,152 | 0 | 0 | pass |
+| `gk_port_rd_queues` | this version | finish | 5,862 | 30.9% | +105.6 | +96.8 | +697.2 | +50.6 | 6,114 | 0 | 0 | pass |
+| `gk_port_rd_pieces` | this version | synth | 20,819 | - | +618.5 | - | - | - | - | - | - | not laid out |
+| `gk_port_rd_bursts` | this version | synth | 18,374 | - | +799.4 | - | - | - | - | - | - | not laid out |
+| `gk_port_rd_order` | this version | synth | 10,320 | - | +833.4 | - | - | - | - | - | - | not laid out |
+| `gk_port_rd_slots` | this version | finish | 3,841 | 30.7% | +1,052.9 | +100.8 | +1,491.2 | +45.5 | 3,875 | 0 | 0 | pass |
+| `gk_port_rd_out` | this version | finish | 8,121 | 31.1% | +1,374.9 | +58.0 | +1,739.8 | +18.5 | 9,103 | 0 | 0 | pass |
+| `gk_port_wr` | this version | synth | 23,563 | - | -464.0 | - | - | - | - | - | - | not laid out |
+| `gk_tracker_entry` | this version | finish | 1,290 | 35.4% | +894.8 | +72.9 | +1,059.5 | +45.0 | 1,568 | 0 | 0 | pass |
+| `gk_tracker_link` | this version | finish | 6,525 | 16.8% | +834.7 | +19.1 | +1,031.6 | +22.5 | 7,226 | 0 | 0 | pass |
+| `gk_tracker_wake` | this version | finish | 6,203 | 32.4% | +452.9 | +26.0 | +870.9 | +6.5 | 6,897 | 0 | 0 | pass |
+| `gk_tracker_lookup` | this version | finish | 2,887 | 35.7% | +684.4 | +73.2 | +978.6 | +44.8 | 3,293 | 0 | 0 | pass |
+| `gk_tracker_pool` | this version | finish | 4,107 | 31.4% | +880.1 | +105.2 | +1,062.5 | +48.3 | 4,289 | 0 | 0 | pass |
+| `gk_tag_front_BANK0` | this version | synth | 26,574 | - | +1,003.0 | - | - | - | - | - | - | not laid out |
+| `gk_tag_front_BANK1` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
+| `gk_tag_front_BANK2` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
+| `gk_tag_front_BANK3` | this version | synth | 26,533 | - | +1,009.6 | - | - | - | - | - | - | not laid out |
+| `gk_tag_compare` | this version | grt | 10,643 | - | +132.7 | - | - | - | - | - | - | not laid out |
+| `gk_tag_resolve` | this version | finish | 11,364 | 31.0% | +52.6 | +36.8 | +676.7 | +31.2 | 12,188 | 0 | 0 | pass |
+| `gk_tag_nt_check` | this version | finish | 1,252 | 36.7% | +641.6 | +32.5 | +949.0 | +26.0 | 1,642 | 0 | 0 | pass |
+| `gk_tag_err_drain` | this version | finish | 1,018 | 34.3% | +954.7 | +53.1 | +1,088.2 | +44.1 | 1,153 | 0 | 0 | pass |
+| `gk_tag_fixup_BANK0` | this version | finish | 319 | 33.6% | +951.7 | +71.5 | +1,084.6 | +45.6 | 366 | 0 | 0 | pass |
+| `gk_tag_fixup_BANK1` | this version | finish | 321 | 33.7% | +1,043.3 | +70.6 | +1,127.8 | +45.7 | 368 | 0 | 0 | pass |
+| `gk_tag_fixup_BANK2` | this version | finish | 322 | 33.7% | +1,045.7 | +71.6 | +1,128.6 | +46.0 | 368 | 0 | 0 | pass |
+| `gk_tag_fixup_BANK3` | this version | finish | 322 | 35.3% | +1,010.7 | +67.4 | +1,113.5 | +46.2 | 369 | 0 | 0 | pass |
+| `gk_nt_entries` | this version | synth | 23,593 | - | +217.1 | - | - | - | - | - | - | not laid out |
+| `gk_nt_match_BASE0` | this version | synth | 16,710 | - | +1,336.8 | - | - | - | - | - | - | not laid out |
+| `gk_nt_match_BASE32` | this version | synth | 16,711 | - | +1,335.7 | - | - | - | - | - | - | not laid out |
+| `gk_nt_visit` | this version | finish | 5,265 | 31.8% | +488.4 | +31.5 | +846.3 | +21.6 | 5,990 | 0 | 0 | pass |
+| `gk_nt_store` | this version | grt | 14,639 | - | +1,180.2 | - | - | - | - | - | - | not laid out |
+| `gk_fill_table` | this version | synth | 39,102 | - | +811.6 | - | - | - | - | - | - | not laid out |
+| `gk_fill_search` | this version | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
+| `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
+| `gk_fill_slots` | this version | synth | 17,969 | - | +926.2 | - | - | - | - | - | - | not laid out |
+| `gk_fill_pop` | this version | route | 13,200 | - | - | - | - | - | - | - | - | stopped in detailed routing |
+| `gk_fill_report` | this version | finish | 9,481 | 24.5% | +250.3 | +40.4 | +775.2 | +13.6 | 10,980 | 0 | 0 | pass |
+| `gk_fill_forward` | this version | synth | 20,179 | - | +591.2 | - | - | - | - | - | - | not laid out |
+| `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
+| `gk_fill_reader` | this version | finish | 13,609 | 20.7% | +1,283.4 | +73.5 | +1,702.9 | +41.5 | 15,841 | 0 | 0 | pass |
+| `gk_fill_store` | this version | synth | 34,863 | - | +558.8 | - | - | - | - | - | - | not laid out |
+| `gk_fill_queue` | this version | finish | 3,868 | 31.2% | +1,244.9 | +62.8 | +1,561.2 | +45.0 | 4,003 | 0 | 0 | pass |
+| `gk_fill_fixup` | this version | finish | 671 | 16.1% | +1,100.5 | +29.2 | +1,154.1 | +9.6 | 829 | 0 | 0 | pass |
 
-The near scheduler's clock tree and global-route repairs found no hold
-violation and inserted no hold buffer, and its detailed routing reached
-no violation after 7 iterations in 36 minutes, at 13.4 GB.
-The registers were laid out again on this version with the referenced
-port delays, alone on the idle 8-core machine (`GK_RUN=gk_regs
-GK_TOP=gk_regs NUM_CORES=8 bash syn/pnr.sh finish`): 24.7 minutes, at
-most 14.7 GB resident, and they pass. The children of the
-units past 40,000 cells, the port read half and the NT tags have not
-been laid out.
+`gk_port_wr` fails setup at synthesis by 464 ps on its path from
+`init_busy` to `cand_full`, an input-to-output path through the unit
+(`init_busy` is the OR of the four banks' initialization registers, and
+`cand_full` goes through the skid's multiplexer to its register), which
+the registered delays do not cover. It was not laid out. The tag fronts
+(about 26,500 cells and 37 macros each), the fill table and store
+(39,102 and 34,863 cells), the NT entries and key halves, the port
+read half's piece table, burst table and order unit, and the fill
+search, slots and forward units were not laid out for lack of time and
+memory. The fill issue and pop units were still in detailed routing when
+the runs were stopped.
 
 `make gates` synthesizes every module that gk_slc instantiates in the
 small build at 256 sets (`dv/gates/units.txt`, which the script checks
@@ -601,14 +672,18 @@ failing it.
   small build (`GK_TOP=gk_nt_tags bash syn/pnr.sh synth`), because
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
-- `make pnr` fails, and the whole target was not run on this version.
-  The far scheduler, capacity unit, response mux, NT route, near
-  scheduler, maintenance engine and registers pass with the referenced
-  port delays (see Layout). The children of the slave port, tracker, tag bank, NT buffer
-  and fill engine, the port read half and the NT tags have not been laid
-  out, and the last two are past 40,000 cells with most of their logic
-  in the parent itself, so they need splitting into modules before they
-  can be laid out here.
+- `make pnr` fails, and the whole target was not run on this version
+  (see Layout). 30 of its 50 runs pass. `gk_port_wr` fails setup at
+  synthesis by 464 ps on its `init_busy` to `cand_full` path through the
+  unit. The tag fronts, tag compare, NT store, NT entries and key
+  halves, the port read half's piece table, burst table and order unit,
+  and the fill table, store, search, slots, forward, issue and pop units
+  were not laid out to the end, for lack of time and of memory beside
+  the other builds. The units laid out by their children are timed
+  alone, with the registered delays only where a register meets the
+  port, so paths that cross several children (such as `init_busy`
+  through the port read half's intake and queues) are not timed in one
+  piece, and top-level timing of the layouts was not run.
 - `make gates` was run on the RTL before the port read half and NT tags
   were split and before the fill forward qualified its flags with
   `frr_valid`, not on this version. The splits were proved equivalent by
@@ -726,7 +801,7 @@ failing it.
 - The unit tests are not instrumented for coverage. The covergroups read
   internal signal names in the tag bank, NT buffer and far scheduler.
 - Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
-  hold port lists and instance wiring only, and `gk_nt_tags.v` (810
-  lines), `gk_tag_resolve.v` (800), `gk_tag_bank.v` (761), `gk_port_rd.v`
-  (756) and `gk_near_port.v` (749), counted with their declarations and
-  comments, which were not split.
+  hold port lists and instance wiring only, and `gk_tag_resolve.v` (800
+  lines), `gk_tag_bank.v` (761), `gk_near_port.v` (749) and
+  `gk_nt_entries.v` (672), counted with their declarations and comments,
+  which were not split.
