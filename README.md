@@ -595,8 +595,11 @@ from cycle 10 while `frr_valid` was 0. The fill forward decoded the
 operation of the buffer that `frr_buf` names whether or not a beat was
 offered, and at the top level `frr_buf` comes from the far R slice's
 data register, which has no reset. Its merge and forward flags are now
-qualified with `frr_valid`. The per-unit results are in the test plan's
-gate-level section.
+qualified with `frr_valid`, and on this version `dv/gates/run.sh
+gk_fill_engine` (55 minutes on the shared machine) passed the fill
+engine's reset check from X with inputs at 0 and at random, and both
+top-level tests with its netlist in place of its RTL. The per-unit
+results of the whole run are in the test plan's gate-level section.
 
 ## Release status
 
@@ -614,8 +617,7 @@ that the specification states. A release still needs the following.
   3,000 ps and a run under two hours.
 - The units inside their cell budgets, which the layout of the large
   units depends on.
-- `make gates` on the release version, with the fill engine's reset
-  check from X with random inputs passing.
+- `make gates` over every unit on the release version.
 - `make model` and every run of `dv/tests/list_long.txt` on the release
   version, with their results given here.
 
@@ -684,9 +686,10 @@ failing it.
   port, so paths that cross several children (such as `init_busy`
   through the port read half's intake and queues) are not timed in one
   piece, and top-level timing of the layouts was not run.
-- `make gates` was run on the RTL before the port read half and NT tags
-  were split and before the fill forward qualified its flags with
-  `frr_valid`, not on this version. The splits were proved equivalent by
+- `make gates` over every unit was run on the RTL before the port read
+  half and NT tags were split and before the fill forward qualified its
+  flags with `frr_valid`. On this version only the fill engine was
+  rerun, and it passes. The splits were proved equivalent by
   eqy before against after, which does not cover the RAM macro contents.
   The gate-level checks are functional only, and nothing checks that the
   liberty functions match the ASAP7 Verilog cell models. The testbench
@@ -802,6 +805,6 @@ failing it.
   internal signal names in the tag bank, NT buffer and far scheduler.
 - Files over the 600-line guide: `gk_fill_engine.v` and `gk_slc.v`, which
   hold port lists and instance wiring only, and `gk_tag_resolve.v` (800
-  lines), `gk_tag_bank.v` (761), `gk_near_port.v` (749) and
-  `gk_nt_entries.v` (672), counted with their declarations and comments,
-  which were not split.
+  lines), `gk_tag_bank.v` (761), `gk_near_port.v` (749),
+  `gk_port_wr.v` (718) and `gk_nt_entries.v` (672), counted with their
+  declarations and comments, which were not split.
