@@ -166,7 +166,8 @@ Far-memory port
 
 The far port is one AXI4 master with 512-bit data, a 48-bit physical
 address and a 6-bit ID in both builds. WUSER and RUSER carry poison, one
-bit per beat.
+bit per beat. Far memory must keep the poison of every beat written with
+WUSER 1 and return it as RUSER 1 until the beat is written again.
 
 =============== ====== ===== ===== ======================================================
 Signal          Dir    Large Small Meaning
@@ -417,19 +418,24 @@ Near memory is addressed by set, way and 4 KiB offset (see the section on
 address decomposition). Every near burst is INCR with 64-byte beats and
 lies within one subsector. The near transfers are the following.
 
-=================== ===== ========================== ====== =============
-Cause               Dir   Start address              Beats  Strobes
-=================== ===== ========================== ====== =============
-Read hit            Read  First 64-byte beat touched 1 to 4 None
-Write hit           Write First 64-byte beat touched 1 to 4 Bytes written
-Fill or full write  Write Subsector base             4      All set
-Write-back read-out Read  Subsector base             4      None
-=================== ===== ========================== ====== =============
+=================== ===== ============================= ====== =============
+Cause               Dir   Start address                 Beats  Strobes
+=================== ===== ============================= ====== =============
+Read hit            Read  First 64-byte block addressed 1 to 4 None
+Write hit           Write First 64-byte block addressed 1 to 4 Bytes written
+Fill or full write  Write Subsector base                4      All set
+Write-back read-out Read  Subsector base                4      None
+=================== ===== ============================= ====== =============
 
-A partial write to a poisoned subsector is sent as a write hit. NT hits,
-fills into the NT buffer, poisoned read hits and misses in a poisoned set
-cause no near traffic. Near IDs
-are chosen freely by the block. Near memory may return responses with
+A hit covers the 64-byte blocks that the beats of its piece address. A
+write hit writes all of them, whatever their strobes, and is sent even
+when no strobe of the piece is set. A partial write to a poisoned
+subsector is sent as a write hit. Every write-back of a main-array
+subsector, poisoned ones included, reads it from near memory first, and a
+fill is written whole to near memory even when its far read failed or
+returned poison. NT hits, fills into the NT buffer, poisoned read hits and
+misses in a poisoned set cause no near traffic. Near IDs are chosen freely
+by the block. Near memory may return responses with
 different IDs in any order, and must return responses with one ID in
 order.
 
@@ -1103,7 +1109,9 @@ sector of p that the walk visits is clean-invalidated. Which sectors of an
 over-maximum partition are removed is free. A partition at its maximum
 replaces only its own ways, so at the end of the walk every partition lies
 inside its way mask and at or below its maximum, and no dirty data has been
-lost. The walk completes as a maintenance operation does. Tracker reserves,
+lost. The walk completes as a maintenance operation does. It is shown only
+in STATUS.COMMIT_BUSY and INT_STATUS.COMMIT_DONE, and MAINT_BUSY,
+MAINT_STATUS and INT_STATUS.MAINT_DONE do not change. Tracker reserves,
 weights and shares need no walk. A partition holding more tracker entries
 than its new reserve keeps them until they are done.
 
@@ -1131,17 +1139,19 @@ error, and OKAY otherwise.
 Event                               Response at the slave port                                                                      Cache state        Interrupt
 =================================== =============================================================================================== ================== ===========
 Far R error on a fill               SLVERR and RUSER 1 on each R beat with data from the failed beat, SLVERR on B of a merged write Subsector poisoned FAR_RD_ERR
-Far R beat with RUSER 1             RUSER 1 on each R beat with data from that beat                                                 Subsector poisoned None
+Far R beat with RUSER 1             OKAY and RUSER 1 on each R beat with data from that beat                                        Subsector poisoned None
 Far B error on a write-back         None                                                                                            Unchanged          FAR_WR_ERR
 Far B error on a poisoned-set write SLVERR on B                                                                                     Unchanged          FAR_WR_ERR
-Near R error on a read hit          SLVERR and RUSER 1 on each R beat of the piece                                                  Unchanged          NEAR_RD_ERR
+Near R error on a read hit          SLVERR and RUSER 1 on each R beat with data from the failed near beat                           Unchanged          NEAR_RD_ERR
 Near R error on a read-out          None, and the far write beat carries WUSER 1                                                    Unchanged          NEAR_RD_ERR
 Near B error                        SLVERR on B for every write piece in that near write                                            Unchanged          NEAR_WR_ERR
 =================================== =============================================================================================== ================== ===========
 
 After a near B error the content of that near location is undefined until
 it is written again, because near memory carries no poison. Near-memory
-data protection is not part of this design.
+data protection is not part of this design. After a far B error the far
+content of that subsector is what far memory holds, and a later refill
+returns it unmarked. FAR_WR_ERR is the only report.
 
 Tag ECC
 -------
@@ -1273,7 +1283,8 @@ Reset and initialization
 ========================
 
 rst_n is sampled on the rising edge of clk and must be held low for at
-least one cycle. While it is low, every VALID and READY output of the AXI
+least one cycle. From the first rising edge that samples rst_n low until
+the first that samples it high, every VALID and READY output of the AXI
 ports and irq are low. Reset may be asserted at any cycle, in the middle of
 traffic.
 
@@ -1319,15 +1330,29 @@ an otherwise idle block, with reorder space free and m_near_arready high.
 
 The targets below are measured by the top-level tests.
 
-================= ===================================================================================================================================================== =============================================================================================
-Target            Conditions                                                                                                                                            Required
-================= ===================================================================================================================================================== =============================================================================================
-Read-hit latency  Idle block, one read hit                                                                                                                              8 cycles or fewer
-All-hit bandwidth Large build, four ports reading hits, near memory at 60 cycles never stalling, 64-byte and 256-byte reads                                             90% of 128 bytes per cycle or more
-Isolation         Partition 0 holds a quarter of capacity and 16 reserved trackers and runs a reuse stream that fits it, while 15 partitions stream misses at full rate Hit rate within 2 points of its solo run, 99th-percentile read latency at most 1.3 times solo
-Bandwidth sharing Far port oversubscribed, far memory at 150 cycles, over 200,000 cycles                                                                                Far bytes of each partition within 3% of its share
-Far utilization   As above, with some partitions idle                                                                                                                   90% of the far port or more
-================= ===================================================================================================================================================== =============================================================================================
+================= ========================================================================================================================================================================================== =============================================================================================
+Target            Conditions                                                                                                                                                                                 Required
+================= ========================================================================================================================================================================================== =============================================================================================
+Read-hit latency  Idle block, one read hit                                                                                                                                                                   8 cycles or fewer
+All-hit bandwidth Large build, four ports reading hits spread evenly over the sets, 64-byte and 256-byte reads, near memory returning every read 60 cycles after its AR, in AR order, with READY always high 90% of 128 bytes per cycle or more
+Isolation         Partition 0 holds a quarter of capacity and 16 reserved trackers and runs a reuse stream that fits it, while 15 partitions stream misses at full rate, arranged upstream as below          Hit rate within 2 points of its solo run, 99th-percentile read latency at most 1.3 times solo
+Bandwidth sharing Far port oversubscribed, far memory at 150 cycles, over 200,000 cycles, arranged upstream as below                                                                                         Far bytes of each partition within 3% of its share
+Far utilization   As above, with some partitions idle                                                                                                                                                        90% of the far port or more
+================= ========================================================================================================================================================================================== =============================================================================================
+
+The isolation and bandwidth-sharing results depend on the traffic upstream
+of the block. They hold when the upstream keeps the limits given in the
+section on blocking at a shared port, with AXI IDs of its own for each
+partition at a port, and when each partition keeps enough misses of its
+own outstanding to use its share. The tests use the arrangements below,
+with near memory at 60 cycles and far memory at 150 cycles.
+
+================= ================================================================================================================================================================================================================================================================================================
+Target            Upstream arrangement
+================= ================================================================================================================================================================================================================================================================================================
+Isolation         Every port carries partition 0 and the 15 miss partitions. Each miss partition keeps 2 reads of one piece in flight at each port (4 in the small build, which has 7 miss partitions). Partition 0 sends a 64-byte read every 4 cycles to the ports in turn, with at most 16 in flight at a port.
+Bandwidth sharing Six partitions with shares 12, 8, 6, 4, 2 and 0 and reserves 28, 22, 18, 14, 10 and 0 (8, 6, 5, 4, 3 and 0 in the small build) keep at most 16, 10, 10, 6, 4 and 4 reads in flight. Each read is 64 bytes across a subsector boundary and needs two fills.
+================= ================================================================================================================================================================================================================================================================================================
 
 Behaviour left free
 ===================
@@ -1536,8 +1561,12 @@ other than ERR_BUSY is reported within 32 cycles of the write. A rejection
 for ERR_BUSY is reported in the cycle after the write and leaves
 COMMIT_BUSY as it was.
 
-COMMIT_STATUS holds the result of the last commit. RESULT and every error
-bit are cleared when a commit starts, and are set when it is reported.
+COMMIT_STATUS holds the result of the last commit reported. RESULT, the
+error bits and PART are cleared when a commit starts. Each report replaces
+the whole register, so the report of a running commit replaces an ERR_BUSY
+rejection. When an ERR_BUSY rejection and the report of the running commit
+fall in the same cycle, the register keeps the rejection, and the running
+commit's result shows only in INT_STATUS.
 
 ======= ============ ===================================================================
 Bits    Field        Meaning
