@@ -888,6 +888,28 @@ assumptions.
 * The weights do not change while the piece waits, and the shortfall is
   zero or less. A commit that raises the reserves is covered below.
 
+At the ports the bound is seen on a read hit. Let the AR of a read burst
+of p complete its handshake in cycle h, at a port where no other read of p
+and no other read with the same ID is outstanding. If the first piece of
+the burst is a hit, its near AR is presented (m_near_arvalid asserted) in
+cycle h + T_p + 24 at the latest, which is 468 cycles in the large build
+and 152 in the small build at the reset weights. The 24 cycles are at most
+16 for the split of an AR ahead of it in the intake queue, one for the
+piece to reach the head of its queue, and 7 from the allocation through
+the tag pipeline to the near AR. This holds under the assumptions above
+and the conditions below.
+
+* The port keeps the upstream limits given in the section on blocking at
+  a shared port.
+* No other request to the sector of the piece is in flight, no tag ECC
+  error is found in its bank, and no maintenance operation, commit walk or
+  poison clear runs.
+* The near port of the piece has no other read outstanding, and it
+  presents no other AR, from cycle h until the near AR of the piece.
+
+A miss shows its allocation at no port within a bound, because its far
+read also waits for far tokens and fill buffers.
+
 The bound for the reset weights and for one weighted case is given below.
 
 ===================================== ============ ============

@@ -172,6 +172,14 @@ The features below are built and run at the top level in `make test`.
   section). A main-array read fill gives its entry back when its fill
   buffer is placed, because the buffer guards the way and the data returns
   by port tag.
+- A partition with a piece at the head of one of its queues at a port
+  gets one of its reserved tracker entries within
+  T_p = 2 x (G_p + 2) x (3 x SLAVE_PORTS + 1) + 2 cycles, where G_p is the
+  sum of the other partitions' PART_WEIGHT. At the reset weights T_p is
+  444 cycles in the large build and 128 in the small build. The
+  specification's Reserved-tracker bound section gives the assumptions,
+  and the bound as seen at the ports, T_p + 24 cycles from the AR
+  handshake of a read hit to its near AR.
 - Four six-stage tag banks with whole-row tag RAM, SECDED on both tag
   codewords, tree pseudo-LRU in a two-port array, same-set forwarding of
   rows, pseudo-LRU accesses and capacity requests into victim choice, and
