@@ -428,16 +428,16 @@ Write-back read-out Read  Subsector base                4      None
 =================== ===== ============================= ====== =============
 
 A hit covers the 64-byte blocks that the beats of its piece address. A
-write hit writes all of them, whatever their strobes, and is sent even
-when no strobe of the piece is set. A partial write to a poisoned
-subsector is sent as a write hit. Every write-back of a main-array
-subsector, poisoned ones included, reads it from near memory first, and a
-fill is written whole to near memory even when its far read failed or
-returned poison. NT hits, fills into the NT buffer, poisoned read hits and
-misses in a poisoned set cause no near traffic. Near IDs are chosen freely
-by the block. Near memory may return responses with
-different IDs in any order, and must return responses with one ID in
-order.
+write hit sends a beat for each of them under the strobes of the piece,
+whether or not a strobe of that block is set, and it is sent even when no
+strobe of the piece is set. A partial write to a poisoned subsector is
+sent as a write hit. Every write-back of a main-array subsector, poisoned
+ones included, reads it from near memory first, and a fill is written
+whole to near memory even when its far read failed or returned poison. NT
+hits, fills into the NT buffer, poisoned read hits and misses in a
+poisoned set cause no near traffic. Near IDs are chosen freely by the
+block. Near memory may return responses with different IDs in any order,
+and must return responses with one ID in order.
 
 Far memory
 ----------
