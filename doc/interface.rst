@@ -884,6 +884,12 @@ assumptions.
   port are free.
 * No older request of the same port, ID and direction waits in another
   partition queue.
+* In every cycle in which the port loads a read piece of another
+  partition, the port has staged at least one free reorder slot for each
+  64-byte block of p's read piece. A read piece is eligible only while
+  that holds, and the port stages one free slot per cycle, so loads of
+  other partitions in consecutive cycles can keep a piece of several
+  blocks waiting for longer than T_p.
 * Every bank accepts one lookup per cycle.
 * The weights do not change while the piece waits, and the shortfall is
   zero or less. A commit that raises the reserves is covered below.
@@ -900,7 +906,8 @@ the tag pipeline to the near AR. This holds under the assumptions above
 and the conditions below.
 
 * The port keeps the upstream limits given in the section on blocking at
-  a shared port.
+  a shared port, and every read at the port addresses one 64-byte block,
+  so every read piece needs one reorder slot and the piece stays eligible.
 * No other request to the sector of the piece is in flight, no tag ECC
   error is found in its bank, and no maintenance operation, commit walk or
   poison clear runs.
