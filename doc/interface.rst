@@ -1370,11 +1370,12 @@ Far utilization   As above, with some partitions idle                           
 ================= ========================================================================================================================================================================================== =============================================================================================
 
 The isolation and bandwidth-sharing results depend on the traffic upstream
-of the block. They hold when the upstream keeps the limits given in the
-section on blocking at a shared port, with AXI IDs of its own for each
-partition at a port, and when each partition keeps enough misses of its
-own outstanding to use its share. The tests use the arrangements below,
-with near memory at 60 cycles and far memory at 150 cycles.
+of the block. Their targets apply when the upstream keeps the limits given
+in the section on blocking at a shared port, with AXI IDs of its own for
+each partition at a port, and when each partition keeps enough misses of
+its own outstanding to use its share. The tests measure them with the
+arrangements below, near memory at 60 cycles and far memory at 150
+cycles.
 
 ================= ================================================================================================================================================================================================================================================================================================
 Target            Upstream arrangement
