@@ -217,7 +217,6 @@ module gk_port_rd #(
       .cand_take      (cand_take),
       .cand_valid     (cand_valid),
       .grant_part     (grant_part),
-      .offer_new      (),
       .send_fire      (send_fire),
       .send_new       (send_new),
       .send_idx       (send_idx),

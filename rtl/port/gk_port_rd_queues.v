@@ -52,7 +52,6 @@ module gk_port_rd_queues #(
     input  wire                  cand_take,
     output wire                  cand_valid,
     output wire [`GK_PART_W-1:0] grant_part,
-    output wire                  offer_new,
     output wire                  send_fire,
     output wire                  send_new,
     output wire [   PIECE_W-1:0] send_idx,
@@ -95,6 +94,7 @@ module gk_port_rd_queues #(
 
   wire [  NUM_PART-1:0] eligible;
   wire [PART_IDX_W-1:0] grant_idx;
+  wire                  offer_new;
 
   generate
     for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
