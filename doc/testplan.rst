@@ -24,9 +24,15 @@ model's image.
 Tests are listed in dv/tests/list.txt with their build and fixed seed, and
 dv/run_tests.sh builds each build once and runs them. A test passes when
 its log ends with GK_RESULT PASS. Performance tests print their figures as
-GK_FIGURE lines, with the target and whether it was met. A test that fails
-for a known reason stays in the list and is entered, with that reason, in
-dv/tests/known_issues.txt.
+GK_FIGURE lines, with the target and whether it was met. A check that may
+fail for a known reason prints GK_CHECK FAIL and its label when it fails.
+A test that fails for a known reason stays in the list, and each check that
+fails in it is entered in dv/tests/known_issues.txt by test, build, seed
+(or any), label and reason. dv/run_tests.sh reports a failed run as KNOWN
+only when the test ended with its own GK_RESULT FAIL line and every error
+that it counted is a labelled check entered there. Any other error, an
+assertion, a watchdog, a time-out or a crash fails the run, and a row that
+cannot be parsed or has no reason fails the setup.
 
 Random tests switch the partition of each port by the LRU-stack model of
 task switching in "Sector Cache Design and Performance", Section 2.2, with
@@ -233,7 +239,8 @@ rule of the specification that it checks, and the builds it runs in.
      - Four ports (two in the small build) reading hits of 64 and 256 bytes
        spread over 256 sectors at random sets, near memory at 60 cycles
        never stalling, at least 90% of the upstream read bandwidth. The
-       one-sector case is reported beside them
+       same 256-byte reads to one sector are reported beside them, with
+       no target
    * - Isolation
      - perf_isolation
      - large, small
@@ -242,10 +249,13 @@ rule of the specification that it checks, and the builds it runs in.
        of the ways of 64 sets while every other partition streams sector
        misses into the same sets, far memory at 150 cycles. Hit rate within
        2 points of the solo run and p99 read latency at most 1.3 times solo,
-       with partition 0 alone on port 0, with partition 0 on every port
-       beside miss streams limited to 4 reads in flight per partition and
-       port, and (large build) with the miss streams cut to 2 reads so that
-       every port keeps within the upstream limit of read bursts
+       each arrangement against its own solo run. One run measures
+       partition 0 alone on port 0, then partition 0 on every port beside
+       miss streams that keep every port within the upstream limit of read
+       bursts (2 reads in flight per miss partition and port in the large
+       build, 4 in the small build). A second run (large build) measures
+       the shared ports with 4 reads per miss partition and port, above
+       that limit, where the p99 check is a known issue
    * - Bandwidth sharing and far utilization, review B4
      - perf_share
      - large, small

@@ -18,30 +18,71 @@ first_fail=${GK_FIRST_FAIL:-0}
 build_dir=${DV_BUILD:-build/dv}
 wall_limit=${DV_WALL_LIMIT:-1800}
 
-# Known issues: test build [seed] reason (build is large, small or any). A
-# line with a seed covers only the run with that seed.
+# Known issues: test build seed check reason. Build is large, small or any,
+# seed a number or any, and check the label that the test prints on a
+# GK_CHECK FAIL line when that check fails.
 declare -A reason
 load_known() {
-  local name build text seed status=0
-  while read -r name build text; do
+  local name build seed check text status=0
+  while read -r name build seed check text; do
     case "$name" in '' | '#'*) continue ;; esac
-    seed=""
-    if [[ "$text" =~ ^([0-9]+)[[:space:]]+(.*)$ ]]; then
-      seed=/${BASH_REMATCH[1]}
-      text=${BASH_REMATCH[2]}
-    fi
-    if [ -z "$text" ]; then
-      echo "FAIL setup: known issue '$name $build' has no reason"
+    if [[ ! "$build" =~ ^(large|small|any)$ || ! "$seed" =~ ^([0-9]+|any)$ ||
+      ! "$check" =~ ^[a-z][a-z0-9_]*$ ]]; then
+      echo "FAIL setup: cannot parse known issue '$name $build $seed $check'"
       status=1
       continue
     fi
-    reason["$name/$build$seed"]=$text
+    if [ -z "$text" ]; then
+      echo "FAIL setup: known issue '$name $build $seed $check' has no reason"
+      status=1
+      continue
+    fi
+    reason["$name/$build/$seed/$check"]=$text
   done < "$known"
   return $status
 }
 
 known_reason() {
-  echo "${reason["$1/$2/$3"]:-${reason["$1/$2"]:-${reason["$1/any/$3"]:-${reason["$1/any"]:-}}}}"
+  local build seed
+  for build in "$2" any; do
+    for seed in "$3" any; do
+      if [ -n "${reason["$1/$build/$seed/$4"]:-}" ]; then
+        echo "${reason["$1/$build/$seed/$4"]}"
+        return
+      fi
+    done
+  done
+}
+
+# Whether any known issue names the run
+listed() {
+  local key
+  for key in "${!reason[@]}"; do
+    [[ "$key" =~ ^$1/($2|any)/($3|any)/ ]] && return 0
+  done
+  return 1
+}
+
+# Reasons for a failed run, empty unless the test ended normally and every
+# error it counted was a labelled check that a known issue names. The
+# simulator's messages after the GK_RESULT line come from the $fatal that
+# ends a failed test. Any before it mean an assertion or another error
+# outside the test's own count.
+waiver() {
+  local name=$1 build=$2 seed=$3 log=$4 count labels label why text=""
+  count=$(sed -n "s/^GK_RESULT FAIL $name with \([0-9]*\) errors\$/\1/p" "$log")
+  [ -n "$count" ] || return
+  awk '/^GK_RESULT/ { exit } /%Error|%Fatal/ { found = 1; exit } END { exit !found }' "$log" &&
+    return
+  labels=$(sed -n 's/^GK_CHECK FAIL \([^ ]*\).*/\1/p' "$log")
+  [ "$(grep -c . <<< "$labels")" = "$count" ] || return
+  [ "$(grep -c '^\[[0-9]*\] ERROR ' "$log")" = "$count" ] || return
+  for label in $(sort -u <<< "$labels"); do
+    why=$(known_reason "$name" "$build" "$seed" "$label")
+    [ -n "$why" ] || return
+    text+="${text:+ }[known issue $label: $why]"
+  done
+  echo "$text"
 }
 
 # ----------------------------------------------------------------------------
@@ -67,11 +108,16 @@ if [ "${1:-}" = "-r" ]; then
   elif [ $code -eq 124 ]; then
     line="FAIL $name $build $seed $seconds wall-clock limit of ${wall_limit}s"
   else
-    line="FAIL $name $build $seed $seconds exit $code: $(grep -m1 -E '^GK_RESULT|ERROR|%Error' "$log" | cut -c1-120)"
+    line="$name $build $seed $seconds exit $code: $(grep -m1 -E '^GK_RESULT|ERROR|%Error' "$log" | cut -c1-120)"
+    why=$(waiver "$name" "$build" "$seed" "$log")
+    if [ -n "$why" ]; then
+      line="KNOWN $line $why"
+    else
+      line="FAIL $line"
+    fi
   fi
   echo "$line" > "${log%.log}.result"
-  if [ "$stop" = 1 ] && [ "${line%% *}" = FAIL ] &&
-    [ -z "$(known_reason "$name" "$build" "$seed")" ]; then
+  if [ "$stop" = 1 ] && [ "${line%% *}" = FAIL ]; then
     echo "$line"
     exit 1
   fi
@@ -224,15 +270,16 @@ while read -r _ name build seed stem extra; do
     verdict=FAIL
     rest="not run (build failed or run stopped)"
   fi
-  why=$(known_reason "$name" "$build" "$seed")
   label="$name $build $seed"
   [ "${seen["$label"]}" -gt 1 ] && label+=" {${extra:-no plusargs}}"
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS $label $rest${why:+ (listed as a known issue)}"
-  elif [ -n "$why" ]; then
+    note=""
+    listed "$name" "$build" "$seed" && note=" (listed as a known issue)"
+    echo "PASS $label $rest$note"
+  elif [ "$verdict" = KNOWN ]; then
     waived=$((waived + 1))
-    echo "KNOWN $label $rest [known issue: $why]"
+    echo "KNOWN $label $rest"
   else
     failed=$((failed + 1))
     echo "FAIL $label $rest"

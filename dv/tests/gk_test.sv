@@ -122,14 +122,24 @@ class gk_test;
       gk_tb::error($sformatf("irq still high after INT_STATUS was cleared (%s)", what));
   endtask
 
+  // A failed check names its label on a GK_CHECK line, so that a known
+  // issue can cover that check alone
+  function void check(string label, bit condition, string message);
+    if (condition) return;
+    $display("GK_CHECK FAIL %s", label);
+    gk_tb::error(message);
+  endfunction
+
   function void report(string figure, real value, string unit_name, string relation,
-                       real target);
-    bit met;
+                       real target, string label = "");
+    bit    met;
+    string message;
     met = (relation == ">=") ? (value >= target) : (value <= target);
     $display("GK_FIGURE %-28s %8.2f %-12s target %s %0.2f %s", figure, value, unit_name, relation,
              target, met ? "met" : "MISSED");
-    if (!met) gk_tb::error($sformatf("%s %0.2f misses its target %s %0.2f", figure, value,
-                                     relation, target));
+    message = $sformatf("%s %0.2f misses its target %s %0.2f", figure, value, relation, target);
+    if (label != "") check(label, met, message);
+    else if (!met) gk_tb::error(message);
   endfunction
 
 endclass

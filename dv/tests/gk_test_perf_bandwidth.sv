@@ -17,8 +17,10 @@ class gk_test_perf_bandwidth extends gk_test;
     for (int port = 0; port < env.num_sp; port++) env.master[port].max_outstanding = 256;
   endfunction
 
-  // Streams reads of one size from every port and measures a steady window
-  task automatic measure(string figure, int len, int sector_count);
+  // Streams reads of one size from every port and measures a steady window.
+  // An empty label reports the figure without a target.
+  task automatic measure(string figure, int len, int sector_count, string label);
+    real    percent;
     longint start_beats;
     longint end_beats;
     running = 1'b1;
@@ -46,8 +48,9 @@ class gk_test_perf_bandwidth extends gk_test;
     join
     gk_tb::info($sformatf("%s: window closed, draining", figure));
     env.wait_idle();
-    report(figure, 100.0 * real'(end_beats - start_beats) / real'(window * env.num_sp), "%",
-           ">=", 90.0);
+    percent = 100.0 * real'(end_beats - start_beats) / real'(window * env.num_sp);
+    if (label == "") $display("GK_FIGURE %-28s %8.2f %-12s", figure, percent, "%");
+    else report(figure, percent, "%", ">=", 90.0, label);
   endtask
 
   // Sectors at random distinct sets and tags, with every subsector present
@@ -68,12 +71,12 @@ class gk_test_perf_bandwidth extends gk_test;
     env.wait_idle();
     gk_tb::info($sformatf("%0d sectors present", spread));
 
-    measure("all-hit read bandwidth, 64 B", 1, spread);
-    measure("all-hit read bandwidth, 256 B", 7, spread);
+    measure("all-hit read bandwidth, 64 B", 1, spread, "bandwidth_64");
+    measure("all-hit read bandwidth, 256 B", 7, spread, "bandwidth_256");
 
-    // One sector for comparison: every read goes to one bank
+    // One sector for comparison, where every read goes to one bank
     sectors = sectors[0:0];
-    measure("one-sector read bandwidth", 7, 1);
+    measure("one-sector read bandwidth", 7, 1, "");
   endtask
 
 endclass

@@ -9,15 +9,17 @@
 // The large build reserves 16 of its 128 trackers for partition 0. The small
 // build keeps the same fraction, 4 of 32.
 //
-// Three port arrangements are measured, each against its own solo run.
-// Separate: partition 0 alone on port 0 and the misses on the other ports,
-// each as fast as the port accepts them. Shared: partition 0 on every port,
-// each port also carrying every miss partition, and each of those limited to
-// a fixed number of reads in flight per port, as a fabric limits a tenant.
-// Shared within the limit: as shared, with the miss partitions' reads per
-// port cut so that a port holds no more read bursts than the upstream limit
-// of the specification, leaving 16 for partition 0. In the small build the
-// shared arrangement already keeps to it and the third is not run.
+// Each port arrangement is measured against its own solo run. A run takes
+// the arrangements named by +GK_ARRANGEMENT, or without it every arrangement
+// of the build. In the separate arrangement partition 0 is alone on port 0
+// and the misses use the other ports, each as fast as the port accepts them.
+// In the shared arrangements partition 0 uses every port, and every port
+// also carries every miss partition, each limited to a fixed number of
+// reads in flight per port, as a fabric limits a tenant. Within the limit,
+// a port holds no more read bursts than the specification's upstream limit
+// and keeps 16 for partition 0. Over the limit, each miss partition keeps 4
+// reads per port. Only the large build's fifteen miss partitions exceed the
+// limit that way, so the small build has no over-limit arrangement.
 class gk_test_perf_isolation extends gk_test;
 
   int        duration    = 15000;
@@ -171,28 +173,60 @@ class gk_test_perf_isolation extends gk_test;
     env.wait_idle();
   endtask
 
-  task automatic arrangement(bit shared, int tenants, string name);
+  task automatic arrangement(string name);
     real    solo_hits;
     real    busy_hits;
     longint solo_p99;
     longint busy_p99;
-    tenant_reads = tenants;
+    bit     shared = (name != "separate");
+    tenant_reads = (name == "within") ? limited_tenant() : per_tenant;
+    if (tenant_reads > per_tenant) tenant_reads = per_tenant;
     phase(shared, 1'b0, solo_hits, solo_p99);
     fill_shared_sets();
     phase(shared, 1'b1, busy_hits, busy_p99);
+    if (shared)
+      $display("GK_FIGURE %-28s %8d %-12s", {name, " reads per port"}, tenant_reads,
+               "per partition");
     $display("GK_FIGURE %-28s %8.2f %-12s", {name, " miss reads"},
              real'(miss_reads) / real'(duration), "per cycle");
     $display("GK_FIGURE %-28s %8.2f %-12s", {name, " solo hit rate"}, solo_hits, "%");
     $display("GK_FIGURE %-28s %8.2f %-12s", {name, " busy hit rate"}, busy_hits, "%");
     $display("GK_FIGURE %-28s %8d %-12s", {name, " solo p99"}, solo_p99, "cycles");
     $display("GK_FIGURE %-28s %8d %-12s", {name, " busy p99"}, busy_p99, "cycles");
-    report({name, " hit-rate loss"}, solo_hits - busy_hits, "points", "<=", 2.0);
+    report({name, " hit-rate loss"}, solo_hits - busy_hits, "points", "<=", 2.0,
+           {name, "_hit_rate"});
     report({name, " p99 ratio"}, real'(busy_p99) / real'(solo_p99 > 0 ? solo_p99 : 1), "x", "<=",
-           1.3);
+           1.3, {name, "_p99"});
   endtask
+
+  // Arrangements named by +GK_ARRANGEMENT, separated by commas, in the
+  // order given. A name that the build does not have is an error.
+  function void select(ref string names[$]);
+    string chosen = "";
+    string wanted [$];
+    int    first = 0;
+    if (!$value$plusargs("GK_ARRANGEMENT=%s", chosen)) return;
+    for (int index = 0; index <= chosen.len(); index++)
+      if (index == chosen.len() || chosen[index] == ",") begin
+        wanted.push_back(chosen.substr(first, index - 1));
+        first = index + 1;
+      end
+    foreach (wanted[index]) begin
+      bit found = 1'b0;
+      foreach (names[known]) if (names[known] == wanted[index]) found = 1'b1;
+      if (!found) gk_tb::error($sformatf("no arrangement '%s' in this build", wanted[index]));
+    end
+    names = wanted;
+  endfunction
 
   virtual task run();
     bit [31:0] status;
+    string     names [$];
+    names = {"separate", "within"};
+    if (limited_tenant() < per_tenant) names.push_back("over");
+    select(names);
+    if (gk_tb::errors != 0) return;
+
     bring_up();
     part_config(0, capacity() / 4, capacity(), all_ways(), reserve(), 1, 1);
     env.commit();
@@ -206,9 +240,7 @@ class gk_test_perf_isolation extends gk_test;
     env.wait_idle();
     fill_shared_sets();
 
-    arrangement(1'b0, per_tenant, "separate");
-    arrangement(1'b1, per_tenant, "shared");
-    if (limited_tenant() < per_tenant) arrangement(1'b1, limited_tenant(), "within limit");
+    foreach (names[index]) arrangement(names[index]);
   endtask
 
 endclass

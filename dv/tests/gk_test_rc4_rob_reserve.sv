@@ -33,10 +33,9 @@ class gk_test_rc4_rob_reserve extends gk_test;
     other = env.make_read(0, 2, warm2 | 48'h100, 1, 5, 1, 2);
     env.master[0].send(other);
     env.master[0].wait_txn(other);
-    if (!miss.done && other.t_done - other.t_addr > 1000)
-      gk_tb::error($sformatf("partition 2 read took %0d cycles", other.t_done - other.t_addr));
-    if (miss.done)
-      gk_tb::error("partition 2 read completed only after the slow miss");
+    check("reserved_read", miss.done || other.t_done - other.t_addr <= 1000,
+          $sformatf("partition 2 read took %0d cycles", other.t_done - other.t_addr));
+    check("reserved_read", !miss.done, "partition 2 read completed only after the slow miss");
     $display("GK_FIGURE %-28s %8d %-12s", "reserved-slot read latency",
              other.t_done - other.t_addr, "cycles");
     env.wait_idle();

@@ -85,10 +85,12 @@ The runs of `dv/tests/list.txt` keep every test in at least one build
 and every small-build run. Every run that measures a target of the requirements keeps the build and conditions that
 the target states: `perf_share` measures 200,000 cycles in the large build
 with far memory at 150 cycles, `perf_bandwidth` uses all four ports and
-`perf_isolation` fifteen miss partitions. The corner-case tests, the
-large-only tests and `cap_drop_race` seed 88, which hits the bank 3
-capacity replay cover point, keep a large-build run. Longer versions,
-extra seeds and the other large-build runs are in
+`perf_isolation` fifteen miss partitions. `perf_isolation` measures the
+two arrangements that keep to the specification's upstream limit in one
+run and the arrangement above it in a run of its own. The corner-case
+tests, the large-only tests and `cap_drop_race` seed 88, which hits the
+bank 3 capacity replay cover point, keep a large-build run. Longer
+versions, extra seeds and the other large-build runs are in
 `dv/tests/list_long.txt` (`make test-long`).
 
 `.ci/run` was run once on a clean clone of this version's code with an
@@ -264,23 +266,25 @@ The features below are built and run at the top level in `make test`.
 
 The figures below were measured by `make test` (the top-level test named in
 each row) in the previous version's eight-core clean-clone run. This
-version's run (see Running) gave the same `perf_latency`,
-`perf_bandwidth` and `perf_isolation` figures, and `perf_share` gave a
-worst share error of 0.03% in the large build. The other rows were not
-compared again. A large-build figure that comes from `make test-long`
-says so.
+version's run (see Running) gave the same `perf_latency` figures, and
+`perf_share` gave a worst share error of 0.03% in the large build. The
+`perf_bandwidth` and `perf_isolation` rows were measured on this version
+by `dv/run_tests.sh` with the entries of `dv/tests/list.txt` for those
+tests. The other rows were not compared again. A large-build figure that comes
+from `make test-long` says so.
 
 | Figure | Target | Large build | Small build | Measured by |
 |--------|--------|-------------|-------------|-------------|
 | Read-hit latency, AR handshake to near AR handshake | 8 cycles or fewer | 8 | 8 | `perf_latency` |
 | All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 96.5% | 100.0% | `perf_bandwidth` |
 | All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 91.6% | 99.8% | `perf_bandwidth` |
-| All ports reading one sector, 64-byte reads | reported beside the above | 50.0% | 99.8% | `perf_bandwidth` |
+| All ports reading one sector, 256-byte reads | reported, no target | 50.0% | 99.8% | `perf_bandwidth` |
 | Isolation, partition 0 alone on port 0: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.04 | 1.03 | `perf_isolation` |
-| Isolation, every port shared, 4 miss reads per partition and port: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
-| Isolation, every port shared, 4 miss reads per partition and port: p99 latency ratio | 1.3 or less | 2.06 | 1.05 | `perf_isolation` |
-| Isolation, every port shared within the upstream limit (2 miss reads): p99 latency ratio | 1.3 or less | 1.05 | not run (the row above is within the limit) | `perf_isolation` |
+| Isolation, every port shared within the upstream limit (2 miss reads per partition and port, 4 in the small build): hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
+| Isolation, every port shared within the upstream limit: p99 latency ratio | 1.3 or less | 1.05 | 1.05 | `perf_isolation` |
+| Isolation, every port shared above the upstream limit (4 miss reads per partition and port): hit-rate loss | 2 points or fewer | 0.00 | no such arrangement | `perf_isolation` |
+| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.41, missed (Known issues) | no such arrangement | `perf_isolation` |
 | Solo p99 read latency of partition 0 | reported | 78 cycles | 78 cycles | `perf_isolation` |
 | Far bytes per partition against its share, worst partition | within 3% | 0.01% | 0.12% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
@@ -298,9 +302,12 @@ says so.
 | Cover points hit | every one | 114 of 114 | merged | `make coverage` |
 
 `perf_share` measures 200,000 cycles in the large build and 40,000 in the
-small build, after warm-up. `nt_traffic` makes hundreds of NT fills,
-displacements of clean and dirty entries and pins per run under
-maintenance and resets, and fails when any of its counts is zero. The
+small build, after warm-up. One sector read by all four ports is bounded
+at 50% in the large build, because every read of a sector goes to one
+bank and one near port, which carries half of the upstream bandwidth.
+`nt_traffic` makes hundreds of NT fills, displacements of clean and dirty
+entries and pins per run under maintenance and resets, and fails when
+any of its counts is zero. The
 boundary registers add one cycle to read return, which shows in the solo
 p99 latency (77 cycles before them), and `perf_latency` does not change,
 because it ends at the near AR handshake.
@@ -623,25 +630,24 @@ that the specification states. A release still needs the following.
 
 ## Known issues
 
-The failing top-level tests are listed with their reasons in
-`dv/tests/known_issues.txt`. They run in CI and are reported without
-failing it.
+Every check that fails in a top-level run for a known reason is listed
+by its label, with the reason, in `dv/tests/known_issues.txt`. These runs
+stay in CI and are reported as known issues without failing it, but any
+other failure in them fails CI (see the test plan's Testbench section).
 
 - With every port shared between partition 0 and fifteen miss partitions
   that keep 4 reads each in flight per port, partition 0's p99 read
-  latency is 2.08 times solo in the large build (`perf_isolation`). That
-  arrangement holds 60 miss bursts per port, above the specification's
-  upstream limit of 48 read bursts and 64 read pieces per port, and AXI
-  gives the port no way to refuse one partition's AR alone. Within the
-  limit the ratio is 1.05. The guarantee at a shared port also needs
-  different AXI IDs per partition, as the specification states.
+  latency is 2.41 times solo in the large build (`perf_isolation`, seed
+  66, check `over_p99`). That arrangement holds 60 miss bursts per port,
+  above the specification's upstream limit of 48 read bursts and 64 read
+  pieces per port, and AXI gives the port no way to refuse one
+  partition's AR alone. Within the limit the ratio is 1.05. The guarantee
+  at a shared port also needs different AXI IDs per partition, as the
+  specification states.
 - `rc4_rob_reserve` keeps 68 (large) or 100 (small) read bursts
   outstanding at one port, above the upstream limit, so partition 2 waits
   on the in-order AR channel. `rc4_rob_limit` checks the same reserve
   within the limit and passes.
-- With 64-byte reads one sector read by all four ports is bounded at 50%
-  in the large build, because every read of a sector goes to one bank and
-  one near port (`perf_bandwidth`).
 - `make synth` met 3,000 ps (+61.1 ps at WC) on the RTL after the fill
   engine's write-count change, but it has not been run on the merged RTL
   with the restructured units, whose own syntheses leave the slave port's
