@@ -26,14 +26,17 @@ module gk_regs_chk (
   // ==========================================================================
   // APB
   // ==========================================================================
-  a_pready_high :
-  assert property (@(posedge clk) rst_n |-> pready);
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && prdata == '0);
+
+  a_ready_out_of_reset :
+  assert property (@(posedge clk) rst_n |=> pready);
 
   a_error_in_access :
-  assert property (@(posedge clk) rst_n && pslverr |-> psel && penable);
+  assert property (@(posedge clk) rst_n && pslverr |-> psel && penable && pready);
 
   a_read_data_idle :
-  assert property (@(posedge clk) rst_n && !(psel && penable && !pwrite) |-> prdata == '0);
+  assert property (@(posedge clk) rst_n && !(psel && penable && pready && !pwrite) |-> prdata == '0);
 
   a_setup_then_access :
   assert property (@(posedge clk) rst_n && psel && !penable ##1 rst_n
@@ -43,6 +46,12 @@ module gk_regs_chk (
       pwrite
   ) && pwdata == $past(
       pwdata
+  ));
+
+  a_wait_held :
+  assert property (@(posedge clk) rst_n && psel && penable && !pready ##1 rst_n
+                   |-> psel && penable && $stable(
+      {paddr, pwrite, pwdata}
   ));
 
   a_known :

@@ -204,32 +204,41 @@ module gk_regs #(
   // ==========================================================================
   // APB phases
   // ==========================================================================
-  // Read data and the error flag are taken in the setup phase and driven
-  // from registers in the access phase, so PRDATA and PSLVERR have no path
-  // from PADDR.
-  wire apb_setup = s_apb_psel && !s_apb_penable;
+  // Read data and the error flag are taken at each edge of a transfer that
+  // does not complete there and are driven from registers, so PRDATA and
+  // PSLVERR have no path from PADDR. Reset clears PREADY and the first edge
+  // out of reset sets it again, so a transfer held across reset is decoded
+  // again before it completes.
   wire apb_access = s_apb_psel && s_apb_penable;
 
+  reg pready_reg;
   reg error_reg;
   reg [DW-1:0] rdata_reg;
   reg [DW-1:0] read_value;
 
-  wire write = apb_access && s_apb_pwrite && !error_reg;
+  wire apb_done = apb_access && pready_reg;
+  wire apb_sample = s_apb_psel && !apb_done;
+
+  wire write = apb_done && s_apb_pwrite && !error_reg;
   wire [DW-1:0] wdata = s_apb_pwdata;
   wire write_global = write && in_global;
   wire write_config = write && in_config;
 
-  assign s_apb_pready  = 1'b1;
-  assign s_apb_pslverr = apb_access && error_reg;
-  assign s_apb_prdata  = (apb_access && !s_apb_pwrite) ? rdata_reg : {DW{1'b0}};
+  assign s_apb_pready  = pready_reg;
+  assign s_apb_pslverr = apb_done && error_reg;
+  assign s_apb_prdata  = (apb_done && !s_apb_pwrite) ? rdata_reg : {DW{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      error_reg <= 1'b0;
-      rdata_reg <= {DW{1'b0}};
-    end else if (apb_setup) begin
-      error_reg <= addr_error;
-      rdata_reg <= addr_error ? {DW{1'b0}} : read_value;
+      pready_reg <= 1'b0;
+      error_reg  <= 1'b0;
+      rdata_reg  <= {DW{1'b0}};
+    end else begin
+      pready_reg <= 1'b1;
+      if (apb_sample) begin
+        error_reg <= addr_error;
+        rdata_reg <= addr_error ? {DW{1'b0}} : read_value;
+      end
     end
   end
 

@@ -131,6 +131,7 @@ module tb_gk_regs;
   localparam int INT_MAINT_REJECT = 8;
   localparam int INT_COMMIT_DONE = 9;
   localparam int INT_COMMIT_REJECT = 10;
+  localparam int RESET_LENGTHS[2] = '{1, 3};
 
   // ==========================================================================
   // Device under test
@@ -1160,6 +1161,101 @@ module tb_gk_regs;
     data = 0;
   endtask
 
+  // A transfer set up at edge LEAD, with rst_n sampled low at edges 0 to
+  // LENGTH-1 and the access phase held until PREADY. PREADY must be low at
+  // edges 1 to LENGTH. A transfer whose access phase meets edge 0 completes
+  // there as before reset, and one held by reset completes at edge
+  // LENGTH+1.
+  task automatic held_transfer(input bit write_op, input logic [15:0] address,
+                               input logic [31:0] data, input int lead, input int length,
+                               output logic [31:0] read_data, output bit error);
+    int expected_edge;
+    int done_edge;
+    bit finished;
+    expected_edge = (lead + 1 >= 1 && lead + 1 <= length) ? length + 1 : lead + 1;
+    done_edge = -1;
+    finished = 1'b0;
+    read_data = 'x;
+    error = 1'bx;
+    for (int edge_index = (lead < 0 ? lead : 0) - 1; !finished || edge_index <= length;
+         edge_index++) begin
+      @(negedge clk);
+      if (edge_index == 0) begin
+        init_busy = 1'b1;
+        clear_events();
+      end
+      rst_n = !(edge_index >= 0 && edge_index < length);
+      if (finished) begin
+        psel    = 1'b0;
+        penable = 1'b0;
+      end else if (edge_index == lead) begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = write_op;
+        paddr   = address;
+        pwdata  = data;
+      end else if (edge_index > lead) begin
+        penable = 1'b1;
+      end
+      #1;
+      if (edge_index >= 1 && edge_index <= length)
+        expect_value($sformatf("PREADY at edge %0d of a %0d-cycle reset", edge_index, length),
+                     64'(pready), 0);
+      if (!finished && edge_index > lead && pready === 1'b1) begin
+        finished  = 1'b1;
+        done_edge = edge_index;
+        read_data = prdata;
+        error     = pslverr;
+      end else if (!finished && edge_index > length + 8) begin
+        finished = 1'b1;
+      end
+    end
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    expect_value($sformatf("completion edge of a transfer set up at edge %0d", lead),
+                 64'(done_edge), 64'(expected_edge));
+  endtask
+
+  // Reads, writes and an unmapped address held across resets of one and
+  // three cycles, from set-ups before, in and just after reset
+  task automatic test_reset_held_transfers();
+    logic [31:0] data;
+    bit error;
+    foreach (RESET_LENGTHS[i]) begin
+      for (int lead = -1; lead <= RESET_LENGTHS[i]; lead++) begin
+        automatic bit before_reset = (lead < 0);
+        automatic string when = $sformatf("set up at edge %0d of a %0d-cycle reset", lead,
+                                          RESET_LENGTHS[i]);
+
+        // STATUS reads 0 before reset and INIT_BUSY after it
+        init_busy = 1'b0;
+        idle_cycles(1);
+        held_transfer(1'b0, A_STATUS, 32'h0, lead, RESET_LENGTHS[i], data, error);
+        expect_value({"STATUS ", when}, 64'(data), before_reset ? 0 : 1);
+        expect_value({"PSLVERR of STATUS ", when}, 64'(error), 0);
+
+        // A write held by reset takes effect after it
+        init_busy = 1'b0;
+        write_reg(A_INT_ENABLE, 32'h0);
+        write_reg(part_addr(0, 0), 32'd5);
+        held_transfer(1'b1, A_INT_ENABLE, 32'h155, lead, RESET_LENGTHS[i], data, error);
+        expect_value({"PSLVERR of INT_ENABLE ", when}, 64'(error), 0);
+        check_reg(A_INT_ENABLE, before_reset ? INT_ENABLE_RESET : 32'h155, {"INT_ENABLE ", when});
+        check_reg(part_addr(0, 0), PART_RESET[0], {"partition 0 minimum ", when});
+        write_reg(A_INT_ENABLE, INT_ENABLE_RESET);
+
+        // An unmapped address keeps its error
+        held_transfer(1'b0, 16'h001C, 32'h0, lead, RESET_LENGTHS[i], data, error);
+        expect_value({"read data of 0x001C ", when}, 64'(data), 0);
+        expect_value({"PSLVERR of 0x001C ", when}, 64'(error), 1);
+      end
+    end
+    init_busy = 1'b0;
+    idle_cycles(1);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1176,6 +1272,7 @@ module tb_gk_regs;
     test_interrupt();
     test_poison_clear();
     test_reset_under_traffic();
+    test_reset_held_transfers();
     if (errors != 0) $fatal(1, "FAIL tb_gk_regs: %0d of %0d checks failed", errors, checks);
     $display("PASS tb_gk_regs: %0d checks", checks);
     $finish;
