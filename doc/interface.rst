@@ -234,7 +234,7 @@ s_apb_paddr     in     16    16    Byte address
 s_apb_pwdata    in     32    32    Write data
 s_apb_pstrb     in     4     4     Write strobes, ignored
 s_apb_pprot     in     3     3     Protection, ignored
-s_apb_pready    out    1     1     Ready, always high
+s_apb_pready    out    1     1     Ready, registered, cleared by reset
 s_apb_prdata    out    32    32    Read data
 s_apb_pslverr   out    1     1     Error, asserted for an unmapped address
 =============== ====== ===== ===== ======================================================
@@ -1357,18 +1357,34 @@ data. Every register is one aligned 32-bit word.
 Access rules
 ------------
 
-PREADY is tied high, so every transfer completes in its access phase with
-no wait state. PSTRB and PPROT are ignored, and a write always writes all
-32 bits. The APB port must not be accessed while rst_n is low. An access in
-the first cycle after reset is served normally, and the registers can be
-read during the initialization walk.
+PREADY comes from a register that is cleared at every rising edge that
+samples rst_n low and set at every edge that samples it high. No transfer
+can therefore complete at an edge after the first one that samples rst_n
+low, up to and including the first one that samples it high. Outside reset
+every transfer completes in its access phase with no wait state. PSTRB and
+PPROT are ignored, and a write always writes all 32 bits.
 
-PSLVERR is asserted in the access phase for an address that is not listed
-in the tables below. This covers holes inside a block, the register
-blocks of partitions that do not exist in the build, and an address with
-PADDR[1:0] not zero. A read that gets PSLVERR returns zero and a write that
-gets PSLVERR has no effect. A write to a read-only register is ignored
-without an error, and a read of a write-only register returns zero.
+A master may keep a transfer in its access phase through reset. The
+transfer then completes at the end of the first cycle after reset (the
+cycle that ends at the second rising edge that samples rst_n high), and it
+is served as if it had been set up after reset, so a write takes effect. A
+transfer whose access phase ends at the first edge that samples rst_n low
+completes there, ahead of the reset, which then undoes a write. A transfer
+set up in the first cycle after reset has no wait state, and the registers
+can be read during the initialization walk.
+
+A read returns the value that the register holds in the setup phase. A read
+held across reset returns the value held in the cycle that ends at the
+first rising edge that samples rst_n high, which is the register's reset
+value.
+
+PSLVERR is asserted with PREADY, in the last cycle of a transfer, for an
+address that is not listed in the tables below. This covers holes inside a
+block, the register blocks of partitions that do not exist in the build,
+and an address with PADDR[1:0] not zero. A read that gets PSLVERR returns
+zero and a write that gets PSLVERR has no effect. A write to a read-only
+register is ignored without an error, and a read of a write-only register
+returns zero.
 
 The access types used in the tables are the following.
 
