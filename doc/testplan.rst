@@ -106,6 +106,18 @@ rule of the specification that it checks, and the builds it runs in.
        ARVALID checked at that edge) accepted only after the walk and
        completed with the data that the model gives from far memory, final
        image after traffic
+   * - Register access rules (no transfer completes in reset)
+     - apb_reset
+     - large, small
+     - Twelve resets of 1, 2 and 5 cycles cut random traffic. A STATUS read
+       or an INT_ENABLE write enters its setup phase at the first edge that
+       samples rst_n low, or at the first edge that samples it high. PREADY
+       must be low at every access edge inside reset, and the held transfer
+       must complete within 16 cycles after reset without PSLVERR. A STATUS
+       read must return 0x00000001, and the written INT_ENABLE value must
+       read back. A transfer that starts in the first cycle after reset
+       must complete with no wait state. Traffic data is checked against
+       the model, and the counters at the end
    * - Outcome of a piece, sector order
      - read_hit_miss
      - large, small
@@ -424,6 +436,20 @@ rule of the specification that it checks, and the builds it runs in.
        waiting miss of every run. Mutant M44, which frees the lock at the
        holder's last decision for whichever waiting miss reaches T5 first,
        meets the bound and fails that rule
+   * - Tracker reserves, a shared part smaller than the slave ports
+     - reserve_shared_one
+     - large, small
+     - A commit sets the reserve of the last partition, which stays idle,
+       to TRACKERS.POOL less one, and COMMIT_STATUS must read 1. Single
+       reads of the other partitions then go to the ports in ascending,
+       descending and three shuffled orders and in sixteen random draws,
+       one at a time on an idle block, in pairs of a sector miss and a hit
+       of one subsector. Each read must be answered within T_p of the reset
+       weights plus 8 cycles, the far and near latencies of 100 and 60
+       cycles and 64 cycles (676 cycles in the large build, 360 in the
+       small), with data, far and near transfers and hit and miss counts
+       checked against the model. A read that is not answered ends the run.
+       +GK_SHARED=n leaves n shared entries instead of one
 
 Coverage
 ========
