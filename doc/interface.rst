@@ -1314,8 +1314,8 @@ Reset and initialization
 rst_n is sampled on the rising edge of clk and must be held low for at
 least one cycle. From the first rising edge that samples rst_n low until
 the first that samples it high, every VALID and READY output of the AXI
-ports and irq are low. Reset may be asserted at any cycle, in the middle of
-traffic.
+ports, PREADY and irq are low. Reset may be asserted at any cycle, in the
+middle of traffic.
 
 Reset returns every register to its reset value and clears the counters,
 the snapshot copy, the error log and the interrupt status. It empties the
