@@ -232,9 +232,15 @@ port holds one and the shared token otherwise, and the pool gives a new
 token at the same edge if there is room, so a port with room can load
 every cycle. A shared token stays at an idle port, so the first piece of a
 read after an idle period loads without waiting and the read-hit budget
-keeps its 8 cycles. No token is given beyond the entries that are
-neither held nor claimed, so every loaded piece finds a free entry number
-and the tracker never refuses it.
+keeps its 8 cycles. Once the shared part is smaller than the number of
+ports, idle ports could hold all of it while another port waits. A port
+therefore counts as waiting when it wants a partition whose reserve token
+it neither holds nor is given in this cycle. While a port waits, shared
+tokens go only to ports that want one, and when no shared room is left the
+tokens of the other ports are cleared at the next edge, so the waiting
+port can be given one at the edge after. No token is given beyond the
+entries that are neither held nor claimed, so every loaded piece finds a
+free entry number and the tracker never refuses it.
 
 The pool also sums the claims against the reserves each cycle. When a
 commit raises reserves above what the free entries cover, the pool is in

@@ -794,9 +794,9 @@ maintenance engine reserves. The shared part of the pool is the pool less
 the sum of PART_RESERVE. A port may send a piece of partition p when the
 entries of p, the pieces of p sent and not yet allocated, and the reserve
 tokens of p at the ports number fewer than PART_RESERVE_p, or when the port
-holds a shared token. Each port keeps at most one shared token, also while
-it is idle, so up to SLAVE_PORTS entries of the shared part are held as
-tokens.
+holds a shared token. An idle port keeps its shared token, so that the
+first piece of a burst loads without waiting, until the token is withdrawn
+by the rules of the section on the reserved-tracker bound.
 
 Ingress arbitration
 -------------------
@@ -847,6 +847,18 @@ Tokens are given from registered counts by the rules below.
   while C_q is below PART_RESERVE_q.
 * A shared token, valid for any partition, is given only while the
   shortfall is below zero. Each port holds at most one.
+* A port waits for a shared token while it has a piece waiting of a
+  partition whose reserve token it neither holds nor is given. While a port
+  waits, shared tokens are given only to ports with such a piece, in
+  rotating port order, and otherwise also to ports that hold none.
+* While a port waits and the shortfall is zero, the shared tokens of the
+  ports with no such piece are withdrawn at the next edge.
+* A port that waits for a shared token gets one at most
+  2 * SLAVE_PORTS + 1 cycles after its piece reaches the head of its queue
+  (9 cycles in the large build and 5 in the small build), provided that in
+  each of those cycles the reserves do not change and an entry of the
+  shared part is free or held as a shared token by another port with no
+  piece that needs it.
 * No token is given beyond the free part, so every loaded piece has an
   entry.
 
@@ -901,7 +913,9 @@ positive, the tracker gives no shared token, withdraws at the next edge
 every shared token that a port holds, and gives at most one reserve token
 per cycle, only while the free part is not empty. A piece that a port
 loads under a shared token in the cycle in which the commit takes effect
-is counted in its partition's claim and is allocated as usual.
+is counted in its partition's claim and is allocated as usual. Once the
+shortfall is zero or less, shared tokens are again given and withdrawn by
+the rules of the section on the reserved-tracker bound.
 
 The shortfall then falls by one for every shared token withdrawn and for
 every entry released by a partition whose claim exceeds its reserve, and

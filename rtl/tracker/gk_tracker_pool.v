@@ -398,8 +398,10 @@ module gk_tracker_pool #(
   reg [NUM_SP*NUM_PART-1:0] rtok_room;
   reg [NUM_SP*NUM_PART-1:0] rtok_issue;
   reg [         NUM_SP-1:0] stok_issue;
-  reg [         NUM_SP-1:0] want_any;
+  reg [         NUM_SP-1:0] shared_want;
+  reg [         NUM_SP-1:0] stok_wait;
   reg [         NUM_SP-1:0] stok_need;
+  reg [         NUM_SP-1:0] stok_reclaim;
   reg [         NUM_SP-1:0] want_part;
   reg [       NUM_PART-1:0] rtok_issue_any;
   reg [NUM_SP*NUM_PART-1:0] rtok_used;
@@ -407,9 +409,6 @@ module gk_tracker_pool #(
   reg                       own_token;
 
   always @(*) begin
-    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
-      want_any[port_index] = |want[port_index*NUM_PART+:NUM_PART];
-    end
     for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
       for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
         want_part[port_index] = want[port_index*NUM_PART+part_index];
@@ -435,11 +434,24 @@ module gk_tracker_pool #(
                                      rtok_issue[port_index*NUM_PART+part_index];
       end
     end
-    stok_need = ~stok_reg | want_any;
+
+    // A port wants a shared token for a partition whose reserve token it
+    // neither holds nor is given. Idle ports get shared tokens only while no
+    // port waits for one. With the shared room used up, idle ports could
+    // otherwise hold the whole shared part, so their tokens are taken back.
+    for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
+      shared_want[port_index] = |(want[port_index*NUM_PART+:NUM_PART] &
+                                  ~rtok_reg[port_index*NUM_PART+:NUM_PART] &
+                                  ~rtok_issue[port_index*NUM_PART+:NUM_PART]);
+    end
+    stok_wait = shared_want & ~stok_reg;
+    stok_need = (|stok_wait) ? shared_want : (shared_want | ~stok_reg);
     for (port_index = 0; port_index < NUM_SP; port_index = port_index + 1) begin
       stok_issue[port_index] = stok_need[port_index] &&
           (rank_of(stok_need, sptr_reg, port_index[SP_IDX_W-1:0]) < shared_room);
     end
+    stok_reclaim = ((shared_room == {SP_W{1'b0}}) && (|stok_wait)) ? (stok_reg & ~shared_want)
+                                                                   : {NUM_SP{1'b0}};
   end
 
   // A load spends the reserve token of its partition when the port holds
@@ -463,7 +475,8 @@ module gk_tracker_pool #(
 
   // Reserve tokens of a partition that a port no longer wants are taken
   // back. A shared token stays at an idle port, so the first piece of a
-  // burst loads without waiting for a token, but a short pool withdraws it.
+  // burst loads without waiting for a token, until another port waits for
+  // it or the pool is short.
   always @(posedge clk) begin
     if (!rst_n) begin
       rtok_reg <= {(NUM_SP * NUM_PART) {1'b0}};
@@ -471,7 +484,7 @@ module gk_tracker_pool #(
       sptr_reg <= {SP_IDX_W{1'b0}};
     end else begin
       rtok_reg <= (rtok_reg & ~rtok_used & want) | rtok_issue;
-      stok_reg <= pool_short ? {NUM_SP{1'b0}} : ((stok_reg & ~stok_used) | stok_issue);
+      stok_reg <= pool_short ? {NUM_SP{1'b0}} : ((stok_reg & ~stok_used & ~stok_reclaim) | stok_issue);
       if (|stok_issue) begin
         sptr_reg <= sptr_reg + 1'b1;
       end
