@@ -571,7 +571,9 @@ bind gk_tracker gk_tracker_props #(
 // short pool holds no shared token from the next edge, gives at most one
 // reserve token per cycle, and its shortfall never rises until the reserves
 // change. A port that has wanted p for a cycle while the pool was not short
-// and p's reserve had room for every wanting port holds p's token.
+// and p's reserve had room for every wanting port holds p's token. A port
+// that wants p without its token gets one within 2 * NUM_SP cycles in which
+// the reserves hold still and a shared entry is free or spare elsewhere.
 module gk_tracker_pool_props #(
     parameter NUM_SP   = 2,
     parameter NUM_PART = 2,
@@ -598,6 +600,7 @@ module gk_tracker_pool_props #(
 
   localparam RES_W = `GK_RESERVE_W;
   localparam PART_W = `GK_PART_W;
+  localparam SHARED_WAIT = 2 * NUM_SP;
 
   // Registered picks are free, in range, distinct and as many as the free
   // entries allow
@@ -650,6 +653,8 @@ module gk_tracker_pool_props #(
   reg     [               15:0] short_total_prev;
   reg                           short_prev;
   reg                           below_zero_prev;
+  reg     [         NUM_SP-1:0] spare_shared;
+  reg     [                3:0] shared_waited [0:NUM_SP*NUM_PART-1];
 
   // Shortfall plus ENTRIES, so that it stays unsigned
   always @(*) begin
@@ -695,6 +700,31 @@ module gk_tracker_pool_props #(
     end
   end
 
+  // A shared token is spare at a port that holds the reserve token of every
+  // partition it wants
+  always @(*) begin
+    for (port = 0; port < NUM_SP; port = port + 1) begin
+      spare_shared[port] = stok_reg[port] &&
+          !(|(want[port*NUM_PART+:NUM_PART] & ~rtok_reg[port*NUM_PART+:NUM_PART]));
+    end
+  end
+
+  // Cycles in a row in which a port wants a partition without its token
+  // while an entry of the shared part is free or held as a spare token at
+  // another port. A change of the reserves starts the count again.
+  always @(posedge clk) begin
+    for (port = 0; port < NUM_SP; port = port + 1) begin
+      for (part = 0; part < NUM_PART; part = part + 1) begin
+        if (!rst_n || !want[port*NUM_PART+part] || port_ok[port*NUM_PART+part] ||
+            (cfg_reserve != reserve_prev) ||
+            !((short_total < ENTRIES) || |(spare_shared & ~(1 << port))))
+          shared_waited[port*NUM_PART+part] <= 0;
+        else if (shared_waited[port*NUM_PART+part] != 4'hf)
+          shared_waited[port*NUM_PART+part] <= shared_waited[port*NUM_PART+part] + 1'b1;
+      end
+    end
+  end
+
   integer new_tokens;
   always @(*) begin
     if (rst_n && started) begin
@@ -717,6 +747,9 @@ module gk_tracker_pool_props #(
       end
       for (port = 0; port < NUM_SP; port = port + 1) begin
         if (stok_reg[port] && !stok_prev[port]) assert (below_zero_prev);
+      end
+      for (port = 0; port < NUM_SP * NUM_PART; port = port + 1) begin
+        assert (shared_waited[port] <= SHARED_WAIT);
       end
     end
   end

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : prove the tracker's exclusivity, chains and reserved bound
+# run.sh : prove the tracker's exclusivity, chains and token bounds
 # ============================================================================
 set -euo pipefail
 
@@ -17,7 +17,7 @@ mkdir -p "$BUILD"
 # ----------------------------------------------------------------------------
 declare -A PROPERTIES=(
     [exclusive]="exclusivity (one owner per sector)|chains (nothing lost or duplicated)"
-    [bound]="reserved-tracker bound with reserve changes"
+    [bound]="reserved-tracker bound with reserve changes|shared-token progress"
 )
 
 cd "$HERE"

@@ -588,6 +588,44 @@ module gk_tracker_chk #(
       shortfall
   ));
 
+  // Shared-token progress: a port that wants a partition without holding
+  // its token gets one within SHARED_WAIT cycles in a row in which an entry
+  // of the shared part is free or held as a spare shared token at another
+  // port (one that holds the reserve token of every partition it wants). A
+  // change of the reserves starts the count again.
+  localparam int SHARED_WAIT = 2 * NUM_SP;
+
+  logic [NUM_PART*RES_W-1:0] reserve_prev;
+  logic [        NUM_SP-1:0] spare_shared;
+
+  always_ff @(posedge clk) reserve_prev <= cfg_reserve;
+
+  always_comb begin
+    for (int sp = 0; sp < NUM_SP; sp++) begin
+      spare_shared[sp] = pool_stok[sp] &&
+          !(|(sp_want[sp*NUM_PART+:NUM_PART] & ~pool_rtok[sp*NUM_PART+:NUM_PART]));
+    end
+  end
+
+  for (genvar sp = 0; sp < NUM_SP; sp++) begin : g_shared_wait
+    for (genvar part = 0; part < NUM_PART; part++) begin : g_part
+      int unsigned shared_waited;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || init_busy || !sp_want[sp*NUM_PART+part] || sp_port_ok[sp*NUM_PART+part] ||
+            cfg_reserve != reserve_prev ||
+            !(shortfall < 0 || |(spare_shared & ~(NUM_SP'(1) << sp)))) begin
+          shared_waited <= 0;
+        end else begin
+          shared_waited <= shared_waited + 1;
+        end
+      end
+
+      a_shared_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) shared_waited <= SHARED_WAIT);
+    end
+  end
+
   // A short pool gives at most one reserve token per cycle
   logic [NUM_SP*NUM_PART-1:0] rtok_prev;
   always_ff @(posedge clk) rtok_prev <= pool_rtok;
