@@ -1165,7 +1165,7 @@ module tb_gk_tracker;
                         address(8 + n, int'(below(16))), 1'b0));
     end
     start = cycle;
-    // The idle port 0 keeps its shared token, so one entry stays unheld
+    // One entry may stay unheld as a shared token at a flooding port
     while (held_total() < ENTRIES - 1 && cycle - start < 20 * ENTRIES) @(negedge clk);
     if (held_total() < ENTRIES - 1) fail($sformatf("flood took %0d entries", held_total()));
     for (int n = 0; n < 8; n++) void'(add_request(0, 0, 1'b1, address(4 + 8 * n, n), 1'b0));
@@ -1196,6 +1196,45 @@ module tb_gk_tracker;
                commit_cycle, raise, first_accept);
     end
     wait_drained(200000);
+    set_reserves(0, 0);
+  endtask
+
+  // Partition NUM_PART - 1 reserves every entry but one and stays idle, so
+  // the shared part is one entry and one port at a time can hold its token.
+  // Single pieces of partition 0 at ports in random order must each be
+  // allocated within SHARED_LIMIT cycles of being queued: two cycles of
+  // registered want and candidate, SHARED_WAIT token cycles, the load, and
+  // the allocation bound.
+  localparam int SHARED_WAIT = 2 * NUM_SP;
+  localparam int SHARED_LIMIT = 2 + SHARED_WAIT + 2 + BOUND;
+  int max_shared_wait = 0;
+
+  task automatic test_shared_one();
+    $display("test shared_one");
+    set_knobs(100, 0, 0);
+    set_reserves(0, 0);
+    cfg_reserve[(NUM_PART-1)*RES_W+:RES_W] = RES_W'(ENTRIES - 1);
+    repeat (20) @(negedge clk);
+    for (int n = 0; n < 16 * NUM_SP; n++) begin
+      int port = int'(below(NUM_SP));
+      int start = cycle;
+      int id = add_request(port, 0, chance(30), address(300 + n, int'(below(16))), chance(50));
+      while (!req[id].accepted && cycle - start < 20000) @(negedge clk);
+      if (!req[id].accepted) begin
+        fail($sformatf("piece %0d at port %0d not allocated in 20000 cycles", n, port));
+        break;
+      end
+      if (req[id].accept_cycle - start > max_shared_wait) begin
+        max_shared_wait = req[id].accept_cycle - start;
+      end
+      if (req[id].accept_cycle - start > SHARED_LIMIT) begin
+        fail($sformatf("piece %0d at port %0d allocated after %0d cycles", n, port,
+                       req[id].accept_cycle - start));
+      end
+      wait_drained(20000);
+      repeat (int'(below(8))) @(negedge clk);
+    end
+    $display("  longest wait %0d cycles (limit %0d)", max_shared_wait, SHARED_LIMIT);
     set_reserves(0, 0);
   endtask
 
@@ -1422,6 +1461,7 @@ module tb_gk_tracker;
     if (test == "all" || test == "reserve") test_reserve();
     if (test == "all" || test == "bound") test_bound();
     if (test == "all" || test == "commit") test_commit();
+    if (test == "all" || test == "shared_one") test_shared_one();
     if (test == "all" || test == "same_cycle") test_same_cycle();
     if (test == "all" || test == "back_to_back") test_back_to_back();
     if (test == "all" || test == "search_meets") test_search_meets();
