@@ -420,6 +420,23 @@ against the requirements after every unit ran at the top level.
        raise.
      - Tracker unit test (commit case), make formal (bound with reserve
        changes), tracker checker assertions in every top-level test
+   * - R2
+     - Partition 15 reserves every pool entry but one (PART_RESERVE 125 in
+       the large build) and stays idle, so the shared part is one entry.
+       The port given the shared token after the commit kept it while
+       idle, and a single read of partition 0 at any other port never got
+       a token. In the small build (PART_RESERVE 29 for partition 7) reads
+       at the two ports in turn were answered until the token rested at
+       the port that was not used next.
+     - Hang
+     - A port that wants a partition whose reserve token it neither holds
+       nor is given waits for a shared token. While a port waits, shared
+       tokens go only to ports that want one, and when no shared room is
+       left the tokens of the other ports are withdrawn at the next edge.
+       The specification bounds the wait for a shared token.
+     - Tracker unit test (shared_one case, fails on the earlier RTL), make
+       formal (shared-token progress), tracker checker assertion
+       a_shared_progress, dv/tests/gk_test_reserve_shared_one.sv
 
 Review of the area and timing restructuring
 ===========================================
