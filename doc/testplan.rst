@@ -117,7 +117,8 @@ rule of the specification that it checks, and the builds it runs in.
        read must return 0x00000001, and the written INT_ENABLE value must
        read back. A transfer that starts in the first cycle after reset
        must complete with no wait state. Traffic data is checked against
-       the model, and the counters at the end
+       the model. The run ends with a reset without traffic, so its counter
+       check starts from an empty cache
    * - Outcome of a piece, sector order
      - read_hit_miss
      - large, small

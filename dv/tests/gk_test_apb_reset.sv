@@ -8,10 +8,10 @@
 // and rst_n can be seen at every edge.
 class gk_test_apb_reset extends gk_test;
 
-  localparam int     COUNT       = 200;
-  localparam int     HELD_LIMIT  = 16;
-  localparam int     LENGTHS [3] = '{1, 2, 5};
-  localparam int     VALUES  [6] = '{32'h01, 32'h3C, 32'h44, 32'h59, 32'h25, 32'h18};
+  localparam int COUNT       = 200;
+  localparam int HELD_LIMIT  = 16;
+  localparam int LENGTHS [3] = '{1, 2, 5};
+  localparam int VALUES  [6] = '{32'h01, 32'h3C, 32'h44, 32'h59, 32'h25, 32'h18};
 
   int rounds;
 
@@ -45,11 +45,11 @@ class gk_test_apb_reset extends gk_test;
     vif.pstrb   <= write ? 4'hf : 4'h0;
     vif.pprot   <= 3'b000;
     @(posedge vif.clk);
-    setup_low   = (vif.rst_n !== 1'b1);
+    setup_low    = (vif.rst_n !== 1'b1);
     vif.penable <= 1'b1;
-    early   = 1'b0;
-    in_reset = 0;
-    waits    = 0;
+    early        = 1'b0;
+    in_reset     = 0;
+    waits        = 0;
     while (!done) begin
       @(posedge vif.clk);
       if (vif.rst_n !== 1'b1) begin
@@ -57,7 +57,7 @@ class gk_test_apb_reset extends gk_test;
         if (vif.pready !== 1'b0) begin
           gk_tb::error($sformatf("%s: PREADY %b at access edge %0d inside reset", what, vif.pready,
                                  in_reset));
-          done   = (vif.pready === 1'b1);
+          done  = (vif.pready === 1'b1);
           early = done;
         end
       end else if (vif.pready === 1'b1) begin
@@ -106,7 +106,8 @@ class gk_test_apb_reset extends gk_test;
     env.traffic_stop = 1'b1;
     if (env.traffic_running == 0) gk_tb::error($sformatf("%s: traffic ended before reset", what));
 
-    // Reset of length cycles, with the transfer at its first or last edge
+    // Reset of length cycles, with the transfer from its first edge or from
+    // the first edge after it
     env.apb.bus.get(1);
     @(posedge env.ctrl.clk);
     fork
@@ -167,6 +168,12 @@ class gk_test_apb_reset extends gk_test;
       round(LENGTHS[index], 1'b1, 1'b1);
     end
     gk_tb::info($sformatf("%0d resets under traffic with a register transfer at each", rounds));
+
+    // A last reset with no traffic leaves the model's tags known, so the
+    // end of the run checks the counters exactly instead of walking the
+    // whole cache.
+    env.reset(16);
+    env.wait_init();
   endtask
 
 endclass

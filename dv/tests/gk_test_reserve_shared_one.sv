@@ -70,10 +70,11 @@ class gk_test_reserve_shared_one extends gk_test;
     end while (!txn.done && gk_tb::cycle - start <= answer_bound());
 
     if (!txn.done) begin
-      gk_tb::error($sformatf("%s order, step %0d: read of partition %0d at port %0d not answered within %0d cycles (%s, AR %s, %0d R beats)",
+      string address_state = "AR accepted";
+      if (txn.t_addr == 0) address_state = "AR not accepted";
+      gk_tb::error($sformatf("%s order, step %0d: read of partition %0d at port %0d not answered within %0d cycles (%s, %s, %0d R beats)",
                              order_name, step, part, port, answer_bound(), txn.sprint(),
-                             (txn.t_addr != 0) ? "accepted" : "not accepted",
-                             txn.rdata.size()));
+                             address_state, txn.rdata.size()));
       gk_tb::info($sformatf("%0d reads answered before it, longest %0d cycles", reads, worst));
       $display("GK_RESULT FAIL %s read not answered", name);
       $fatal(1, "read not answered");
