@@ -436,7 +436,8 @@ against the requirements after every unit ran at the top level.
        The specification bounds the wait for a shared token.
      - Tracker unit test (shared_one case, fails on the earlier RTL), make
        formal (shared-token progress), tracker checker assertion
-       a_shared_progress, dv/tests/gk_test_reserve_shared_one.sv
+       a_shared_progress, dv/tests/gk_test_reserve_shared_one.sv (fails
+       on the earlier RTL in both builds, passes)
 
 Review of the area and timing restructuring
 ===========================================
