@@ -10,7 +10,8 @@
 // The answer bound is T_p of the reset weights for the piece to reach the
 // tracker, the read-hit latency, the far and near latencies set below and
 // 64 cycles of lookup, fill and data return. A read that is not answered in
-// that time ends the run, because the block then holds it for good.
+// that time ends the run, because later reads would no longer be alone on
+// the block.
 // +GK_SHARED=n leaves n shared entries instead of one.
 class gk_test_reserve_shared_one extends gk_test;
 
