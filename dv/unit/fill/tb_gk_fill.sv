@@ -61,6 +61,7 @@ module tb_gk_fill;
   int     fb_latency    = 40;
   int     full_only     = 0;
   int     l2_mode       = 0;
+  bit     far_hold      = 0;
 
   // ==========================================================================
   // DUT
@@ -513,6 +514,16 @@ module tb_gk_fill;
   int     exp_part     [ssaddr_t];
   bit     far_pois_seen[longint];
 
+  // Data slots held by fills, from the table state
+  function automatic int fills_held();
+    automatic int count = 0;
+    for (int index = 0; index < (1 << BUF_W); index++)
+      if (u_dut.u_table.data_reg[index] && !u_dut.u_table.wb_reg[index] &&
+          (u_dut.u_table.op_mem[index] == `GK_FE_READ_FILL || u_dut.u_table.op_mem[index] == `GK_FE_WRITE_FILL))
+        count++;
+    return count;
+  endfunction
+
   int op_count [8];
   int max_fills = 0;
   int max_slots = 0;
@@ -521,7 +532,7 @@ module tb_gk_fill;
   int link_waits = 0;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (int'(u_dut.u_pop.fill_held) > max_fills) max_fills = int'(u_dut.u_pop.fill_held);
+      if (fills_held() > max_fills) max_fills = fills_held();
       if ($countones(u_dut.u_slots.live_reg) > max_slots) max_slots = $countones(u_dut.u_slots.live_reg);
       for (int b = 0; b < BANKS; b++)
         if (u_dut.head_valid[b] && u_dut.u_pop.check_reg[b] && u_dut.u_pop.raw_reg[b]) raw_holds++;
@@ -687,6 +698,9 @@ module tb_gk_fill;
     if (rst_n && u_dut.u_forward.idle && (|rd_valid))
       fail($sformatf("forward stage idle while read data is presented (rd_valid %b)", rd_valid));
   end
+
+  int held_bound = 500;
+  int held_cycles [2];
 
   int far_writes = 0;
   int far_reads  = 0;
@@ -1398,7 +1412,7 @@ module tb_gk_fill;
         fr_q.push_back(r);
         far_reads++;
       end
-      frd_ready <= ($urandom_range(99, 0) < ready_pct);
+      frd_ready <= !far_hold && ($urandom_range(99, 0) < ready_pct);
 
       // Read data, one burst at a time, critical beat first
       if (frr_valid && frr_ready) begin
@@ -1785,6 +1799,96 @@ module tb_gk_fill;
     end
   endtask
 
+  // Far memory takes no read while the fills of other sets fill every data
+  // slot they may hold. A write hit and a full write of an installed sector
+  // need one entry and one slot each and must finish as on an idle engine.
+  task automatic run_held();
+    automatic int set = set_of(0);
+    automatic sector_t sector = sector_of(set, 0);
+    automatic int port = 0;
+    automatic longint start;
+    disp_t d;
+
+    far_hold = 1;
+
+    // Install the sector by a full write of subsector 0
+    d = '{default: 0};
+    d.bank = set % BANKS; d.port = port; d.tag = held_tag(port); d.way = 0;
+    d.op = `GK_FE_WRITE_FULL; d.first = 0; d.last = 3;
+    d.ssaddr = {sector, 4'd0};
+    tags[set][0].valid  = 1;
+    tags[set][0].sector = sector;
+    tags[set][0].vmask  = 16'h0001;
+    tags[set][0].dmask  = 16'h0001;
+    make_wdb(port, d.tag, 0, 3, 1);
+    ntx_dispatch(d);
+    ntx_wait_free(next_entry - 1);
+
+    // Read fills of the other sets up to the fill limit, and more behind it
+    start = cycle;
+    while (fills_held() < `GK_FILL_BUF_LIMIT) begin
+      @(posedge clk);
+      if (entries_free() > 4) void'(generate_one(1 + $urandom_range(tb_sets - 2, 0), 1, 0));
+      if (cycle - start > 20000) begin
+        fail($sformatf("fills hold only %0d data slots", fills_held()));
+        far_hold = 0;
+        return;
+      end
+    end
+    repeat (200) begin
+      @(posedge clk);
+      if (entries_free() > 4) void'(generate_one(1 + $urandom_range(tb_sets - 2, 0), 1, 0));
+    end
+
+    // Write hit of subsector 0, then full write of subsector 1
+    for (int pass = 0; pass < 2; pass++) begin
+      automatic int entry;
+      d = '{default: 0};
+      d.bank = set % BANKS; d.port = port; d.tag = held_tag(port); d.way = 0;
+      d.ssaddr = {sector, 4'(pass)};
+      if (pass == 0) begin
+        d.op = `GK_FE_WRITE_HIT; d.first = 1; d.last = 2;
+        make_wdb(port, d.tag, 1, 2, 0);
+      end else begin
+        d.op = `GK_FE_WRITE_FULL; d.first = 0; d.last = 3;
+        make_wdb(port, d.tag, 0, 3, 1);
+      end
+      tags[set][0].vmask[pass] = 1;
+      tags[set][0].dmask[pass] = 1;
+      ntx_dispatch(d);
+      entry = next_entry - 1;
+      start = cycle;
+      while (entry_busy[entry] && cycle - start <= held_bound) @(posedge clk);
+      if (entry_busy[entry])
+        fail($sformatf("%s not done in %0d cycles while fills hold %0d data slots",
+                       pass == 0 ? "write hit" : "full write", held_bound, fills_held()));
+      else if (fills_held() < `GK_FILL_BUF_LIMIT)
+        fail($sformatf("fills fell to %0d data slots before the write finished", fills_held()));
+      else
+        held_cycles[pass] = int'(cycle - start);
+    end
+
+    far_hold = 0;
+  endtask
+
+  // Fills waiting for issue keep their tracker entries, and the small build
+  // has only 32, so a few are left for the writes
+  function automatic int entries_free();
+    automatic int count = 0;
+    for (int candidate = 0; candidate < (1 << ENTRY_W); candidate++)
+      if (!entry_busy.exists(candidate) || !entry_busy[candidate]) count++;
+    return count;
+  endfunction
+
+  function automatic int held_tag(int port);
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      automatic int tag = free_tag(port, 1);
+      if (tag >= 0) return tag;
+    end
+    fail("no free write tag");
+    return 0;
+  endfunction
+
   function automatic int free_entry_peek();
     for (int candidate = 0; candidate < (1 << ENTRY_W); candidate++)
       if (!entry_busy.exists(candidate) || !entry_busy[candidate]) return candidate;
@@ -1963,6 +2067,14 @@ module tb_gk_fill;
         fb_latency = 300;
         far_wr_pct = 50;
       end
+      "held": begin
+        tb_ways = 4;
+        tb_sets = 16;
+        tb_sectors = 8;
+        far_latency = 30;
+        near_latency = 4;
+        ready_pct = 90;
+      end
       default: begin
         $display("FAIL unknown test %s", test_name);
         $finish;
@@ -1980,6 +2092,8 @@ module tb_gk_fill;
       run_drain();
     end else if (test_name == "ntx") begin
       run_ntx();
+    end else if (test_name == "held") begin
+      run_held();
     end else if (test_name == "reset") begin
       run_random();
       reset_midway();
@@ -2012,6 +2126,8 @@ module tb_gk_fill;
       if (rec_chained == 0) fail("no record allocated behind a live record of its sector");
       if (buf_after_alloc == 0) fail("no buffer issued in the first cycle after its allocation");
     end
+    if (test_name == "held")
+      $display("write hit %0d cycles, full write %0d cycles with the far port held", held_cycles[0], held_cycles[1]);
     if (test_name == "random") begin
       if (field_after[0] == 0) fail("no far read fields read in the first cycle after their write");
       if (field_after[4] == 0) fail("no done entry read in the first cycle after its write");
