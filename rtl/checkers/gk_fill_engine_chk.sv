@@ -38,6 +38,8 @@ module gk_fill_engine_chk #(
     input logic [ BUFS-1:0] acked_reg,
     input logic [ BUFS-1:0] freeing,
     input logic [ BUFS-1:0] data_reg,
+    input logic [ BUFS-1:0] link_reg,
+    input logic [BUFS*4-1:0] op_reg,
     input logic             pop_buffer,
     input logic             issue_now,
     input logic [BUF_W-1:0] free_low,
@@ -126,13 +128,19 @@ module gk_fill_engine_chk #(
   // ==========================================================================
   // Buffer accounting
   // ==========================================================================
-  int fills_held;
+  // The fill limit covers fills, write-arounds and entries still waiting
+  // for the read-out of their record. Write hits and full writes that wait
+  // for no read-out are outside it.
+  int limit_held;
   int buffers_held;
   always_comb begin
-    fills_held   = 0;
+    limit_held   = 0;
     buffers_held = 0;
     for (int index = 0; index < BUFS; index++) begin
-      fills_held += int'(data_reg[index] && !wb_reg[index]);
+      limit_held += int'(data_reg[index] && !wb_reg[index] &&
+                         (link_reg[index] || op_reg[index*4+:4] == `GK_FE_READ_FILL ||
+                          op_reg[index*4+:4] == `GK_FE_WRITE_FILL ||
+                          op_reg[index*4+:4] == `GK_FE_WRITE_AROUND));
       buffers_held += int'(busy_reg[index]);
     end
   end
@@ -148,7 +156,7 @@ module gk_fill_engine_chk #(
   end
 
   a_fill_limit :
-  assert property (@(posedge clk) rst_n |-> fills_held <= LIMIT);
+  assert property (@(posedge clk) rst_n |-> limit_held <= LIMIT);
 
   a_held_matches :
   assert property (@(posedge clk) rst_n |-> buffers_held == expected_held);
@@ -402,6 +410,8 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .acked_reg      (buf_acked),
     .freeing        (freeing),
     .data_reg       (buf_data),
+    .link_reg       (buf_link),
+    .op_reg         (buf_op),
     .issue_now      (issue_now),
     .pop_buffer     (pop_buffer),
     .free_low       (free_low),

@@ -435,6 +435,8 @@ module gk_fill_engine #(
       .busy            (buf_busy),
       .wb              (buf_wb),
       .data            (buf_data),
+      .link            (buf_link),
+      .buf_op          (buf_op),
       .dfree_low_valid (dfree_low_valid),
       .dfree_low       (dfree_low),
       .dfree_high_valid(dfree_high_valid),

@@ -39,22 +39,24 @@ module gk_fill_pop #(
     // ------------------------------------------------------------------------
     // Resources
     // ------------------------------------------------------------------------
-    input wire [  BUFS-1:0] busy,
-    input wire [  BUFS-1:0] wb,
-    input wire [  BUFS-1:0] data,
-    input wire              dfree_low_valid,
-    input wire [ BUF_W-1:0] dfree_low,
-    input wire              dfree_high_valid,
-    input wire [ BUF_W-1:0] rdo_dslot,
-    input wire [   BUF_W:0] dfree_count,
-    input wire              slot_free_valid,
-    input wire [SLOT_W-1:0] slot_alloc_idx,
-    input wire              rdo_take,
-    input wire              pz_active,
-    input wire              pz_finish,
-    input wire              poison_busy,
-    input wire              none_busy,
-    input wire              ntr_ready,
+    input wire [            BUFS-1:0] busy,
+    input wire [            BUFS-1:0] wb,
+    input wire [            BUFS-1:0] data,
+    input wire [            BUFS-1:0] link,
+    input wire [BUFS*`GK_FE_OP_W-1:0] buf_op,
+    input wire                        dfree_low_valid,
+    input wire [           BUF_W-1:0] dfree_low,
+    input wire                        dfree_high_valid,
+    input wire [           BUF_W-1:0] rdo_dslot,
+    input wire [             BUF_W:0] dfree_count,
+    input wire                        slot_free_valid,
+    input wire [          SLOT_W-1:0] slot_alloc_idx,
+    input wire                        rdo_take,
+    input wire                        pz_active,
+    input wire                        pz_finish,
+    input wire                        poison_busy,
+    input wire                        none_busy,
+    input wire                        ntr_ready,
 
     // ------------------------------------------------------------------------
     // Far scheduler: fills waiting for issue and their grants
@@ -150,6 +152,15 @@ module gk_fill_pop #(
     end
   endfunction
 
+  // A write-around waits for a far write batch and shares the fill limit
+  function automatic under_limit;
+    input [OP_W-1:0] op;
+    begin
+      under_limit = (base_op(op) == `GK_FE_READ_FILL) || (base_op(op) == `GK_FE_WRITE_FILL) ||
+          (op == `GK_FE_WRITE_AROUND);
+    end
+  endfunction
+
   // Far reads and write-arounds wait for a live write-back of their subsector
   function automatic waits_raw;
     input [OP_W-1:0] op;
@@ -168,6 +179,7 @@ module gk_fill_pop #(
   endfunction
 
   integer             bank;
+  integer             buffer;
 
   // Hazard results belong to the head that stood in the previous cycle
   reg     [BANKS-1:0] check_reg;
@@ -194,7 +206,7 @@ module gk_fill_pop #(
   wire             free_low_valid;
   wire             free_high_valid;
   wire [BUF_W-1:0] free_high_rev;
-  wire [  BUF_W:0] fill_held;
+  wire [  BUF_W:0] limit_held;
   wire [  BUF_W:0] wb_held;
   wire [  BUF_W:0] free_count;
 
@@ -228,13 +240,23 @@ module gk_fill_pop #(
   assign rdo_buf_valid = free_high_valid && dfree_high_valid && !issue_now;
   assign rdo_buf       = BUF_TOP - free_high_rev;
 
-  // Buffer counts
+  // Fills, write-arounds and entries that wait for a read-out share the fill
+  // limit, which keeps the other data slots for read-outs. Other buffered
+  // pops need only near memory to finish, so they take any free slot.
+  reg [BUFS-1:0] limited;
+  always @(*) begin
+    for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
+      limited[buffer] = data[buffer] && !wb[buffer] &&
+          (link[buffer] || under_limit(buf_op[buffer*OP_W+:OP_W]));
+    end
+  end
+
   gk_popcount #(
       .N    (BUFS),
       .CNT_W(BUF_W + 1)
-  ) u_fill_held (
-      .in   (data & ~wb),
-      .count(fill_held)
+  ) u_limit_held (
+      .in   (limited),
+      .count(limit_held)
   );
 
   gk_popcount #(
@@ -254,11 +276,11 @@ module gk_fill_pop #(
   );
 
   // A fill issued by the far scheduler is placed in the cycle after its
-  // grant and has both tables to itself then. Other buffered pops keep one
-  // data slot back for it.
-  wire fill_buf_ok = free_low_valid && dfree_low_valid && !issue_now &&
-      (fill_held < FILL_LIMIT - 1'b1) &&
+  // grant and has both tables to itself then. Pops that count under the
+  // limit stop one slot short of it, so the placement always has its slot.
+  wire pop_buf_ok = free_low_valid && dfree_low_valid && !issue_now &&
       !(rdo_take && ((rdo_buf == free_low) || (rdo_dslot == dfree_low)));
+  wire limit_ok = limit_held < FILL_LIMIT - 1'b1;
 
   reg [BANKS-1:0] pop_ready;
   reg [OP_W-1:0] bank_op;
@@ -266,7 +288,8 @@ module gk_fill_pop #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_op = head_op[bank*OP_W+:OP_W];
       pop_ready[bank] = head_valid[bank] && check_reg[bank] &&
-          (!needs_buffer(bank_op) || needs_far(bank_op) || fill_buf_ok) &&
+          (!needs_buffer(bank_op) || needs_far(bank_op) ||
+           (pop_buf_ok && (limit_ok || !(head_wb_valid[bank] || under_limit(bank_op))))) &&
           (!waits_raw(bank_op) || !raw_reg[bank]) && (!head_wb_valid[bank] || slot_free_valid) &&
           ((bank_op != `GK_FE_POISON_READ) || (!pz_active && !pz_finish && !poison_busy)) &&
           (!is_none(bank_op) || !none_busy) && ((bank_op != `GK_FE_NT_READ_HIT) || ntr_ready);
@@ -383,7 +406,7 @@ module gk_fill_pop #(
 
   // Room for one more issue counts the placement still due from a grant of
   // the previous cycle and the two entries a pop and a read-out may take.
-  assign fq_rd_room = ({1'b0, fill_held} + {{(BUF_W + 1) {1'b0}}, issue_now} < {1'b0, FILL_LIMIT}) &&
+  assign fq_rd_room = ({1'b0, limit_held} + {{(BUF_W + 1) {1'b0}}, issue_now} < {1'b0, FILL_LIMIT}) &&
       (free_count >= 3) && (dfree_count >= 3);
 
   // ==========================================================================
