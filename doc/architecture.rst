@@ -960,7 +960,16 @@ The fill and eviction engine has 64 table entries and 48 data slots of
 read-out ID. A data slot is released when the last beat of its near write,
 or of its far write for a read-out or a write-around, has left the store. The entry stays
 until the write is acknowledged and its reports are sent, so it keeps
-guarding the way. Fills may hold at most 40 data slots.
+guarding the way.
+
+Fills may hold at most 40 data slots, so that 8 are left for read-outs.
+Write-arounds and entries whose near write waits for the read-out of
+their own record count against the same limit, because they too wait for
+a far transfer or a read-out. A write hit, full write or NT write without
+a record ends with its own near write, which needs no read-out or far
+transfer, so it takes any free slot whatever the fills hold. A dispatch
+under the limit is popped only while fewer than 39 slots are counted,
+which keeps a slot for a fill granted in the same cycle.
 
 With far memory at 150 cycles a fill holds its slot for about 150 cycles
 of far latency, 4 beats of data, and about 10 cycles from the near write
@@ -1045,12 +1054,12 @@ candidate is funded only when every candidate has share 0, and those
 candidates then gain 4 beats each.
 
 A fill is granted only when the engine can place it in the next cycle:
-fewer than 40 data slots held by fills counting the placement still to
-come, and at least three free table entries and data slots. Far writes
-that are ready are counted per partition, and a write grant picks one of
-the granted partition's ready writes. A write-back belongs to the
-partition of its record and a write-around to the partition of its
-request.
+fewer than 40 data slots counted against the fill limit, including the
+placement still to come, and at least three free table entries and data
+slots. Far writes that are ready are counted per partition, and a write
+grant picks one of the granted partition's ready writes. A write-back
+belongs to the partition of its record and a write-around to the
+partition of its request.
 
 6.3 Batching
 ------------

@@ -753,7 +753,9 @@ below are met, and a test can arrange every one of them.
   install.
 * The fill and eviction engine takes every dispatch of the bank at once,
   so the holder never waits for a dispatch credit. The engine holds a
-  dispatch back only while it has no free entry or data slot.
+  dispatch back only while it has no free entry or data slot, and a write
+  that evicts dirty data also while 39 or more buffers count against the
+  limit of fills (see Token buckets).
 
 With one request outstanding no other lookup meets the lock, and the
 holder chooses its pseudo-LRU victim on every pass, so placement is
@@ -959,6 +961,10 @@ in that case. The details of the deficit round robin are free.
 
 Fills take a fill and eviction buffer when they are issued, so a fill that
 waits for tokens holds no buffer. Fills hold at most 40 of the 48 buffers.
+Write-arounds, and writes that evict dirty data until that data has been
+read out, count against the same 40. A write hit, or a full write or NT
+write that evicts no dirty data, is held back only while no buffer or
+fill and eviction entry is free, whatever the fills hold.
 
 Read and write batching
 -----------------------
