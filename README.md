@@ -543,7 +543,7 @@ runs pass.
 | `gk_fill_search` | this version | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
 | `gk_fill_slots` | this version | synth | 17,969 | - | +926.2 | - | - | - | - | - | - | not laid out |
-| `gk_fill_pop` | this version | route | 13,200 | - | - | - | - | - | - | - | - | stopped in detailed routing |
+| `gk_fill_pop` | previous RTL | route | 13,200 | - | - | - | - | - | - | - | - | stopped in detailed routing |
 | `gk_fill_report` | this version | finish | 9,481 | 24.5% | +250.3 | +40.4 | +775.2 | +13.6 | 10,980 | 0 | 0 | pass |
 | `gk_fill_forward` | this version | synth | 20,179 | - | +591.2 | - | - | - | - | - | - | not laid out |
 | `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
@@ -562,7 +562,8 @@ the registered delays do not cover. It was not laid out. The tag fronts
 read half's piece table, burst table and order unit, and the fill
 search, slots and forward units were not laid out for lack of time and
 memory. The fill issue and pop units were still in detailed routing when
-the runs were stopped.
+the runs were stopped. The pop unit's row is from its RTL before the fill
+limit stopped counting write hits and full writes, and it is out of date.
 
 `make gates` synthesizes every module that gk_slc instantiates in the
 small build at 256 sets (`dv/gates/units.txt`, which the script checks
@@ -595,10 +596,11 @@ from cycle 10 while `frr_valid` was 0. The fill forward decoded the
 operation of the buffer that `frr_buf` names whether or not a beat was
 offered, and at the top level `frr_buf` comes from the far R slice's
 data register, which has no reset. Its merge and forward flags are now
-qualified with `frr_valid`, and on this version `dv/gates/run.sh
-gk_fill_engine` (55 minutes on the shared machine) passed the fill
-engine's reset check from X with inputs at 0 and at random, and both
-top-level tests with its netlist in place of its RTL. The per-unit
+qualified with `frr_valid`, and on the RTL before the fill limit stopped
+counting write hits and full writes, `dv/gates/run.sh gk_fill_engine`
+(55 minutes on the shared machine) passed the fill engine's reset check
+from X with inputs at 0 and at random, and both top-level tests with its
+netlist in place of its RTL. It was not rerun after that change. The per-unit
 results of the whole run are in the test plan's gate-level section.
 
 ## Release status
