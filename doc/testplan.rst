@@ -319,6 +319,23 @@ rule of the specification that it checks, and the builds it runs in.
      - As rc4_rob_reserve, with the shared part filled by 256-byte hits so
        that the port holds no more read bursts and pieces than the upstream
        limit
+   * - Blocking at a shared port: reserved pieces beside another
+       partition's waiting fills
+     - reserved_write_hit
+     - large, small
+     - Partition 2, with a reserve of two tracker entries, presents a
+       64-byte read hit and a 32-byte write hit of its sector together at
+       port 0, first on the idle block and then while partition 1 keeps 40
+       read misses of 256 bytes in flight at every slave port, within the
+       upstream limit. Near memory answers in 4 cycles. One seed holds far
+       ARREADY low for 5,000 cycles with far memory at 30 cycles, and the
+       other lets far memory answer in 150 cycles. Every loaded write hit
+       must complete within its solo latency plus the reserved-tracker
+       bound with no write of another partition at the port (54 cycles in
+       the large build and 30 in the small build) plus 8 cycles for one
+       fill write ahead of it at the near port. The loaded and solo
+       latencies of both hits are reported, and all read data is checked
+       against the model
    * - Review S5: sector held until the near write ends
      - rc5_hold_until_ack
      - large

@@ -17,6 +17,7 @@ class gk_far_mem;
   int               wr_err_pct   = 0;
   int               reorder_pct  = 0;
   bit               ready_after_valid;
+  bit               hold_arready;
   bit               err_lines    [longint];
   bit [3:0]         err_once     [longint];
 
@@ -186,7 +187,8 @@ class gk_far_mem;
         check(burst);
         aw_queue.push_back(burst);
       end
-      vif.arready <= ready_now() && (!ready_after_valid || (vif.arvalid && !vif.arready));
+      vif.arready <= ready_now() && (!ready_after_valid || (vif.arvalid && !vif.arready)) &&
+                     !hold_arready;
       vif.awready <= ready_now() && (!ready_after_valid || (vif.awvalid && !vif.awready));
     end
   endtask

@@ -61,6 +61,7 @@
 `include "gk_test_wait_bounds.sv"
 `include "gk_test_commit_over_max.sv"
 `include "gk_test_ce_approval.sv"
+`include "gk_test_reserved_write_hit.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -129,6 +130,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("wait_bounds", gk_test_wait_bounds)
     `GK_TEST_CASE("commit_over_max", gk_test_commit_over_max)
     `GK_TEST_CASE("ce_approval", gk_test_ce_approval)
+    `GK_TEST_CASE("reserved_write_hit", gk_test_reserved_write_hit)
     default: return null;
   endcase
 endfunction
