@@ -34,6 +34,7 @@ class gk_test_reserved_write_hit extends gk_test;
   longint    busy_read;
   longint    busy_write;
   int        busy_rounds;
+  int        late_rounds;
   bit        held;
 
   virtual function void configure();
@@ -64,6 +65,16 @@ class gk_test_reserved_write_hit extends gk_test;
 
   function bit [47:0] own_addr(int offset);
     return env.addr(own_set, own_tag, 0, offset);
+  endfunction
+
+  // First near write to partition 2's set since a cycle. No miss uses that
+  // set, so it is the write hit's.
+  function longint own_near_write(longint after);
+    foreach (env.near.wr_log[index])
+      if (env.near.wr_log[index].t_accept >= after &&
+          int'(env.near.wr_log[index].addr >> (12 + env.way_bits)) == own_set)
+        return env.near.wr_log[index].t_accept;
+    return -1;
   endfunction
 
   // A new sector in a random set other than partition 2's
@@ -109,11 +120,17 @@ class gk_test_reserved_write_hit extends gk_test;
     if (loaded) begin
       while (!write.done && (write.t_addr == 0 || gk_tb::cycle - write.t_addr <= write_bound()))
         @(posedge env.ctrl.clk);
-      if (!write.done)
-        gk_tb::error($sformatf("partition 2 write hit has no B %0d cycles after its AW handshake (solo %0d cycles, %0d near writes so far), far ARREADY %s, %0d misses of partition 1 in flight",
-                               write_bound(), solo_write, env.near.wr_log.size(),
+      if (!write.done) late_rounds++;
+      if (!write.done && late_rounds == 1) begin
+        longint near_write = own_near_write(write.t_addr);
+        gk_tb::error($sformatf("partition 2 write hit has no B %0d cycles after its AW handshake (solo %0d cycles) and %s, far ARREADY %s, %0d misses of partition 1 in flight",
+                               write_bound(), solo_write,
+                               (near_write < 0) ? "no near write" :
+                               $sformatf("its near write came %0d cycles after the AW",
+                                         near_write - write.t_addr),
                                held ? "held low" : "not held",
                                in_flight[0] + in_flight[1] + in_flight[2] + in_flight[3]));
+      end
     end
 
     env.master[0].wait_txn(write);
@@ -209,6 +226,7 @@ class gk_test_reserved_write_hit extends gk_test;
     $display("GK_FIGURE %-28s %8d %-12s", "write hit, loaded", busy_write, "cycles");
     $display("GK_FIGURE %-28s %8d %-12s", "write hit bound", write_bound(), "cycles");
     $display("GK_FIGURE %-28s %8d %-12s", "loaded rounds", busy_rounds, "");
+    $display("GK_FIGURE %-28s %8d %-12s", "rounds past the bound", late_rounds, "");
     $display("GK_FIGURE %-28s %8d %-12s", "far reads while loaded", fills, "");
   endtask
 
