@@ -6,8 +6,9 @@
 // sector are timed on the idle block, and then while partition 1 keeps 40
 // single-piece read misses outstanding at every slave port, within the
 // specification's upstream limit of 48 read bursts and 64 read pieces. Far
-// memory answers in GK_FAR_LATENCY cycles, and with GK_AR_HOLD set it holds
-// ARREADY low for that many cycles from the first miss.
+// memory answers in GK_FAR_LATENCY cycles (30 by default) and holds ARREADY
+// low for GK_AR_HOLD cycles from the first miss (5,000 by default, 0 for no
+// hold).
 class gk_test_reserved_write_hit extends gk_test;
 
   localparam int OWN_PART     = 2;
@@ -50,15 +51,16 @@ class gk_test_reserved_write_hit extends gk_test;
   endfunction
 
   // Partition 2's write is the only write at port 0, so the port's weighted
-  // round robin loads no write of another partition ahead of it, and the
-  // alternation of read and write choices lets one read piece of partition 1
-  // go first, behind the two pieces already in the request queue. That is
-  // the reserved-tracker bound with G_p = 0. Once allocated, the write hit
-  // needs one entry and one data slot of the fill and eviction engine, which
-  // holds a dispatch back only while it has neither. Fills hold at most 40 of
-  // the 48 buffers, so a slot is always left. Eight cycles more cover one
-  // four-beat fill write ahead of it at the near port, because the far port
-  // delivers at most one beat per cycle.
+  // round robin loads no write of another partition ahead of it. The
+  // alternation of read and write choices lets at most one read piece of
+  // partition 1 go first, besides the two pieces already in the port's
+  // request queue. That is the reserved-tracker bound with G_p = 0. Once
+  // allocated, the write hit needs one entry and one data slot of the fill
+  // and eviction engine, which holds a dispatch back only while it has no
+  // free entry or data slot. Fills hold at most 40 of the 48 buffers, so a
+  // slot is left. Eight cycles more cover one four-beat fill write ahead of
+  // it at the near port, because the far port delivers at most one beat per
+  // cycle.
   function longint write_bound();
     return solo_write + 2 * 2 * (3 * env.num_sp + 1) + 2 + NEAR_BURST;
   endfunction
