@@ -840,3 +840,21 @@ written and read in one cycle.
      - The write-done tag reads are left as they are, and the excess is
        listed among the known issues with its figure.
      - ``bash syn/area.sh gk_fill_engine`` and ``make synth``
+   * - A15
+     - Partition 1 keeps 40 read misses outstanding at every slave port
+       while far memory holds ARREADY low, so its fills hold 40 data slots
+       of the fill and eviction engine. A write hit of partition 2 then
+       waits at the head of its bank's dispatch queue with 24 entries and
+       8 data slots free, because every buffered pop that needed no far
+       read was held once 39 slots held anything but a read-out, and the
+       bank's queue and credits stall behind it until far memory answers.
+     - Isolation
+     - The fill limit counts only fills, write-arounds and entries that
+       still wait for the read-out of their own record. Any other buffered
+       pop needs only a free entry and data slot. Every slot outside the
+       count ends with its own near or NT store write, and a read-out
+       still takes the last free slot ahead of a pop, so the read-outs
+       that the limit protects still get a slot.
+     - reserved_write_hit (both builds, with far ARREADY held and with far
+       memory at 150 cycles), fill unit test held, and the checker's
+       a_fill_limit assertion in every fill run
