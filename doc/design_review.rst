@@ -855,6 +855,7 @@ written and read in one cycle.
        count ends with its own near or NT store write, and a read-out
        still takes the last free slot ahead of a pop, so the read-outs
        that the limit protects still get a slot.
-     - reserved_write_hit (both builds, with far ARREADY held and with far
-       memory at 150 cycles), fill unit test held, and the checker's
+     - reserved_write_hit, both builds, with far ARREADY held and with far
+       memory at 150 cycles (fails on the earlier RTL, passes), fill unit
+       test held (fails on the earlier RTL, passes), and the checker's
        a_fill_limit assertion in every fill run
