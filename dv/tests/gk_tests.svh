@@ -63,6 +63,7 @@
 `include "gk_test_ce_approval.sv"
 `include "gk_test_reserve_shared_one.sv"
 `include "gk_test_apb_reset.sv"
+`include "gk_test_reserved_write_hit.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -133,6 +134,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("ce_approval", gk_test_ce_approval)
     `GK_TEST_CASE("reserve_shared_one", gk_test_reserve_shared_one)
     `GK_TEST_CASE("apb_reset", gk_test_apb_reset)
+    `GK_TEST_CASE("reserved_write_hit", gk_test_reserved_write_hit)
     default: return null;
   endcase
 endfunction
