@@ -298,6 +298,10 @@ from `make test-long` says so.
 | Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
 | Far port utilization, two partitions idle | 90% or more | 94.1% | 94.1% | `perf_share` |
 | Bytes to the share-0 partition while others have tokens | 0% | 0.00% | 0.00% | `perf_share` |
+| Write hit of a reserved partition while 40 misses of another wait at every port, far ARREADY held 5,000 cycles: latency, solo in brackets | within the test's bound (94 and 70 cycles) | 32 (32) | 32 (32) | `reserved_write_hit` |
+| The same with far memory at 150 cycles | within the test's bound (94 and 70 cycles) | 44 (32) | 44 (32) | `reserved_write_hit` |
+| Read of a reserve-free partition with one shared tracker entry, worst answer | within the test's bound (676 and 360 cycles) | 126 | 126 | `reserve_shared_one` |
+| APB transfers completed inside reset, 12 resets under traffic | 0 | 0 | 0 | `apb_reset` |
 | Misses of (ab)^n and (a^n b)^n in one way | 3 and 4 | 3 and 4 | 3 and 4 | `worked_sequences` |
 | Initialization walk | 2056 and 1032 cycles or fewer | 2049 | 1026 | `init_walk` |
 | Reserved entry after a commit that raises a reserve, beyond the stated bound | 0 cycles or fewer | -4 | -4 | `reserve_commit` |
@@ -506,8 +510,11 @@ builds, and not from one `make pnr`, which was not run as a whole.
 Memory allowed one layout of about 25,000 cells at a time, and three
 detailed routings (`gk_tag_front` bank 0, `gk_tag_compare` and
 `gk_nt_store`) were stopped by the kernel's out-of-memory killer at 8 to
-11 GB. The seven rows of the earlier layout are from the previous
-version, on RTL unchanged since, with 900 ps on every port and no hold
+11 GB. The register unit (PREADY now held low in reset), the tracker
+pool (shared tokens taken back from idle ports), the port read half's
+queues (one unused output removed) and the fill pop unit were laid out
+again on this version, alone, after their changes. The six rows of the
+earlier layout are from an earlier version, on RTL unchanged since, with 900 ps on every port and no hold
 margin. The registered delays only relax setup and the margin only adds
 hold buffers, so those passes stand, but they were not rerun. A row that
 did not finish gives the last stage reached, and its setup slack at
@@ -520,12 +527,12 @@ runs pass.
 | `gk_capacity` | earlier layout, same RTL | finish | 8,016 | 31.6% | +304.4 | +94.7 | +791.8 | +43.6 | 8,311 | 0 | 0 | pass |
 | `gk_maint` | earlier layout, same RTL | finish | 3,524 | 31.3% | +1,514.9 | +76.3 | +1,842.7 | +43.2 | 3,649 | 0 | 0 | pass |
 | `gk_rsp_mux` | earlier layout, same RTL | finish | 4,354 | 13.9% | +530.1 | +72.8 | +861.3 | +55.6 | 5,931 | 0 | 0 | pass |
-| `gk_regs` | earlier layout, same RTL | finish | 33,087 | 30.7% | +273.0 | +63.4 | +1,033.1 | +36.9 | 33,199 | 0 | 0 | pass |
+| `gk_regs` | this version | finish | 33,296 | 30.7% | +335.9 | +66.1 | +985.2 | +32.5 | 33,406 | 0 | 0 | pass |
 | `gk_near_sched` | earlier layout, same RTL | finish | 36,026 | 31.4% | +385.7 | +32.5 | +850.0 | +26.0 | 37,018 | 0 | 0 | pass |
 | `gk_nt_route` | earlier layout, same RTL | finish | 2,813 | 2.2% | +573.7 | +32.5 | +870.3 | +26.0 | 4,521 | 0 | 0 | pass |
 | `gk_reg_slice` | this version | finish | 6,525 | 34.3% | +1,251.8 | +63.7 | +1,675.6 | +42.6 | 6,996 | 0 | 0 | pass |
 | `gk_port_rd_intake` | this version | finish | 1,978 | 33.3% | +371.6 | +65.8 | +829.9 | +45.6 | 2,152 | 0 | 0 | pass |
-| `gk_port_rd_queues` | this version | finish | 5,862 | 30.9% | +105.6 | +96.8 | +697.2 | +50.6 | 6,114 | 0 | 0 | pass |
+| `gk_port_rd_queues` | this version | finish | 5,877 | 30.9% | +102.2 | +99.2 | +670.7 | +50.9 | 6,130 | 0 | 0 | pass |
 | `gk_port_rd_pieces` | this version | synth | 20,819 | - | +618.5 | - | - | - | - | - | - | not laid out |
 | `gk_port_rd_bursts` | this version | synth | 18,374 | - | +799.4 | - | - | - | - | - | - | not laid out |
 | `gk_port_rd_order` | this version | synth | 10,320 | - | +833.4 | - | - | - | - | - | - | not laid out |
@@ -536,7 +543,7 @@ runs pass.
 | `gk_tracker_link` | this version | finish | 6,525 | 16.8% | +834.7 | +19.1 | +1,031.6 | +22.5 | 7,226 | 0 | 0 | pass |
 | `gk_tracker_wake` | this version | finish | 6,203 | 32.4% | +452.9 | +26.0 | +870.9 | +6.5 | 6,897 | 0 | 0 | pass |
 | `gk_tracker_lookup` | this version | finish | 2,887 | 35.7% | +684.4 | +73.2 | +978.6 | +44.8 | 3,293 | 0 | 0 | pass |
-| `gk_tracker_pool` | this version | finish | 4,107 | 31.4% | +880.1 | +105.2 | +1,062.5 | +48.3 | 4,289 | 0 | 0 | pass |
+| `gk_tracker_pool` | this version | finish | 4,286 | 31.5% | +877.6 | +102.9 | +1,061.4 | +48.0 | 4,472 | 0 | 0 | pass |
 | `gk_tag_front_BANK0` | this version | synth | 26,574 | - | +1,003.0 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK1` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK2` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
@@ -795,6 +802,24 @@ other failure in them fails CI (see the test plan's Testbench section).
   tracker's sector search answer is not covered by the proofs, because
   the harness issues no search. The port order proof covers the order
   unit against assumptions taken from the read side of the port.
+- The reserved-tracker bound T_p assumes that the port has staged a free
+  reorder slot for each 64-byte block of the waiting read piece whenever
+  it loads a read piece of another partition. The port stages one free
+  slot per cycle, so loads of other partitions in consecutive cycles can
+  keep a piece of several blocks waiting past T_p. This was found by
+  reading the port's slot and queue logic and was not run. The
+  specification states it as an assumption of the bound.
+- The shared-token wait bound (2 * SLAVE_PORTS + 1 cycles) is proved at
+  two ports only. At four ports it is checked by the tracker checker's
+  assertion in simulation.
+- A write whose fill-engine entry waits for the read-out of a dirty
+  victim's write-back, and a write-around, still count against the fill
+  limit of 40 data slots, so they wait while other partitions' fills hold
+  39 or 40 slots. They are kept inside the limit so that they cannot take
+  the slots that the read-outs need. No test covers this case.
+- The near memory model returns an error for a whole burst, so the rule
+  that a near R error marks only the R beats with data from the failed
+  beat is not exercised by any test.
 - The fill engine relies on every write-back record having a non-empty
   mask and on every waiting fill or write-around lying in a set of its
   own bank. Both are checker assertions, not handled cases. The fill unit
