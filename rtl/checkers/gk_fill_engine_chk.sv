@@ -39,6 +39,7 @@ module gk_fill_engine_chk #(
     input logic [  BUFS-1:0] freeing,
     input logic [  BUFS-1:0] data_reg,
     input logic [  BUFS-1:0] link_reg,
+    input logic [  BUFS-1:0] limit_reg,
     input logic [BUFS*4-1:0] op_reg,
     input logic              pop_buffer,
     input logic              issue_now,
@@ -133,17 +134,21 @@ module gk_fill_engine_chk #(
   // for no read-out are outside it.
   int limit_held;
   int buffers_held;
+  logic [BUFS-1:0] limit_op;
   always_comb begin
     limit_held   = 0;
     buffers_held = 0;
     for (int index = 0; index < BUFS; index++) begin
-      limit_held += int'(data_reg[index] && !wb_reg[index] &&
-                         (link_reg[index] || op_reg[index*4+:4] == `GK_FE_READ_FILL ||
-                          op_reg[index*4+:4] == `GK_FE_WRITE_FILL ||
-                          op_reg[index*4+:4] == `GK_FE_WRITE_AROUND));
+      limit_op[index] = op_reg[index*4+:4] == `GK_FE_READ_FILL ||
+          op_reg[index*4+:4] == `GK_FE_WRITE_FILL || op_reg[index*4+:4] == `GK_FE_WRITE_AROUND;
+      limit_held += int'(data_reg[index] && !wb_reg[index] && (link_reg[index] || limit_op[index]));
       buffers_held += int'(busy_reg[index]);
     end
   end
+
+  // The table's limit flag must follow the op of every buffer that holds data
+  a_limit_flag :
+  assert property (@(posedge clk) rst_n |-> ((limit_reg ^ limit_op) & data_reg & ~wb_reg) == '0);
 
   int expected_held;
   always_ff @(posedge clk) begin
@@ -411,6 +416,7 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .freeing        (freeing),
     .data_reg       (buf_data),
     .link_reg       (buf_link),
+    .limit_reg      (buf_limit),
     .op_reg         (buf_op),
     .issue_now      (issue_now),
     .pop_buffer     (pop_buffer),

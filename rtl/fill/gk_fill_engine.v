@@ -298,6 +298,7 @@ module gk_fill_engine #(
   wire [          BUFS-1:0] buf_busy;
   wire [          BUFS-1:0] buf_wb;
   wire [          BUFS-1:0] buf_link;
+  wire [          BUFS-1:0] buf_limit;
   wire [          BUFS-1:0] buf_frd_pend;
   wire [          BUFS-1:0] buf_copy_pend;
   wire [          BUFS-1:0] buf_nw_sent;
@@ -436,7 +437,7 @@ module gk_fill_engine #(
       .wb              (buf_wb),
       .data            (buf_data),
       .link            (buf_link),
-      .buf_op          (buf_op),
+      .limit           (buf_limit),
       .dfree_low_valid (dfree_low_valid),
       .dfree_low       (dfree_low),
       .dfree_high_valid(dfree_high_valid),
@@ -971,6 +972,7 @@ module gk_fill_engine #(
       .busy           (buf_busy),
       .wb             (buf_wb),
       .link           (buf_link),
+      .limit          (buf_limit),
       .frd_pend       (buf_frd_pend),
       .copy_pend      (buf_copy_pend),
       .nw_sent        (buf_nw_sent),

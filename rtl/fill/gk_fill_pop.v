@@ -39,24 +39,24 @@ module gk_fill_pop #(
     // ------------------------------------------------------------------------
     // Resources
     // ------------------------------------------------------------------------
-    input wire [            BUFS-1:0] busy,
-    input wire [            BUFS-1:0] wb,
-    input wire [            BUFS-1:0] data,
-    input wire [            BUFS-1:0] link,
-    input wire [BUFS*`GK_FE_OP_W-1:0] buf_op,
-    input wire                        dfree_low_valid,
-    input wire [           BUF_W-1:0] dfree_low,
-    input wire                        dfree_high_valid,
-    input wire [           BUF_W-1:0] rdo_dslot,
-    input wire [             BUF_W:0] dfree_count,
-    input wire                        slot_free_valid,
-    input wire [          SLOT_W-1:0] slot_alloc_idx,
-    input wire                        rdo_take,
-    input wire                        pz_active,
-    input wire                        pz_finish,
-    input wire                        poison_busy,
-    input wire                        none_busy,
-    input wire                        ntr_ready,
+    input wire [  BUFS-1:0] busy,
+    input wire [  BUFS-1:0] wb,
+    input wire [  BUFS-1:0] data,
+    input wire [  BUFS-1:0] link,
+    input wire [  BUFS-1:0] limit,
+    input wire              dfree_low_valid,
+    input wire [ BUF_W-1:0] dfree_low,
+    input wire              dfree_high_valid,
+    input wire [ BUF_W-1:0] rdo_dslot,
+    input wire [   BUF_W:0] dfree_count,
+    input wire              slot_free_valid,
+    input wire [SLOT_W-1:0] slot_alloc_idx,
+    input wire              rdo_take,
+    input wire              pz_active,
+    input wire              pz_finish,
+    input wire              poison_busy,
+    input wire              none_busy,
+    input wire              ntr_ready,
 
     // ------------------------------------------------------------------------
     // Far scheduler: fills waiting for issue and their grants
@@ -246,8 +246,7 @@ module gk_fill_pop #(
   reg [BUFS-1:0] limited;
   always @(*) begin
     for (buffer = 0; buffer < BUFS; buffer = buffer + 1) begin
-      limited[buffer] = data[buffer] && !wb[buffer] &&
-          (link[buffer] || under_limit(buf_op[buffer*OP_W+:OP_W]));
+      limited[buffer] = data[buffer] && !wb[buffer] && (link[buffer] || limit[buffer]);
     end
   end
 

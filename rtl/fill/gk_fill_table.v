@@ -95,6 +95,7 @@ module gk_fill_table #(
     output wire [BUFS-1:0] busy,
     output wire [BUFS-1:0] wb,
     output wire [BUFS-1:0] link,
+    output wire [BUFS-1:0] limit,
     output wire [BUFS-1:0] frd_pend,
     output wire [BUFS-1:0] copy_pend,
     output wire [BUFS-1:0] nw_sent,
@@ -193,6 +194,16 @@ module gk_fill_table #(
     end
   endfunction
 
+  // Fills and write-arounds count against the fill limit. The flag is kept
+  // beside the op so that the pop unit's count starts at a register.
+  function automatic under_limit;
+    input [OP_W-1:0] op;
+    begin
+      under_limit = (op == `GK_FE_READ_FILL) || (op == `GK_FE_WRITE_FILL) ||
+          (op == `GK_FE_WRITE_AROUND);
+    end
+  endfunction
+
   wire    [    OP_W-1:0] alloc_base = base_op(alloc_op);
 
   integer                buffer;
@@ -204,6 +215,7 @@ module gk_fill_table #(
   reg     [    BUFS-1:0] busy_reg;
   reg     [    BUFS-1:0] wb_reg;
   reg     [    BUFS-1:0] link_reg;
+  reg     [    BUFS-1:0] limit_reg;
   reg     [    BUFS-1:0] frd_pend_reg;
   reg     [    BUFS-1:0] copy_pend_reg;
   reg     [    BUFS-1:0] nw_sent_reg;
@@ -236,6 +248,7 @@ module gk_fill_table #(
   assign busy       = busy_reg;
   assign wb         = wb_reg;
   assign link       = link_reg;
+  assign limit      = limit_reg;
   assign frd_pend   = frd_pend_reg;
   assign copy_pend  = copy_pend_reg;
   assign nw_sent    = nw_sent_reg;
@@ -365,6 +378,7 @@ module gk_fill_table #(
       busy_reg       <= {BUFS{1'b0}};
       wb_reg         <= {BUFS{1'b0}};
       link_reg       <= {BUFS{1'b0}};
+      limit_reg      <= {BUFS{1'b0}};
       frd_pend_reg   <= {BUFS{1'b0}};
       copy_pend_reg  <= {BUFS{1'b0}};
       nw_sent_reg    <= {BUFS{1'b0}};
@@ -468,6 +482,7 @@ module gk_fill_table #(
           data_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b0;
           link_reg[buffer]      <= alloc_link;
+          limit_reg[buffer]     <= under_limit(alloc_base);
           nt_reg[buffer]        <= alloc_op[`GK_FE_NT_BIT];
           frd_pend_reg[buffer]  <= needs_far(alloc_base);
           copy_pend_reg[buffer] <= !needs_far(alloc_base);
@@ -485,6 +500,7 @@ module gk_fill_table #(
           data_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b1;
           link_reg[buffer]      <= 1'b0;
+          limit_reg[buffer]     <= 1'b0;
           nt_reg[buffer]        <= 1'b0;
           early_reg[buffer]     <= 1'b0;
           frd_pend_reg[buffer]  <= 1'b0;
