@@ -93,28 +93,30 @@ bank 3 capacity replay cover point, keep a large-build run. Longer
 versions, extra seeds and the other large-build runs are in
 `dv/tests/list_long.txt` (`make test-long`).
 
-`.ci/run` was run once on a clean clone of this version's code with an
-empty HOME, on all eight cores of the shared 23 GiB machine, while unit
-layouts and a gate-level synthesis also ran (load average 10 to 17). It
-passed in 2,686 s (44.8 min), with 8,433 s of user and 589 s of system
-processor time. Only the README and the architecture document's layout
-section changed after it. The two-core time of this version was not
-measured: its processor time alone comes to about 75 minutes on two
-cores, against the 90 minutes allowed, so the margin is small. The
-previous version took 56.6 minutes on two cores with 35 mutant rows,
-and this version runs 66.
+`.ci/run` was run on a clean clone of this version's code with an empty
+HOME, pinned to two of the eight cores of the shared 23 GiB machine
+(`taskset`, so that it ran with two jobs), and passed in 4,610 s (76.8
+min) against the 90 minutes allowed on two cores. For most of that time
+a second two-core run of the code before the fill table's limit flag and
+unit layouts ran on the other cores. That earlier run passed in 5,136 s
+(85.6 min) beside them, so the two-core margin depends on what else the
+machine runs. The eight-core time of this version was not measured (the
+previous version took 44.8 min on eight loaded cores). Only the README
+and the reason text of one row of `dv/tests/known_issues.txt` changed
+after the run.
 
-| Phase | Eight cores, seconds after the start of `.ci/run` |
-|-------|----------------------------------------------------|
-| Proofs (all passed by) | 156 |
-| First mutant verdict, after both testbench builds | 680 |
-| Top-level runs, 98, summary | 2,545 |
-| Coverage report | 2,547 |
-| Last mutant verdict and the end of `make ci` | 2,686 |
+| Phase | Two cores, seconds after the start of `.ci/run` |
+|-------|-------------------------------------------------|
+| Proofs (all passed by) | 496 |
+| First mutant verdict, after both testbench builds | 635 |
+| Top-level runs, 107, summary | 3,587 |
+| Last mutant verdict | 4,527 |
+| Coverage report | 4,597 |
+| End of `make ci` | 4,610 |
 
-In that run 94 top-level runs passed and 4 failed as listed known
+In that run 104 top-level runs passed and 3 failed as listed known
 issues, lint, elab, the unit tests, the proofs and coverage passed
-(99.7% of lines, 3,907 of 3,920, 99.4% of branches, 1,726 of 1,736, and
+(99.7% of lines, 3,925 of 3,938, 99.5% of branches, 1,732 of 1,741, and
 all 114 cover points), and of the 66 mutant rows 58 were killed, 5 were
 proved equivalent by eqy and 3 survived as waived.
 
@@ -273,26 +275,25 @@ The features below are built and run at the top level in `make test`.
 ## Measured results
 
 The figures below were measured by `make test` (the top-level test named in
-each row) in the previous version's eight-core clean-clone run. This
-version's run (see Running) gave the same `perf_latency` figures, and
-`perf_share` gave a worst share error of 0.03% in the large build. The
-`perf_bandwidth` and `perf_isolation` rows were measured on this version
-by `dv/run_tests.sh` with the entries of `dv/tests/list.txt` for those
-tests. The other rows were not compared again. A large-build figure that comes
+each row) in the previous version's eight-core clean-clone run. The
+`perf_bandwidth`, `perf_isolation`, `reserved_write_hit`,
+`reserve_shared_one` and `apb_reset` rows and the coverage rows come from
+this version's two-core clean-clone run (see Running). The other rows
+were not compared again. A large-build figure that comes
 from `make test-long` says so.
 
 | Figure | Target | Large build | Small build | Measured by |
 |--------|--------|-------------|-------------|-------------|
 | Read-hit latency, AR handshake to near AR handshake | 8 cycles or fewer | 8 | 8 | `perf_latency` |
-| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 96.5% | 100.0% | `perf_bandwidth` |
-| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 91.6% | 99.8% | `perf_bandwidth` |
+| All-hit read bandwidth, 64-byte reads over random sets | 90% or more | 96.9% | 100.0% | `perf_bandwidth` |
+| All-hit read bandwidth, 256-byte reads over random sets | 90% or more | 93.0% | 99.8% | `perf_bandwidth` |
 | All ports reading one sector, 256-byte reads | reported, no target | 50.0% | 99.8% | `perf_bandwidth` |
 | Isolation, partition 0 alone on port 0: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.04 | 1.03 | `perf_isolation` |
 | Isolation, every port shared within the upstream limit (2 miss reads per partition and port, 4 in the small build): hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, every port shared within the upstream limit: p99 latency ratio | 1.3 or less | 1.05 | 1.05 | `perf_isolation` |
 | Isolation, every port shared above the upstream limit (4 miss reads per partition and port): hit-rate loss | 2 points or fewer | 0.00 | no such arrangement | `perf_isolation` |
-| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.41, missed (Known issues) | no such arrangement | `perf_isolation` |
+| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.21, missed (Known issues) | no such arrangement | `perf_isolation` |
 | Solo p99 read latency of partition 0 | reported | 78 cycles | 78 cycles | `perf_isolation` |
 | Far bytes per partition against its share, worst partition | within 3% | 0.01% | 0.12% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
@@ -309,8 +310,8 @@ from `make test-long` says so.
 | Longest wait of a miss for busy victim ways in one set | within the test's bound (6,016 cycles, small) | in `make test-long` only | 1,273 and 1,486 | `wait_bounds` |
 | Longest wait of a miss for the victim lock, several misses of one bank waiting | within the specification's wait bound | 6,637 (bound 423,020) | 3,807 and 2,792 (bounds 84,240 and 79,920) | `wait_bounds` |
 | Clean of a dirty NT entry under back-to-back read hits | within the test's bound (10,176 cycles, small) | in `make test-long` only | 5,688 and 5,691 | `wait_bounds` |
-| RTL lines covered, both builds merged | 90% or more | 99.7% (3,896 of 3,909) | merged | `make coverage` |
-| RTL branches covered, both builds merged | 90% or more | 99.4% (1,716 of 1,726) | merged | `make coverage` |
+| RTL lines covered, both builds merged | 90% or more | 99.7% (3,925 of 3,938) | merged | `make coverage` |
+| RTL branches covered, both builds merged | 90% or more | 99.5% (1,732 of 1,741) | merged | `make coverage` |
 | Cover points hit | every one | 114 of 114 | merged | `make coverage` |
 
 `perf_share` measures 200,000 cycles in the large build and 40,000 in the
@@ -518,7 +519,7 @@ earlier layout are from an earlier version, on RTL unchanged since, with 900 ps 
 margin. The registered delays only relax setup and the margin only adds
 hold buffers, so those passes stand, but they were not rerun. A row that
 did not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. 30 of the 50
+synthesis is before placement and sizing. Slack is in ps. 31 of the 50
 runs pass.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
@@ -561,11 +562,11 @@ runs pass.
 | `gk_nt_match_BASE32` | this version | synth | 16,711 | - | +1,335.7 | - | - | - | - | - | - | not laid out |
 | `gk_nt_visit` | this version | finish | 5,265 | 31.8% | +488.4 | +31.5 | +846.3 | +21.6 | 5,990 | 0 | 0 | pass |
 | `gk_nt_store` | this version | grt | 14,639 | - | +1,180.2 | - | - | - | - | - | - | not laid out |
-| `gk_fill_table` | this version | synth | 39,102 | - | +811.6 | - | - | - | - | - | - | not laid out |
+| `gk_fill_table` | this version | synth | 39,474 | - | +817.4 | - | - | - | - | - | - | not laid out |
 | `gk_fill_search` | this version | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
 | `gk_fill_slots` | this version | synth | 17,969 | - | +926.2 | - | - | - | - | - | - | not laid out |
-| `gk_fill_pop` | previous RTL | route | 13,200 | - | - | - | - | - | - | - | - | stopped in detailed routing |
+| `gk_fill_pop` | this version | finish | 14,064 | 31.2% | +126.5 | +57.2 | +768.4 | +13.7 | 14,807 | 0 | 0 | pass |
 | `gk_fill_report` | this version | finish | 9,481 | 24.5% | +250.3 | +40.4 | +775.2 | +13.6 | 10,980 | 0 | 0 | pass |
 | `gk_fill_forward` | this version | synth | 20,179 | - | +591.2 | - | - | - | - | - | - | not laid out |
 | `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
@@ -580,12 +581,14 @@ runs pass.
 `cand_full` goes through the skid's multiplexer to its register), which
 the registered delays do not cover. It was not laid out. The tag fronts
 (about 26,500 cells and 37 macros each), the fill table and store
-(39,102 and 34,863 cells), the NT entries and key halves, the port
+(39,474 and 34,863 cells), the NT entries and key halves, the port
 read half's piece table, burst table and order unit, and the fill
 search, slots and forward units were not laid out for lack of time and
-memory. The fill issue and pop units were still in detailed routing when
-the runs were stopped. The pop unit's row is from its RTL before the fill
-limit stopped counting write hits and full writes, and it is out of date.
+memory. The fill issue unit was still in detailed routing when the runs
+were stopped. The pop unit's count of the buffers under the fill limit
+starts at a flag register of the fill table, because with the op decode
+in front of it the path from the buffer ops to `alloc_last` failed by
+359 ps after placement.
 
 `make gates` synthesizes every module that gk_slc instantiates in the
 small build at 256 sets (`dv/gates/units.txt`, which the script checks
@@ -622,7 +625,9 @@ qualified with `frr_valid`, and on the RTL before the fill limit stopped
 counting write hits and full writes, `dv/gates/run.sh gk_fill_engine`
 (55 minutes on the shared machine) passed the fill engine's reset check
 from X with inputs at 0 and at random, and both top-level tests with its
-netlist in place of its RTL. It was not rerun after that change. The per-unit
+netlist in place of its RTL. It was not rerun after that change, and the
+register unit and the tracker, which also changed in this version, were
+not rerun at gate level either. The per-unit
 results of the whole run are in the test plan's gate-level section.
 
 ## Release status
@@ -654,7 +659,7 @@ other failure in them fails CI (see the test plan's Testbench section).
 
 - With every port shared between partition 0 and fifteen miss partitions
   that keep 4 reads each in flight per port, partition 0's p99 read
-  latency is 2.41 times solo in the large build (`perf_isolation`, seed
+  latency is 2.21 times solo in the large build (`perf_isolation`, seed
   66, check `over_p99`). That arrangement holds 60 miss bursts per port,
   above the specification's upstream limit of 48 read bursts and 64 read
   pieces per port, and AXI gives the port no way to refuse one
@@ -698,11 +703,11 @@ other failure in them fails CI (see the test plan's Testbench section).
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version
-  (see Layout). 30 of its 50 runs pass. `gk_port_wr` fails setup at
+  (see Layout). 31 of its 50 runs pass. `gk_port_wr` fails setup at
   synthesis by 464 ps on its `init_busy` to `cand_full` path through the
   unit. The tag fronts, tag compare, NT store, NT entries and key
   halves, the port read half's piece table, burst table and order unit,
-  and the fill table, store, search, slots, forward, issue and pop units
+  and the fill table, store, search, slots, forward and issue units
   were not laid out to the end, for lack of time and of memory beside
   the other builds. The units laid out by their children are timed
   alone, with the registered delays only where a register meets the
@@ -711,18 +716,22 @@ other failure in them fails CI (see the test plan's Testbench section).
   piece, and top-level timing of the layouts was not run.
 - `make gates` over every unit was run on the RTL before the port read
   half and NT tags were split and before the fill forward qualified its
-  flags with `frr_valid`. On this version only the fill engine was
-  rerun, and it passes. The splits were proved equivalent by
+  flags with `frr_valid`. Only the fill engine was rerun since, and it
+  passed, on the RTL before this version's changes to the fill limit,
+  the register unit's PREADY and the tracker's shared tokens, none of
+  which were rerun at gate level. The splits were proved equivalent by
   eqy before against after, which does not cover the RAM macro contents.
   The gate-level checks are functional only, and nothing checks that the
   liberty functions match the ASAP7 Verilog cell models. The testbench
   cannot read the hint table inside a netlist, so `worked_sequences`
   reports that comparison as not run.
-- The all-hit bandwidth of 256-byte reads in the large build fell from
-  94.1% to 91.6% in this version (`perf_bandwidth`), still above the 90%
-  target. It fell with the tag bank's restructuring (91.6% on the tag
-  bank's change alone, 94.1% on the slave port's), and the cause was not
-  examined.
+- The all-hit bandwidth of 256-byte reads in the large build is 93.0%
+  on this version (`perf_bandwidth`), 3.0 points above the 90% target.
+  It fell from 94.1% to 91.6% with the previous version's tag bank
+  restructuring, and it changed again in this version, where only the
+  tracker's shared tokens and the timing of the register port changed on
+  its path. Neither change was examined, so the margin should be taken
+  as small.
 - Three mutant rows are waived, one past the limit of two. M17 (a reset
   value in the fill forward) and M70 (the `patch_way` select of the tag
   decision) are not observable by reasoning, because M17's register is
@@ -802,6 +811,10 @@ other failure in them fails CI (see the test plan's Testbench section).
   tracker's sector search answer is not covered by the proofs, because
   the harness issues no search. The port order proof covers the order
   unit against assumptions taken from the read side of the port.
+- `.ci/run` took 76.8 min on two cores, and 85.6 min on two cores while
+  other builds ran on the rest of the machine, against the 90 minutes
+  allowed (see Running). Another few minutes of tests or mutants on two
+  cores would need the run shortened.
 - The reserved-tracker bound T_p assumes that the port has staged a free
   reorder slot for each 64-byte block of the waiting read piece whenever
   it loads a read piece of another partition. The port stages one free
