@@ -18,6 +18,7 @@ class gk_far_mem;
   int               reorder_pct  = 0;
   bit               ready_after_valid;
   bit               hold_arready;
+  bit               hold_bvalid;
   bit               err_lines    [longint];
   bit [3:0]         err_once     [longint];
 
@@ -313,7 +314,8 @@ class gk_far_mem;
         burst = null;
         vif.bvalid <= 1'b0;
       end
-      if (burst == null && gk_mem_burst::pick(b_queue, 0) >= 0) begin
+      // A held B also holds back the commit of its write data
+      if (burst == null && !hold_bvalid && gk_mem_burst::pick(b_queue, 0) >= 0) begin
         int index = gk_mem_burst::pick(b_queue, reorder_pct);
         if (index < 0) index = 0;
         burst = b_queue[index];
