@@ -40,6 +40,7 @@ module gk_port_rd #(
     // Sub-request candidate
     // ------------------------------------------------------------------------
     output wire                      cand_valid,
+    output wire                      cand_present,
     input  wire                      cand_take,
     output wire [  `GK_SSADDR_W-1:0] cand_ssaddr,
     output wire [    `GK_PART_W-1:0] cand_part,
@@ -216,6 +217,7 @@ module gk_port_rd #(
       .room           (room),
       .cand_take      (cand_take),
       .cand_valid     (cand_valid),
+      .cand_present   (cand_present),
       .grant_part     (grant_part),
       .send_fire      (send_fire),
       .send_new       (send_new),

@@ -51,6 +51,7 @@ module gk_port_rd_queues #(
     // ------------------------------------------------------------------------
     input  wire                  cand_take,
     output wire                  cand_valid,
+    output wire                  cand_present,
     output wire [`GK_PART_W-1:0] grant_part,
     output wire                  send_fire,
     output wire                  send_new,
@@ -64,9 +65,10 @@ module gk_port_rd_queues #(
 
   localparam PART_IDX_W = (NUM_PART > 8) ? 4 : 3;
 
-  // A piece split in this cycle is offered only with room for the largest
-  // piece, so the split's size arithmetic stays off the arbiter's path. A
-  // smaller piece that finds less room is queued and sent by its true size.
+  // A piece split in this cycle is offered only with staged slots and room
+  // for the largest piece, so the split's size arithmetic stays off the
+  // arbiter's path. A smaller piece that finds less is queued and sent by
+  // its true size.
   localparam [2:0] PIECE_MAX = 3'd4;
 
   integer index;
@@ -93,24 +95,43 @@ module gk_port_rd_queues #(
   wire [  NUM_PART-1:0] head_from_new;
 
   wire [  NUM_PART-1:0] eligible;
+  wire [  NUM_PART-1:0] unstaged;
+  wire [  NUM_PART-1:0] q_single;
   wire [PART_IDX_W-1:0] grant_idx;
   wire                  offer_new;
+  wire                  stage_short;
 
+  // A queued head asks for the turn without regard to the stage, and no read
+  // is loaded while any eligible head lacks staged slots. Otherwise
+  // single-block loads of other partitions in consecutive cycles take each
+  // slot as it is staged, and a larger head never gets the turn. The wait
+  // is at most four cycles, because the stage gains a slot every cycle and
+  // the head's room means that free slots exist. Checking every eligible
+  // head instead of the granted one keeps the arbiter's output off the path.
   generate
     for (part = 0; part < NUM_PART; part = part + 1) begin : g_elig
       wire [2:0] need;
       wire       from_new;
       wire       sendable;
+      wire       head_ok;
+      wire       token_ok;
 
+      assign q_single[part] = (q_head_reg[part] == q_tail_reg[part]);
       assign from_new = !q_busy_reg[part] && new_valid && (new_part == part);
       assign head_from_new[part] = new_enqueue && (new_part == part)
                                    && (!q_busy_reg[part] || (send_fire && grant_idx == part
-                                                             && q_head_reg[part] == q_tail_reg[part]));
+                                                             && q_single[part]));
       assign need = q_busy_reg[part] ? q_need_reg[part] : PIECE_MAX;
       assign sendable = q_busy_reg[part] ? send_clear[q_burst_reg[part]] : new_sendable;
-      assign want[part] = (q_busy_reg[part] || from_new) && sendable && (stage_count >= need)
-                                && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]);
-      assign eligible[part] = want[part] && port_ok[part];
+      assign head_ok = (q_busy_reg[part] || (from_new && (stage_count >= PIECE_MAX)))
+                       && ({5'd0, need} <= room[part*(SLOT_W+1) +: SLOT_W+1]);
+      assign token_ok = head_ok && port_ok[part];
+
+      // The same-ID term arrives last, so it enters each output in one gate
+      assign want[part] = head_ok && sendable;
+      assign eligible[part] = token_ok && sendable;
+      assign unstaged[part] = token_ok && q_busy_reg[part] && (stage_count < q_need_reg[part])
+                              && sendable;
     end
   endgenerate
 
@@ -138,8 +159,10 @@ module gk_port_rd_queues #(
                      : (fetch_reg && fetch_part_reg == grant_idx) ? fetch_head
                      : q_fields_reg[grant_idx];
   assign new_enqueue = new_valid && !send_new;
-  assign send_fire = (|eligible) && cand_take;
-  assign cand_valid = |eligible;
+  assign stage_short = |unstaged;
+  assign cand_present = |eligible;
+  assign cand_valid = cand_present && !stage_short;
+  assign send_fire = cand_valid && cand_take;
 
   // Table fields of a queued head are read by head_idx, which skips the
   // select of the new piece, because they are used only when offer_new is low
@@ -205,12 +228,12 @@ module gk_port_rd_queues #(
 
   assign link_valid = new_enqueue && q_busy_reg[new_pidx]
                       && !(send_fire && grant_idx == new_pidx
-                           && q_head_reg[new_pidx] == q_tail_reg[new_pidx]);
+                           && q_single[new_pidx]);
   assign link_idx = q_tail_reg[new_pidx];
 
   // A queued head that leaves with a successor behind it fetches the
-  // successor's fields, which are read at send_next
-  assign fetch = send_fire && q_busy_reg[grant_idx]
-                 && (q_head_reg[grant_idx] != q_tail_reg[grant_idx]);
+  // successor's fields, which are read at send_next. The head and tail are
+  // compared per queue ahead of the grant select to keep it short.
+  assign fetch = send_fire && q_busy_reg[grant_idx] && !q_single[grant_idx];
 
 endmodule

@@ -101,6 +101,7 @@ module gk_slave_port #(
   // Read side
   // ========================================================================
   wire                      rd_cand_valid;
+  wire                      rd_cand_present;
   wire [      NUM_PART-1:0] rd_want;
   wire                      rd_cand_take;
   wire [  `GK_SSADDR_W-1:0] rd_cand_ssaddr;
@@ -135,6 +136,7 @@ module gk_slave_port #(
       .port_ok        (port_ok),
       .want           (rd_want),
       .cand_valid     (rd_cand_valid),
+      .cand_present   (rd_cand_present),
       .cand_take      (rd_cand_take),
       .cand_ssaddr    (rd_cand_ssaddr),
       .cand_part      (rd_cand_part),
@@ -216,7 +218,10 @@ module gk_slave_port #(
   // The read and write choices are loaded in turn into a two-entry skid
   // that presents its head to the tracker. Loading depends only on the
   // registered fill, so the tracker's take never reaches the partition
-  // arbiters, and two entries keep one piece per cycle flowing.
+  // arbiters, and two entries keep one piece per cycle flowing. A read that
+  // waits for staged slots keeps its turn, and no write is loaded in it. The
+  // read take leaves out the candidate's valid, which the read queues add
+  // last, because it waits on the granted head's stage check.
   localparam REQ_W = 1 + `GK_SSADDR_W + `GK_PART_W + `GK_PORT_TAG_W + 2 * `GK_BEAT_W + 1;
 
   reg  [         1:0] skid_count_reg;
@@ -230,10 +235,10 @@ module gk_slave_port #(
   wire                pop;
   wire [   REQ_W-1:0] load_data;
 
-  assign load = (skid_count_reg != 2'd2) && (rd_cand_valid || wr_cand_valid);
-  assign pick_write = wr_cand_valid && (!rd_cand_valid || write_turn_reg);
-  assign rd_cand_take = load && !pick_write;
-  assign wr_cand_take = load && pick_write;
+  assign pick_write = wr_cand_valid && (!rd_cand_present || write_turn_reg);
+  assign load = (skid_count_reg != 2'd2) && (rd_cand_valid || pick_write);
+  assign rd_cand_take = (skid_count_reg != 2'd2) && !pick_write;
+  assign wr_cand_take = (skid_count_reg != 2'd2) && pick_write;
   assign pop = req_valid && req_ready;
   assign load_data    = pick_write
                           ? {1'b1, wr_cand_ssaddr, wr_cand_part, wr_cand_tag, wr_cand_first,

@@ -64,6 +64,8 @@ package tb_port_pkg;
     int          pieces_sent;
     int          pieces_done;
     int          rbeats;
+    longint      ar_cycle;
+    longint      first_take;
     bit [63:0]   footprint [bit [41:0]];
   endclass
 
@@ -628,6 +630,7 @@ module tb_port;
       $display("trace %0d %s burst %0d ID %0h part %0d addr %h len %0d size %0d kind %0d pieces %0d", cycle,
                b.write ? "AW" : "AR", b.serial, b.id, b.part, b.addr, b.len, b.size, b.kind, b.pieces.size());
     b.addr_done = 1'b1;
+    b.ar_cycle  = cycle;
     stat_kind[b.kind]++;
     stat_pieces[b.write] += b.pieces.size();
     foreach (b.pieces[i]) if (b.write && b.pieces[i].full) stat_full++;
@@ -984,6 +987,7 @@ module tb_port;
         fail($sformatf("read burst %0d ID %0h partition %0d left ahead of older read burst %0d (partition %0d)",
                        b.serial, b.id, b.part, rd_unsent[b.id][0].serial, rd_unsent[b.id][0].part));
     end
+    if (b.pieces_sent == 0) b.first_take = cycle;
     b.pieces_sent++;
     if (b.pieces_sent == b.pieces.size()) begin
       if (req_write) begin
@@ -1709,6 +1713,85 @@ module tb_port;
     end
   endtask
 
+  // Reads of one or two 64-byte blocks from other partitions load in
+  // consecutive cycles while one four-block read waits. Its first piece must
+  // be taken within the specification's bound T_p, plus 17 cycles for the
+  // split of an AR ahead of it and the step to the head of its queue,
+  // counted from its AR handshake. The later variants mix in writes of
+  // other partitions and a 1 KiB read of four-block pieces.
+  // The stream process reads this flag, which a forked process would see only
+  // as a copy if it were a local of the task
+  bit stage_stream;
+
+  task automatic case_stage();
+    burst_c    waiting;
+    bit [47:0] addr;
+    int        part;
+    int        others;
+    int        limit;
+    int        waited;
+    alloc_random  = 1'b0;
+    alloc_force   = '1;
+    ar_pct        = 100;
+    aw_pct        = 100;
+    w_pct         = 100;
+    rsp_pct       = 100;
+    rsp_lat_max   = 2;
+    rready_pct    = 100;
+    bready_pct    = 100;
+    req_ready_pct = 100;
+    err_pct       = 0;
+    poison_pct    = 0;
+    max_inflight  = 44;
+    while (init_busy) @(posedge clk);
+    for (int v = 0; v < 4; v++) begin
+      for (int i = 0; i < NUM_PART; i++) set_weight(i, (v == 3) ? 1 + int'(rnd(15)) : 1);
+      part   = (v % 2 == 0) ? 0 : NUM_PART - 1;
+      others = 0;
+      for (int j = 0; j < NUM_PART; j++) if (j != part) others += (cfg_weight[j*WEIGHT_W+:WEIGHT_W] > 0) ? int'(cfg_weight[j*WEIGHT_W+:WEIGHT_W]) : 1;
+      limit = 2 * (others + 2) * BANK_WAIT + 2 + 17;
+
+      stage_stream = 1'b1;
+      fork
+        begin
+          automatic int n = 0;
+          automatic int q;
+          automatic bit [47:0] a;
+          while (stage_stream) begin
+            q = (part + 1 + n % 3) % NUM_PART;
+            a = {16'h0F0F, 20'(v * 4096 + n % 4096), 12'(n % 16 * 256)};
+            if (v >= 2 && n % 5 == 4)
+              issue(make_burst(1, 8'(32 + q), {16'h0F0E, a[31:0]}, 1, 5, BURST_INCR, q, 0));
+            else if (n % 8 == 7)
+              issue(make_burst(0, 8'(16 + q), a | 48'(32 + 64 * (n / 8 % 3)), 1, 5, BURST_INCR, q, 0));
+            else
+              issue(make_burst(0, 8'(16 + q), a | 48'(64 * (n / 8 % 4)), 0, 5, BURST_INCR, q, 0));
+            n++;
+          end
+        end
+      join_none
+
+      repeat (200) @(posedge clk);
+      addr    = {16'h0F10, 20'(v), 12'd0};
+      waiting = make_burst(0, 8'h05, addr, (v == 1) ? 31 : 7, 5, BURST_INCR, part, 0);
+      issue(waiting);
+      waited = 0;
+      while (waiting.pieces_sent < waiting.pieces.size() && waited < 4000) begin
+        @(posedge clk);
+        waited++;
+      end
+      stage_stream = 1'b0;
+      while (waiting.pieces_sent == 0) @(posedge clk);
+      $display("stage: variant %0d partition %0d first piece taken %0d cycles after AR, bound %0d", v,
+               part, waiting.first_take - waiting.ar_cycle, limit);
+      if (waiting.first_take - waiting.ar_cycle > longint'(limit))
+        fail($sformatf("four-block read of partition %0d taken %0d cycles after its AR, bound %0d", part,
+                       waiting.first_take - waiting.ar_cycle, limit));
+      if (waited >= 4000) fail($sformatf("read of partition %0d not sent while the stream ran", part));
+      drain(WATCHDOG);
+    end
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -1817,6 +1900,7 @@ module tb_port;
         poison_pct = 0;
         case_tables();
       end
+      "stage": case_stage();
       "badpart": begin
         err_pct    = 0;
         poison_pct = 0;
