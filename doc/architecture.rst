@@ -104,7 +104,13 @@ burst has no older burst of the same ID still sending, the port holds a
 tracker token of the partition, and it has reorder space. The reorder
 buffer holds 128 slots of 64 bytes. Free slots are found by a priority
 encoder at one per cycle and staged four deep, so a piece of up to four
-blocks can be sent in one cycle. Each queue head keeps the burst and size
+blocks can be sent in one cycle. The stage is not part of eligibility.
+Instead, no read piece is sent while any eligible head has fewer staged
+slots than blocks, which ends within four cycles and lets a large head
+keep its turn against single-block pieces of other partitions. The test
+is an OR over the partitions beside the arbiter, so the grant does not
+feed it, and the skid keeps the read turn during the wait, so no write
+takes it. Each queue head keeps the burst and size
 of its piece, and a piece linked behind the tail leaves them in the tail's
 entry, so the arbiter reads no piece entry.
 
@@ -153,7 +159,10 @@ charged, so the arbiter never sees more space than is free. A piece split
 in the current cycle is offered at once only if the stage and its
 partition's space could take a piece of four blocks, which keeps the
 split's size arithmetic off the arbiter's path. A smaller piece that finds
-less room is queued and offered from its queue by its true size.
+less is queued and offered from its queue by its true size, whatever the
+stage. A bound checker (gk_port_rd_stage_chk) asserts that every sent
+piece has its slots staged and that no wait for the stage lasts more than
+four cycles.
 
 Returned beats are written by piece tag and beat number. A sequencer
 returns one 32-byte R beat per cycle and starts a burst only when its first

@@ -826,6 +826,18 @@ when all of the following hold.
 * No older request of the same port, ID and direction waits in another
   partition queue.
 
+The port keeps up to four free reorder slots staged and stages one more in
+every cycle in which it holds fewer. A read piece is sent only when the
+stage holds a slot for each 64-byte block that it touches, but its
+eligibility does not depend on the stage. While any eligible read piece
+lacks staged slots, the port loads no read piece and keeps the read turn,
+so no write is loaded in its place either. Such a wait ends within four
+cycles, because the space of the waiting piece's partition means that
+enough free slots exist. A read piece that is split in a cycle in which its
+partition queue is empty is sent in that cycle only if the stage and its
+partition's space could take a piece of four blocks. Otherwise it is
+queued and is eligible from the next cycle.
+
 Each port's read reorder buffer holds 128 slots of 64 bytes. Four slots
 (one subsector) are reserved for each partition of the build and the rest
 are shared, which leaves 64 shared slots in the large build and 96 in the
@@ -889,8 +901,20 @@ write choice, so at most 2 * G_p + 1 pieces are loaded ahead of p's piece,
 behind at most two pieces already queued. The piece is therefore taken
 after at most 2 * G_p + 4 takes. The two further cycles are the token. The
 bound is counted from the cycle in which the piece reaches the head of its
-queue to the cycle in which its entry is allocated. It holds under these
-assumptions.
+queue to the cycle in which its entry is allocated.
+
+A wait for staged reorder slots loads no piece, so it does not change that
+count, and it lasts at most four cycles. A piece is therefore loaded at
+most five cycles after the later of the load of the piece ahead of it and
+the take that frees its entry in the two-entry queue. Let B be
+3 * SLAVE_PORTS + 1, and let t_j and l_j be the cycles in which the j-th
+piece is taken and loaded. Suppose that t_j <= t_0 + j * B and
+l_j <= t_0 + (j - 1) * B for every j up to k. Then piece k + 1 is loaded by
+t_0 + (k - 1) * B + 5, which is no later than t_0 + k * B because B is at
+least 5 in both builds. It is therefore queued when piece k is taken, and
+t_(k+1) <= t_0 + (k + 1) * B. The waits for the stage are hidden behind
+the takes, and T_p holds with no further cycles. The bound holds under
+these assumptions.
 
 * C_p + W_p <= PART_RESERVE_p while the piece waits, where W_p is the
   number of ports at which a piece of p is at the head of a queue.
@@ -898,12 +922,6 @@ assumptions.
   port are free.
 * No older request of the same port, ID and direction waits in another
   partition queue.
-* In every cycle in which the port loads a read piece of another
-  partition, the port has staged at least one free reorder slot for each
-  64-byte block of p's read piece. A read piece is eligible only while
-  that holds, and the port stages one free slot per cycle, so loads of
-  other partitions in consecutive cycles can keep a piece of several
-  blocks waiting for longer than T_p.
 * Every bank accepts one lookup per cycle.
 * The weights do not change while the piece waits, and the shortfall is
   zero or less. A commit that raises the reserves is covered below.
@@ -920,8 +938,7 @@ the tag pipeline to the near AR. This holds under the assumptions above
 and the conditions below.
 
 * The port keeps the upstream limits given in the section on blocking at
-  a shared port, and every read at the port addresses one 64-byte block,
-  so every read piece needs one reorder slot and the piece stays eligible.
+  a shared port.
 * No other request to the sector of the piece is in flight, no tag ECC
   error is found in its bank, and no maintenance operation, commit walk or
   poison clear runs.
