@@ -478,6 +478,25 @@ rule of the specification that it checks, and the builds it runs in.
        small), with data, far and near transfers and hit and miss counts
        checked against the model. A read that is not answered ends the run.
        +GK_SHARED=n leaves n shared entries instead of one
+   * - Reserved-tracker bound for a read of several blocks beside
+       single-block loads
+     - reserved_wide_read
+     - large, small
+     - Partitions 1 to 3 each hold four subsectors in sets with bit 0 set,
+       and partition 0 holds one in a set with bit 0 clear, each written by
+       one 256-byte write. A commit sets partition 0's reserve to 4. With
+       near memory at 4 cycles and far memory at 30, partitions 1 to 3
+       present read hits of their subsectors at port 0 in turn, one AR a
+       cycle with an ID each and at most 44 outstanding. Most are 32-byte
+       reads, and every eighth is a 64-byte read from offset 32 of a
+       64-byte block, so it covers two blocks. 200 cycles later partition
+       0 presents one 256-byte read hit at port 0 (ID 5), and the stream
+       goes on until 3,000 cycles after that AR. In the large build the
+       near AR of the read must come within T_p + 24 cycles of its AR
+       handshake (468 at the reset weights), with T_p computed from the
+       build and the PART_WEIGHT registers. In the small build, whose one
+       near port carries the stream too, the read must be answered while
+       the stream runs. Data is checked against the model
 
 Coverage
 ========

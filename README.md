@@ -819,9 +819,13 @@ other failure in them fails CI (see the test plan's Testbench section).
   reorder slot for each 64-byte block of the waiting read piece whenever
   it loads a read piece of another partition. The port stages one free
   slot per cycle, so loads of other partitions in consecutive cycles can
-  keep a piece of several blocks waiting past T_p. This was found by
-  reading the port's slot and queue logic and was not run. The
-  specification states it as an assumption of the bound.
+  keep a piece of several blocks waiting past T_p. The specification
+  states it as an assumption of the bound. `reserved_wide_read` in
+  `make test` runs such a case and fails in both builds, as a listed
+  known issue. A 256-byte read hit waits until the single-block hits of
+  three other partitions stop at its port, and in the large build its
+  near AR came 3,027 cycles after its AR handshake, where the bound at
+  the ports without that assumption gives 468.
 - The shared-token wait bound (2 * SLAVE_PORTS + 1 cycles) is proved at
   two ports only. At four ports it is checked by the tracker checker's
   assertion in simulation.
