@@ -359,6 +359,32 @@ rule of the specification that it checks, and the builds it runs in.
        fill write ahead of it at the near port. The loaded and solo
        latencies of both hits are reported, and all read data is checked
        against the model
+   * - Token buckets: a reserved write hit behind a request of its tag
+       bank that waits for far memory
+     - dispatch_far_wait
+     - large, small
+     - Partition 2, with a reserve of two tracker entries, holds one sector
+       in set 1064, and partition 1 holds dirty sectors in every way of set
+       1000 in the same bank. A 32-byte write hit of partition 2 at port 0
+       is timed first on the idle block. With GK_CASE=limit, far memory
+       holds ARREADY low while partition 1 keeps 44 single-subsector read
+       misses in flight, spread evenly over the ports, so that its fills
+       take the 40 buffers of the fill limit. Partition 1 then writes a new
+       sector of set 1000 in full at the last port, evicting dirty data.
+       With GK_CASE=raw, far memory holds B while partition 1 makes that
+       write, so its victim's write-back waits without a B, and partition 1
+       then reads the written-back subsector, whose far read must wait for
+       that B. Partition 2's write hit follows 300 cycles later. Near
+       memory answers in 4 cycles and far memory in GK_FAR_LATENCY cycles
+       (30, and 150 for one limit seed). The write hit must complete within
+       its solo latency plus the reserved-tracker bound with no write of
+       another partition at the port (54 cycles in the large build and 30
+       in the small build), both beside the waiting fills or write-back
+       alone and behind partition 1's waiting request. Far memory keeps its
+       hold for 5,000 cycles, and the write hit's latency is then reported
+       beside its solo figure. The refill must not be issued before the B,
+       and every subsector written is read back and checked against the
+       model
    * - Review S5: sector held until the near write ends
      - rc5_hold_until_ack
      - large

@@ -670,6 +670,16 @@ other failure in them fails CI (see the test plan's Testbench section).
   outstanding at one port, above the upstream limit, so partition 2 waits
   on the in-order AR channel. `rc4_rob_limit` checks the same reserve
   within the limit and passes.
+- A write hit waits behind another partition's request of the same tag
+  bank that waits for far memory. In `dispatch_far_wait` (both builds,
+  checks `limit_write_hit` and `raw_write_hit`) a reserved partition's
+  32-byte write hit, 32 cycles on the idle block, gets no near write and
+  no B within 5,000 cycles when it follows, in another set of the bank,
+  either a full write that evicts dirty data while the writer's fills
+  hold the fill limit, or a read whose far read waits for a write-back's
+  B. It completes only once far memory answers again. The specification
+  holds a write hit back only while no buffer or fill and eviction entry
+  is free.
 - `make synth` met 3,000 ps (+61.1 ps at WC) on the RTL after the fill
   engine's write-count change, but it has not been run on the merged RTL
   with the restructured units, whose own syntheses leave the slave port's
@@ -829,7 +839,9 @@ other failure in them fails CI (see the test plan's Testbench section).
   victim's write-back, and a write-around, still count against the fill
   limit of 40 data slots, so they wait while other partitions' fills hold
   39 or 40 slots. They are kept inside the limit so that they cannot take
-  the slots that the read-outs need. No test covers this case.
+  the slots that the read-outs need. `dispatch_far_wait` presents such a
+  write while its partition's fills hold the limit, but it times only
+  another partition's write hit behind it, not the write itself.
 - The near memory model returns an error for a whole burst, so the rule
   that a near R error marks only the R beats with data from the failed
   beat is not exercised by any test.
