@@ -359,6 +359,28 @@ rule of the specification that it checks, and the builds it runs in.
        fill write ahead of it at the near port. The loaded and solo
        latencies of both hits are reported, and all read data is checked
        against the model
+   * - Data order and meeting points with far memory stalled (refill
+       after a write-back, write-backs of one subsector, fill limit)
+     - far_stall_traffic
+     - large, small
+     - Random reads, partial and full writes on every port, with
+       partition switching, reserves of 8, 4, 2 and 1 entries (4, 2, 1
+       and 1 in the small build), one partition that fills only the NT
+       buffer, a two-way mask, a minimum and a small maximum, committed
+       while the first traffic starts. Small
+       working sets give frequent dirty victims, and some requests go to
+       subsectors written lately or whose write-back far memory holds.
+       Far memory passes through windows of 200 to 3,000 cycles that hold
+       ARREADY low, hold every B and the commit of its data, do both, or
+       answer in 400 to 1,500 cycles, with gaps of 100 to 1,500 cycles.
+       Data and responses are checked against the model and the final
+       image after a full clean. From the far-port log, every far read
+       must follow the B of each write-back of its subsector whose AW came
+       first, two write-backs of one subsector that overlap must share an
+       AXI ID, and no more than 40 far reads may be in flight. The run
+       fails unless 40 far reads were in flight at some time and a refill
+       followed a held B. The watchdog allows the longest window plus
+       20,000 cycles without a response
    * - Review S5: sector held until the near write ends
      - rc5_hold_until_ack
      - large

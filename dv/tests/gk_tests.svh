@@ -64,6 +64,7 @@
 `include "gk_test_reserve_shared_one.sv"
 `include "gk_test_apb_reset.sv"
 `include "gk_test_reserved_write_hit.sv"
+`include "gk_test_far_stall_traffic.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -135,6 +136,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("reserve_shared_one", gk_test_reserve_shared_one)
     `GK_TEST_CASE("apb_reset", gk_test_apb_reset)
     `GK_TEST_CASE("reserved_write_hit", gk_test_reserved_write_hit)
+    `GK_TEST_CASE("far_stall_traffic", gk_test_far_stall_traffic)
     default: return null;
   endcase
 endfunction
