@@ -183,7 +183,12 @@ The features below are built and run at the top level in `make test`.
   444 cycles in the large build and 128 in the small build. The
   specification's Reserved-tracker bound section gives the assumptions,
   and the bound as seen at the ports, T_p + 24 cycles from the AR
-  handshake of a read hit to its near AR.
+  handshake of a read hit to its near AR. A read piece's eligibility does
+  not depend on the port's stage of free reorder slots. While an eligible
+  piece waits for staged slots, the port loads no other read piece, so
+  single-block reads of other partitions cannot keep a larger piece
+  waiting (`reserved_wide_read`, 13 cycles from AR handshake to near AR in
+  the large build against 468 allowed).
 - Four six-stage tag banks with whole-row tag RAM, SECDED on both tag
   codewords, tree pseudo-LRU in a two-port array, same-set forwarding of
   rows, pseudo-LRU accesses and capacity requests into victim choice, and
@@ -533,7 +538,7 @@ runs pass.
 | `gk_nt_route` | earlier layout, same RTL | finish | 2,813 | 2.2% | +573.7 | +32.5 | +870.3 | +26.0 | 4,521 | 0 | 0 | pass |
 | `gk_reg_slice` | this version | finish | 6,525 | 34.3% | +1,251.8 | +63.7 | +1,675.6 | +42.6 | 6,996 | 0 | 0 | pass |
 | `gk_port_rd_intake` | this version | finish | 1,978 | 33.3% | +371.6 | +65.8 | +829.9 | +45.6 | 2,152 | 0 | 0 | pass |
-| `gk_port_rd_queues` | this version | finish | 5,877 | 30.9% | +102.2 | +99.2 | +670.7 | +50.9 | 6,130 | 0 | 0 | pass |
+| `gk_port_rd_queues` | this version | finish | 5,662 | 30.8% | +102.1 | +87.2 | +703.7 | +52.3 | 5,913 | 0 | 0 | pass |
 | `gk_port_rd_pieces` | this version | synth | 20,819 | - | +618.5 | - | - | - | - | - | - | not laid out |
 | `gk_port_rd_bursts` | this version | synth | 18,374 | - | +799.4 | - | - | - | - | - | - | not laid out |
 | `gk_port_rd_order` | this version | synth | 10,320 | - | +833.4 | - | - | - | - | - | - | not laid out |
@@ -825,17 +830,6 @@ other failure in them fails CI (see the test plan's Testbench section).
   other builds ran on the rest of the machine, against the 90 minutes
   allowed (see Running). Another few minutes of tests or mutants on two
   cores would need the run shortened.
-- The reserved-tracker bound T_p assumes that the port has staged a free
-  reorder slot for each 64-byte block of the waiting read piece whenever
-  it loads a read piece of another partition. The port stages one free
-  slot per cycle, so loads of other partitions in consecutive cycles can
-  keep a piece of several blocks waiting past T_p. The specification
-  states it as an assumption of the bound. `reserved_wide_read` in
-  `make test` runs such a case and fails in both builds, as a listed
-  known issue. A 256-byte read hit waits until the single-block hits of
-  three other partitions stop at its port, and in the large build its
-  near AR came 3,027 cycles after its AR handshake, where the bound at
-  the ports without that assumption gives 468.
 - The shared-token wait bound (2 * SLAVE_PORTS + 1 cycles) is proved at
   two ports only. At four ports it is checked by the tracker checker's
   assertion in simulation.
