@@ -830,6 +830,17 @@ other failure in them fails CI (see the test plan's Testbench section).
   other builds ran on the rest of the machine, against the 90 minutes
   allowed (see Running). Another few minutes of tests or mutants on two
   cores would need the run shortened.
+- While an eligible read head waits for staged reorder slots, the port
+  loads no read piece, and the test looks at every eligible head rather
+  than the granted one, to keep the grant off the send path. A port that
+  mixes reads of one block with reads of several can therefore load reads
+  at up to half its rate while a large head waits (up to four cycles at a
+  time). No performance test measures such mixed sizes. The stage test
+  makes the slave port's read valid later, and neither `gk_slave_port`
+  nor the whole block was synthesized with it; only the read queues were
+  laid out again. The bound argument for the stage wait is by reasoning,
+  the port unit test's `stage` case and the checker
+  `gk_port_rd_stage_chk`, not by a proof.
 - The shared-token wait bound (2 * SLAVE_PORTS + 1 cycles) is proved at
   two ports only. At four ports it is checked by the tracker checker's
   assertion in simulation.
