@@ -947,6 +947,19 @@ counters.
 6.1 Pending fills and buffers
 -----------------------------
 
+Each dispatch queue offers one entry a cycle to the pop, chosen in the
+cycle before from registers: the oldest entry that waits for no
+far-memory condition and names no sector of an older entry, or the oldest
+entry when there is none. The far-memory conditions are the fill limit
+for a buffered write with a write-back or a write-around, a full set of
+write-back records for an entry that carries a write-back, and a live
+write-back of the subsector of a fill or write-around. Each entry records
+at its arrival which older entries name its sector or its write-back
+sector, either way round, and it is not offered while one of them is
+queued. An age matrix of the four entries gives the oldest. The pop
+checks every condition of the offered entry again, so the offer only
+decides which entry is looked at.
+
 A fill leaves its bank's dispatch queue once no live write-back record
 still has a far write of its subsector outstanding, and waits in the
 pending-fill table without a buffer. The table has one row per tracker entry, so it never fills and a
@@ -1133,9 +1146,9 @@ the new record also wait for that cycle. A record frees only after its
 own far writes, so the records of a sector free in chain order and a link
 to the previous record is enough.
 
-The far-pending compare against the bank queue heads looks at the head
-of the record's own bank only, because the fills and write-arounds that
-wait on it always belong to a set of their bank.
+The far-pending compare looks at every entry of the dispatch queue of the
+record's own bank only, because the fills and write-arounds that wait on
+it always belong to a set of their bank.
 
 7. Errors and poison
 ====================

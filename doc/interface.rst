@@ -757,11 +757,12 @@ below are met, and a test can arrange every one of them.
 * No subsector of the holder's sector is in the NT buffer. Each buffered
   subsector is written back or dropped on a pass of its own before the
   install.
-* The fill and eviction engine takes every dispatch of the bank at once,
-  so the holder never waits for a dispatch credit. The engine holds a
-  dispatch back only while it has no free entry or data slot, and a write
-  that evicts dirty data also while 39 or more buffers count against the
-  limit of fills (see Token buckets).
+* The holder never waits for a dispatch credit of its bank. The fill and
+  eviction engine holds at most four dispatches of a bank and returns a
+  credit as each one leaves. A dispatch leaves at once unless no entry or
+  data slot is free or it waits for far memory (see Token buckets), and
+  later dispatches of the bank pass one that waits for far memory unless
+  they name its sector or the sector that it writes back.
 
 With one request outstanding no other lookup meets the lock, and the
 holder chooses its pseudo-LRU victim on every pass, so placement is
@@ -1011,9 +1012,17 @@ in that case. The details of the deficit round robin are free.
 Fills take a fill and eviction buffer when they are issued, so a fill that
 waits for tokens holds no buffer. Fills hold at most 40 of the 48 buffers.
 Write-arounds, and writes that evict dirty data until that data has been
-read out, count against the same 40. A write hit, or a full write or NT
-write that evicts no dirty data, is held back only while no buffer or
-fill and eviction entry is free, whatever the fills hold.
+read out, count against the same 40, and such a write is held back while
+39 or more buffers count against the limit. A fill or write-around is
+also held back while a write-back of its subsector is unacknowledged (see
+Data order), and a dispatch that carries a write-back while no write-back
+record is free. The later dispatches of the same tag bank pass a dispatch
+that is held back in these ways, except those that name its sector or the
+sector that it writes back, which keep their order. A write hit, or a full
+write or NT write that evicts no dirty data, is therefore held back only
+while no buffer or fill and eviction entry is free, whatever the fills
+hold, or while all four dispatches that its tag bank may have in the
+engine are held back for far memory.
 
 Read and write batching
 -----------------------

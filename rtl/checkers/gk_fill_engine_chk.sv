@@ -10,6 +10,7 @@ module gk_fill_engine_chk #(
     parameter int BUFS    = 48,
     parameter int BUF_W   = 6,
     parameter int LIMIT   = 40,
+    parameter int DSLOTS  = 48,
     parameter int CREDITS = 4,
     parameter int SLOTS   = 16,
     parameter int SLOT_W  = 4,
@@ -20,14 +21,19 @@ module gk_fill_engine_chk #(
     input logic rst_n,
 
     // Dispatch, credits and completion
-    input logic [        BANKS-1:0] fe_valid,
-    input logic [BANKS*ENTRY_W-1:0] fe_entry,
-    input logic [        BANKS-1:0] fe_credit,
-    input logic                     done_valid,
-    input logic [      ENTRY_W-1:0] done_entry,
-    input logic                     ntr_valid,
-    input logic                     ntr_ready,
-    input logic [      ENTRY_W-1:0] ntr_entry,
+    input logic [         BANKS-1:0] fe_valid,
+    input logic [ BANKS*ENTRY_W-1:0] fe_entry,
+    input logic [       BANKS*4-1:0] fe_op,
+    input logic [      BANKS*40-1:0] fe_ssaddr,
+    input logic [         BANKS-1:0] fe_wb_valid,
+    input logic [BANKS*SECTOR_W-1:0] fe_wb_sector,
+    input logic [      BANKS*16-1:0] fe_wb_mask,
+    input logic [         BANKS-1:0] fe_credit,
+    input logic                      done_valid,
+    input logic [       ENTRY_W-1:0] done_entry,
+    input logic                      ntr_valid,
+    input logic                      ntr_ready,
+    input logic [       ENTRY_W-1:0] ntr_entry,
 
     // Buffer table
     input logic [  BUFS-1:0] busy_reg,
@@ -63,10 +69,14 @@ module gk_fill_engine_chk #(
     input logic [      BANKS-1:0] fsrch_valid,
     input logic [BANKS*SET_W-1:0] fsrch_set,
 
-    // Bank queue heads
-    input logic [   BANKS-1:0] head_valid,
-    input logic [ BANKS*4-1:0] head_op,
-    input logic [BANKS*40-1:0] head_ssaddr,
+    // Offered queue entries and pops
+    input logic [         BANKS-1:0] head_valid,
+    input logic [ BANKS*ENTRY_W-1:0] head_entry,
+    input logic [       BANKS*4-1:0] head_op,
+    input logic [      BANKS*40-1:0] head_ssaddr,
+    input logic [         BANKS-1:0] head_wb_valid,
+    input logic [BANKS*SECTOR_W-1:0] head_wb_sector,
+    input logic [         BANKS-1:0] pop_bank,
 
     // Responses naming buffers
     input logic [      NUM_NP-1:0] nb_valid,
@@ -224,6 +234,136 @@ module gk_fill_engine_chk #(
                        |-> head_ssaddr[head_bank*40+4+:2] == head_bank[1:0]);
     end
   endgenerate
+
+  // ==========================================================================
+  // Dispatch order within a bank
+  // ==========================================================================
+  // Each bank's dispatches are kept here in arrival order. A dispatch may
+  // leave ahead of older ones only when it names none of their sectors,
+  // either the sector it moves or the sector it writes back.
+  typedef struct {
+    logic [ENTRY_W-1:0]  entry;
+    logic [3:0]          op;
+    logic [39:0]         ssaddr;
+    logic                wb;
+    logic [SECTOR_W-1:0] wb_sector;
+  } queued_t;
+
+  queued_t queued[BANKS][$];
+
+  function automatic bit shares_sector(queued_t first, queued_t second);
+    automatic logic [SECTOR_W-1:0] first_sector = first.ssaddr[39:4];
+    automatic logic [SECTOR_W-1:0] second_sector = second.ssaddr[39:4];
+    return (first_sector == second_sector) || (first.wb && first.wb_sector == second_sector) ||
+        (second.wb && second.wb_sector == first_sector) ||
+        (first.wb && second.wb && first.wb_sector == second.wb_sector);
+  endfunction
+
+  // A write that needs only a buffer, and an older dispatch that may wait
+  // for far memory
+  function automatic bit near_only(queued_t item);
+    automatic logic [3:0] base = item.op & 4'b0111;
+    return !item.wb && (base == `GK_FE_WRITE_HIT || base == `GK_FE_WRITE_FULL);
+  endfunction
+
+  function automatic bit far_kind(queued_t item);
+    automatic logic [3:0] base = item.op & 4'b0111;
+    return (base == `GK_FE_READ_FILL || base == `GK_FE_WRITE_FILL || item.op == `GK_FE_WRITE_AROUND ||
+            (item.wb && (base == `GK_FE_WRITE_HIT || base == `GK_FE_WRITE_FULL)));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < BANKS; bank++) queued[bank].delete();
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (pop_bank[bank]) begin
+          automatic queued_t popped;
+          automatic int found = -1;
+          popped.entry     = head_entry[bank*ENTRY_W+:ENTRY_W];
+          popped.op        = head_op[bank*4+:4];
+          popped.ssaddr    = head_ssaddr[bank*40+:40];
+          popped.wb        = head_wb_valid[bank];
+          popped.wb_sector = head_wb_sector[bank*SECTOR_W+:SECTOR_W];
+          foreach (queued[bank][index]) begin
+            if (found < 0 && queued[bank][index].entry == popped.entry && queued[bank][index].op == popped.op &&
+                queued[bank][index].ssaddr == popped.ssaddr && queued[bank][index].wb == popped.wb &&
+                (!popped.wb || queued[bank][index].wb_sector == popped.wb_sector))
+              found = index;
+          end
+          assert (found >= 0)
+          else
+            $error(
+                "fill engine: bank %0d popped entry %0d that was not dispatched", bank, popped.entry
+            );
+          if (found >= 0) begin
+            for (int older = 0; older < found; older++) begin
+              assert (!shares_sector(queued[bank][older], popped))
+              else
+                $error(
+                    "fill engine: bank %0d entry %0d passed older entry %0d of its sector",
+                    bank,
+                    popped.entry,
+                    queued[bank][older].entry
+                );
+            end
+            queued[bank].delete(found);
+          end
+        end
+        if (fe_valid[bank]) begin
+          automatic queued_t item;
+          item.entry     = fe_entry[bank*ENTRY_W+:ENTRY_W];
+          item.op        = fe_op[bank*4+:4];
+          item.ssaddr    = fe_ssaddr[bank*40+:40];
+          item.wb        = fe_wb_valid[bank] && (fe_wb_mask[bank*16+:16] != 16'd0);
+          item.wb_sector = fe_wb_sector[bank*SECTOR_W+:SECTOR_W];
+          queued[bank].push_back(item);
+        end
+      end
+    end
+  end
+
+  // A write that needs only a buffer, behind older dispatches that may wait
+  // for far memory and share no sector with it, leaves within a few cycles
+  // in which a table entry and a data slot are free and nothing else takes
+  // them. The offer moves a cycle after a hold changes, and a bank skips
+  // the cycle after its own pop.
+  localparam int WRITE_WAIT = 16;
+
+  int data_held;
+  always_comb begin
+    data_held = 0;
+    for (int index = 0; index < BUFS; index++) data_held += int'(data_reg[index]);
+  end
+
+  int write_wait[BANKS];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < BANKS; bank++) write_wait[bank] <= 0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        automatic bit passable = 1'b0;
+        foreach (queued[bank][index]) begin
+          automatic bit clear = near_only(queued[bank][index]);
+          for (int older = 0; older < index; older++) begin
+            automatic queued_t ahead = queued[bank][older];
+            if (!far_kind(ahead) || shares_sector(ahead, queued[bank][index])) clear = 1'b0;
+          end
+          if (clear) passable = 1'b1;
+        end
+        if (pop_bank[bank] || !passable || buffers_held > BUFS - 3 || data_held > DSLOTS - 3) begin
+          write_wait[bank] <= 0;
+        end else if (!issue_now && !rdo_take) begin
+          write_wait[bank] <= write_wait[bank] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_write_wait
+    a_write_not_held :
+    assert property (@(posedge clk) rst_n |-> write_wait[bank] < WRITE_WAIT);
+  end
 
   // ==========================================================================
   // Responses name a buffer waiting for them
@@ -391,6 +531,7 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .BUFS   (1 << `GK_FILL_BUF_W),
     .BUF_W  (`GK_FILL_BUF_W),
     .LIMIT  (`GK_FILL_BUF_LIMIT),
+    .DSLOTS (`GK_FILL_BUFS),
     .CREDITS(`GK_FE_CREDITS),
     .SLOTS  (`GK_WB_RECORDS),
     .SLOT_W (`GK_WB_RECORD_W),
@@ -401,6 +542,11 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .rst_n          (rst_n),
     .fe_valid       (fe_valid),
     .fe_entry       (fe_entry),
+    .fe_op          (fe_op),
+    .fe_ssaddr      (fe_ssaddr),
+    .fe_wb_valid    (fe_wb_valid),
+    .fe_wb_sector   (fe_wb_sector),
+    .fe_wb_mask     (fe_wb_mask),
     .fe_credit      (fe_credit),
     .done_valid     (done_valid),
     .done_entry     (done_entry),
@@ -436,8 +582,12 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .fsrch_valid    (fsrch_valid),
     .fsrch_set      (fsrch_set),
     .head_valid     (head_valid),
+    .head_entry     (head_entry),
     .head_op        (head_op),
     .head_ssaddr    (head_ssaddr),
+    .head_wb_valid  (head_wb_valid),
+    .head_wb_sector (head_wb_sector),
+    .pop_bank       (pop_bank),
     .nb_valid       (nb_valid),
     .nb_buf         (nb_buf),
     .fb_valid       (fb_valid),

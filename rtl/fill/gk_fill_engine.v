@@ -211,6 +211,8 @@ module gk_fill_engine #(
   localparam QUEUE_W = 2;
   localparam JOBS = 4;
   localparam JOB_W = 2;
+  localparam PLACES = BANKS * `GK_FE_CREDITS;
+  localparam PLACE_SS_W = PLACES * SSADDR_W;
 
   // ==========================================================================
   // Dispatch queues
@@ -235,6 +237,12 @@ module gk_fill_engine #(
   wire [    BANKS*WAYS-1:0] queue_busy_ways;
   wire [    BANKS*WAYS-1:0] queue_busy_sub;
   wire [         BANKS-1:0] pop_bank;
+  wire [         BANKS-1:0] head_raw;
+  wire [         BANKS-1:0] raw_wait;
+  wire                      hold_limit;
+  wire                      hold_record;
+  wire [    PLACE_SS_W-1:0] entry_ssaddr;
+  wire [        PLACES-1:0] entry_raw;
 
   genvar gbank;
   generate
@@ -281,8 +289,14 @@ module gk_fill_engine #(
           .head_wb_poison (head_wb_poison[gbank*`GK_SUBS+:`GK_SUBS]),
           .head_wb_part   (head_wb_part[gbank*PART_W+:PART_W]),
           .head_nt_slot   (head_nt_slot[gbank*`GK_NT_W+:`GK_NT_W]),
+          .head_raw       (head_raw[gbank]),
           .pop            (pop_bank[gbank]),
           .credit         (fe_credit[gbank]),
+          .hold_limit     (hold_limit),
+          .hold_record    (hold_record),
+          .entry_ssaddr   (entry_ssaddr[gbank*`GK_FE_CREDITS*SSADDR_W+:`GK_FE_CREDITS*SSADDR_W]),
+          .entry_raw      (entry_raw[gbank*`GK_FE_CREDITS+:`GK_FE_CREDITS]),
+          .raw_wait       (raw_wait[gbank]),
           .srch_set       (fsrch_set[gbank*SET_W+:SET_W]),
           .srch_sub       (fsrch_sub[gbank*SUB_W+:SUB_W]),
           .busy_ways      (queue_busy_ways[gbank*WAYS+:WAYS]),
@@ -339,7 +353,6 @@ module gk_fill_engine #(
   // ==========================================================================
   // Write-back records
   // ==========================================================================
-  wire [         BANKS-1:0] slot_head_raw;
   wire                      slot_free_valid;
   wire [        SLOT_W-1:0] slot_alloc_idx;
   wire                      slot_alloc;
@@ -432,7 +445,10 @@ module gk_fill_engine #(
       .head_way        (head_way),
       .head_wb_valid   (head_wb_valid),
       .head_nt_slot    (head_nt_slot),
-      .slot_head_raw   (slot_head_raw),
+      .head_raw        (head_raw),
+      .raw_wait        (raw_wait),
+      .hold_limit      (hold_limit),
+      .hold_record     (hold_record),
       .busy            (buf_busy),
       .wb              (buf_wb),
       .data            (buf_data),
@@ -514,12 +530,13 @@ module gk_fill_engine #(
       .SET_W  (SET_W),
       .WAYS   (WAYS),
       .WAY_W  (WAY_W),
-      .NEAR_AW(NEAR_AW)
+      .NEAR_AW(NEAR_AW),
+      .DEPTH  (`GK_FE_CREDITS)
   ) u_slots (
       .clk           (clk),
       .rst_n         (rst_n),
-      .head_ssaddr   (head_ssaddr),
-      .head_raw      (slot_head_raw),
+      .entry_ssaddr  (entry_ssaddr),
+      .entry_raw     (entry_raw),
       .free_valid    (slot_free_valid),
       .alloc_valid   (slot_alloc),
       .alloc_sector  (head_wb_sector[pop_idx*SECTOR_W+:SECTOR_W]),

@@ -20,7 +20,7 @@ module gk_fill_pop #(
     input wire rst_n,
 
     // ------------------------------------------------------------------------
-    // Queue heads and their hazards
+    // Offered queue entries and their holds
     // ------------------------------------------------------------------------
     input wire [               BANKS-1:0] head_valid,
     input wire [       BANKS*ENTRY_W-1:0] head_entry,
@@ -34,7 +34,14 @@ module gk_fill_pop #(
     input wire [         BANKS*WAY_W-1:0] head_way,
     input wire [               BANKS-1:0] head_wb_valid,
     input wire [      BANKS*`GK_NT_W-1:0] head_nt_slot,
-    input wire [               BANKS-1:0] slot_head_raw,
+    input wire [               BANKS-1:0] head_raw,
+    input wire [               BANKS-1:0] raw_wait,
+
+    // ------------------------------------------------------------------------
+    // Far-memory holds for the queues' offers
+    // ------------------------------------------------------------------------
+    output wire hold_limit,
+    output wire hold_record,
 
     // ------------------------------------------------------------------------
     // Resources
@@ -181,17 +188,15 @@ module gk_fill_pop #(
   integer             bank;
   integer             buffer;
 
-  // Hazard results belong to the head that stood in the previous cycle
+  // A popped record is live a cycle later, so a bank that has popped skips
+  // one cycle before its hazard results count again
   reg     [BANKS-1:0] check_reg;
-  reg     [BANKS-1:0] raw_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       check_reg <= {BANKS{1'b0}};
-      raw_reg   <= {BANKS{1'b0}};
     end else begin
-      check_reg <= head_valid & ~pop_bank;
-      raw_reg   <= slot_head_raw;
+      check_reg <= ~pop_bank;
     end
   end
 
@@ -281,15 +286,18 @@ module gk_fill_pop #(
       !(rdo_take && ((rdo_buf == free_low) || (rdo_dslot == dfree_low)));
   wire limit_ok = limit_held < FILL_LIMIT - 1'b1;
 
+  assign hold_limit  = !limit_ok;
+  assign hold_record = !slot_free_valid;
+
   reg [BANKS-1:0] pop_ready;
-  reg [OP_W-1:0] bank_op;
+  reg [ OP_W-1:0] bank_op;
   always @(*) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       bank_op = head_op[bank*OP_W+:OP_W];
       pop_ready[bank] = head_valid[bank] && check_reg[bank] &&
           (!needs_buffer(bank_op) || needs_far(bank_op) ||
            (pop_buf_ok && (limit_ok || !(head_wb_valid[bank] || under_limit(bank_op))))) &&
-          (!waits_raw(bank_op) || !raw_reg[bank]) && (!head_wb_valid[bank] || slot_free_valid) &&
+          (!waits_raw(bank_op) || !head_raw[bank]) && (!head_wb_valid[bank] || slot_free_valid) &&
           ((bank_op != `GK_FE_POISON_READ) || (!pz_active && !pz_finish && !poison_busy)) &&
           (!is_none(bank_op) || !none_busy) && ((bank_op != `GK_FE_NT_READ_HIT) || ntr_ready);
     end
@@ -432,24 +440,13 @@ module gk_fill_pop #(
   // ==========================================================================
   // Forced when the read-out slots are all held, or when a fill or a
   // write-around waits behind a write-back record.
-  reg raw_wait;
   reg force_reg;
-  always @(*) begin
-    raw_wait = 1'b0;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (head_valid[bank] && check_reg[bank] && raw_reg[bank] && waits_raw(
-              head_op[bank*OP_W+:OP_W]
-          )) begin
-        raw_wait = 1'b1;
-      end
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       force_reg <= 1'b0;
     end else begin
-      force_reg <= raw_wait || (wb_held >= DSLOTS - FILL_LIMIT);
+      force_reg <= (|raw_wait) || (wb_held >= DSLOTS - FILL_LIMIT);
     end
   end
 

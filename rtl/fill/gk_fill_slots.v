@@ -11,16 +11,17 @@ module gk_fill_slots #(
     parameter SET_W   = `GK_SET_W,
     parameter WAYS    = `GK_WAYS,
     parameter WAY_W   = `GK_WAY_W,
-    parameter NEAR_AW = `GK_NEAR_AW
+    parameter NEAR_AW = `GK_NEAR_AW,
+    parameter DEPTH   = `GK_FE_CREDITS
 ) (
     input wire clk,
     input wire rst_n,
 
     // ------------------------------------------------------------------------
-    // Hazard compares against the bank queue heads
+    // Hazard compares against the bank queue entries
     // ------------------------------------------------------------------------
-    input  wire [BANKS*`GK_SSADDR_W-1:0] head_ssaddr,
-    output reg  [             BANKS-1:0] head_raw,
+    input  wire [BANKS*DEPTH*`GK_SSADDR_W-1:0] entry_ssaddr,
+    output reg  [             BANKS*DEPTH-1:0] entry_raw,
 
     // ------------------------------------------------------------------------
     // Allocation
@@ -393,20 +394,23 @@ module gk_fill_slots #(
   // ==========================================================================
   // Far pending covers a subsector from allocation until its far write is
   // acknowledged, so a refetch waits for the newest data to reach far
-  // memory. A head that waits on this holds a set of its own bank, so each
-  // slot is compared only with the head of its sector's bank.
-  reg [         BANK_W-1:0] slot_bank;
-  reg [SECTOR_W-BANK_W-1:0] head_upper;
-  reg [          SUB_W-1:0] head_sub;
+  // memory. An entry that waits on this holds a set of its own bank, so each
+  // slot is compared only with the queue entries of its sector's bank.
+  integer                       place;
+  reg     [         BANK_W-1:0] slot_bank;
+  reg     [SECTOR_W-BANK_W-1:0] entry_upper;
+  reg     [          SUB_W-1:0] entry_sub;
   always @(*) begin
-    head_raw = {BANKS{1'b0}};
+    entry_raw = {BANKS * DEPTH{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_bank  = sector_reg[slot][BANK_W-1:0];
-      head_upper = head_ssaddr[slot_bank*`GK_SSADDR_W+SUB_W+BANK_W+:SECTOR_W-BANK_W];
-      head_sub   = head_ssaddr[slot_bank*`GK_SSADDR_W+:SUB_W];
-      if (live_reg[slot] && (sector_reg[slot][SECTOR_W-1:BANK_W] == head_upper) &&
-          far_reg[slot][head_sub]) begin
-        head_raw[slot_bank] = 1'b1;
+      slot_bank = sector_reg[slot][BANK_W-1:0];
+      for (place = 0; place < DEPTH; place = place + 1) begin
+        entry_upper = entry_ssaddr[(slot_bank*DEPTH+place)*`GK_SSADDR_W+SUB_W+BANK_W+:SECTOR_W-BANK_W];
+        entry_sub = entry_ssaddr[(slot_bank*DEPTH+place)*`GK_SSADDR_W+:SUB_W];
+        if (live_reg[slot] && (sector_reg[slot][SECTOR_W-1:BANK_W] == entry_upper) &&
+            far_reg[slot][entry_sub]) begin
+          entry_raw[slot_bank*DEPTH+place] = 1'b1;
+        end
       end
     end
   end

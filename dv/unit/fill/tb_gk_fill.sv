@@ -62,6 +62,8 @@ module tb_gk_fill;
   int     full_only     = 0;
   int     l2_mode       = 0;
   bit     far_hold      = 0;
+  bit     b_hold        = 0;
+  bit     extra_sets    [int];
 
   // ==========================================================================
   // DUT
@@ -535,7 +537,7 @@ module tb_gk_fill;
       if (fills_held() > max_fills) max_fills = fills_held();
       if ($countones(u_dut.u_slots.live_reg) > max_slots) max_slots = $countones(u_dut.u_slots.live_reg);
       for (int b = 0; b < BANKS; b++)
-        if (u_dut.head_valid[b] && u_dut.u_pop.check_reg[b] && u_dut.u_pop.raw_reg[b]) raw_holds++;
+        if (u_dut.raw_wait[b]) raw_holds++;
       for (int index = 0; index < (1 << BUF_W); index++) begin
         if (u_dut.u_table.busy_reg[index] && u_dut.u_table.wb_reg[index] && !u_dut.u_table.fwr_sent_reg[index] &&
             u_dut.u_table.stored_reg[index] == 4'hF && !u_dut.slot_dep_clear[u_dut.u_table.slot_mem[index]]) waw_holds++;
@@ -1140,6 +1142,7 @@ module tb_gk_fill;
       if (rel_valid) begin
         automatic bit known = 0;
         for (int index = 0; index < tb_sets; index++) if (int'(rel_set) == set_of(index)) known = 1;
+        if (extra_sets.exists(int'(rel_set))) known = 1;
         if (!known) fail($sformatf("release names set %0d, which has no traffic", rel_set));
         rel_count++;
       end
@@ -1511,7 +1514,7 @@ module tb_gk_fill;
       fwd_ready <= ($urandom_range(99, 0) < far_wr_pct);
 
       fb_valid <= 1'b0;
-      if (fb_q.size() > 0 && fb_due[0] <= cycle) begin
+      if (!b_hold && fb_q.size() > 0 && fb_due[0] <= cycle) begin
         automatic int id = fb_q.pop_front();
         void'(fb_due.pop_front());
         fb_valid <= 1'b1;
@@ -1871,6 +1874,127 @@ module tb_gk_fill;
     far_hold = 0;
   endtask
 
+
+  // Writes of one bank pass a dispatch held for far memory. Sectors A, R and
+  // V sit in three sets of one bank that the fill stream does not use. A
+  // refill of R waits for the far B of R's write-back, and an eviction of V
+  // waits at the fill limit. A write hit of A behind each must finish as on
+  // an idle engine while the held dispatch is still queued.
+  task automatic pass_install(int set, int way, sector_t sector);
+    automatic int port = 0;
+    disp_t d;
+    d = '{default: 0};
+    d.bank = set % BANKS; d.port = port; d.tag = held_tag(port); d.way = way;
+    d.op = `GK_FE_WRITE_FULL; d.first = 0; d.last = 3;
+    d.ssaddr = {sector, 4'd0};
+    tags[set][way].valid  = 1;
+    tags[set][way].sector = sector;
+    tags[set][way].vmask  = 16'h0001;
+    tags[set][way].dmask  = 16'h0001;
+    make_wdb(0, d.tag, 0, 3, 1);
+    ntx_dispatch(d);
+    ntx_wait_free(next_entry - 1);
+  endtask
+
+  // Evict the dirty sector of a way by a full write of a new sector
+  task automatic pass_evict(int set, int way, sector_t sector);
+    disp_t d;
+    d = '{default: 0};
+    d.bank = set % BANKS; d.port = 0; d.tag = held_tag(0); d.way = way;
+    d.op = `GK_FE_WRITE_FULL; d.first = 0; d.last = 3;
+    d.ssaddr = {sector, 4'd0};
+    d.wb_valid = 1; d.wb_sector = tags[set][way].sector; d.wb_mask = tags[set][way].dmask;
+    d.wb_part = 1;
+    tags[set][way].sector = sector;
+    tags[set][way].vmask  = 16'h0001;
+    tags[set][way].dmask  = 16'h0001;
+    make_wdb(0, d.tag, 0, 3, 1);
+    ntx_dispatch(d);
+  endtask
+
+  task automatic pass_write_hit(int set, sector_t sector, int sub, int held_entry, int index);
+    automatic longint start;
+    automatic int entry;
+    disp_t d;
+    d = '{default: 0};
+    d.bank = set % BANKS; d.port = 0; d.tag = held_tag(0); d.way = 0;
+    d.op = `GK_FE_WRITE_HIT; d.first = 1; d.last = 2;
+    d.ssaddr = {sector, 4'(sub)};
+    tags[set][0].vmask[sub] = 1;
+    tags[set][0].dmask[sub] = 1;
+    make_wdb(0, d.tag, 1, 2, 0);
+    ntx_dispatch(d);
+    entry = next_entry - 1;
+    start = cycle;
+    while (entry_busy[entry] && cycle - start <= held_bound) @(posedge clk);
+    if (entry_busy[entry])
+      fail($sformatf("write hit behind a %s not done in %0d cycles", index == 0 ? "refill" : "held eviction",
+                     held_bound));
+    else if (!entry_busy[held_entry])
+      fail($sformatf("the %s was not held while the write hit ran", index == 0 ? "refill" : "eviction"));
+    else
+      held_cycles[index] = int'(cycle - start);
+  endtask
+
+  task automatic run_pass();
+    automatic int set_a = set_of(0);
+    automatic int set_r = set_of(16);
+    automatic int set_v = set_of(20);
+    automatic sector_t sector_a = sector_of(set_a, 0);
+    automatic sector_t sector_r = sector_of(set_r, 0);
+    automatic sector_t sector_v = sector_of(set_v, 0);
+    automatic longint start;
+    automatic int held_entry;
+    disp_t d;
+
+    extra_sets[set_r] = 1;
+    extra_sets[set_v] = 1;
+    if (set_r % BANKS != set_a % BANKS || set_v % BANKS != set_a % BANKS) begin
+      fail("pass test sets are not in one bank");
+      return;
+    end
+    pass_install(set_a, 0, sector_a);
+    pass_install(set_r, 1, sector_r);
+    pass_install(set_v, 1, sector_v);
+
+    // Refill of R behind the far B of its write-back
+    b_hold = 1;
+    pass_evict(set_r, 1, sector_of(set_r, 1));
+    ntx_wait_record(sector_r);
+    d = '{default: 0};
+    d.bank = set_r % BANKS; d.port = 0; d.tag = free_tag(0, 0); d.way = 2;
+    d.op = `GK_FE_READ_FILL; d.first = 0; d.last = 3;
+    d.ssaddr = {sector_r, 4'd0};
+    tags[set_r][2].valid  = 1;
+    tags[set_r][2].sector = sector_r;
+    tags[set_r][2].vmask  = 16'h0001;
+    tags[set_r][2].dmask  = 16'h0000;
+    ntx_dispatch(d);
+    held_entry = next_entry - 1;
+    repeat (20) @(posedge clk);
+    pass_write_hit(set_a, sector_a, 1, held_entry, 0);
+    b_hold = 0;
+    ntx_wait_free(held_entry);
+
+    // Eviction of V at the fill limit
+    far_hold = 1;
+    start = cycle;
+    while (fills_held() < `GK_FILL_BUF_LIMIT) begin
+      @(posedge clk);
+      if (entries_free() > 4) void'(generate_one(1 + $urandom_range(tb_sets - 2, 0), 1, 0));
+      if (cycle - start > 20000) begin
+        fail($sformatf("fills hold only %0d data slots", fills_held()));
+        far_hold = 0;
+        return;
+      end
+    end
+    pass_evict(set_v, 1, sector_of(set_v, 1));
+    held_entry = next_entry - 1;
+    repeat (20) @(posedge clk);
+    pass_write_hit(set_a, sector_a, 2, held_entry, 1);
+    far_hold = 0;
+  endtask
+
   // Fills waiting for issue keep their tracker entries, and the small build
   // has only 32, so a few are left for the writes
   function automatic int entries_free();
@@ -2067,7 +2191,7 @@ module tb_gk_fill;
         fb_latency = 300;
         far_wr_pct = 50;
       end
-      "held": begin
+      "held", "pass": begin
         tb_ways = 4;
         tb_sets = 16;
         tb_sectors = 8;
@@ -2094,6 +2218,8 @@ module tb_gk_fill;
       run_ntx();
     end else if (test_name == "held") begin
       run_held();
+    end else if (test_name == "pass") begin
+      run_pass();
     end else if (test_name == "reset") begin
       run_random();
       reset_midway();
@@ -2126,6 +2252,9 @@ module tb_gk_fill;
       if (rec_chained == 0) fail("no record allocated behind a live record of its sector");
       if (buf_after_alloc == 0) fail("no buffer issued in the first cycle after its allocation");
     end
+    if (test_name == "pass")
+      $display("write hit %0d cycles behind a refill, %0d cycles behind an eviction at the fill limit",
+               held_cycles[0], held_cycles[1]);
     if (test_name == "held")
       $display("write hit %0d cycles, full write %0d cycles with the far port held", held_cycles[0], held_cycles[1]);
     if (test_name == "random") begin
