@@ -63,6 +63,7 @@ module gk_fill_engine_chk #(
     input logic                      slot_alloc,
     input logic [        SLOT_W-1:0] slot_alloc_idx,
     input logic [              15:0] slot_alloc_mask,
+    input logic [              15:0] slot_far       [SLOTS],
     input logic [        SLOT_W-1:0] rdo_slot,
 
     // Record search
@@ -232,6 +233,18 @@ module gk_fill_engine_chk #(
       a_head_own_bank :
       assert property (@(posedge clk) rst_n && head_valid[head_bank] && waits
                        |-> head_ssaddr[head_bank*40+4+:2] == head_bank[1:0]);
+
+      // A far read of a subsector waits for the B of its write-back
+      logic [SLOTS-1:0] far_pending;
+      always_comb begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          far_pending[slot] = slot_live[slot] && slot_far[slot][head_ssaddr[head_bank*40+:4]] &&
+              (slot_sector[slot*SECTOR_W+:SECTOR_W] == head_ssaddr[head_bank*40+4+:SECTOR_W]);
+        end
+      end
+
+      a_pop_after_write_back :
+      assert property (@(posedge clk) rst_n && pop_bank[head_bank] && waits |-> far_pending == '0);
     end
   endgenerate
 
@@ -578,6 +591,7 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .slot_alloc     (slot_alloc),
     .slot_alloc_idx (slot_alloc_idx),
     .slot_alloc_mask(u_slots.alloc_mask),
+    .slot_far       (u_slots.far_reg),
     .rdo_slot       (rdo_slot),
     .fsrch_valid    (fsrch_valid),
     .fsrch_set      (fsrch_set),
