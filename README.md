@@ -518,14 +518,17 @@ detailed routings (`gk_tag_front` bank 0, `gk_tag_compare` and
 `gk_nt_store`) were stopped by the kernel's out-of-memory killer at 8 to
 11 GB. The register unit (PREADY now held low in reset), the tracker
 pool (shared tokens taken back from idle ports), the port read half's
-queues (one unused output removed) and the fill pop unit were laid out
-again on this version, alone, after their changes. The six rows of the
+queues (read loads held while a head waits for staged reorder slots)
+were laid out again on this version, alone, after their changes. The
+fill pop unit and the fill queue changed after their layouts (dispatches
+that pass one held for far memory), so their rows are out of date and
+count as not passing. The six rows of the
 earlier layout are from an earlier version, on RTL unchanged since, with 900 ps on every port and no hold
 margin. The registered delays only relax setup and the margin only adds
 hold buffers, so those passes stand, but they were not rerun. A row that
 did not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. 31 of the 50
-runs pass.
+synthesis is before placement and sizing. Slack is in ps. 29 of the 50
+runs pass on this version's RTL.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
 |------|----------------|-------|-------|-------------|----------|---------|----------|---------|------|----------|-----|--------|
@@ -570,14 +573,14 @@ runs pass.
 | `gk_fill_table` | this version | synth | 39,474 | - | +817.4 | - | - | - | - | - | - | not laid out |
 | `gk_fill_search` | this version | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
-| `gk_fill_slots` | this version | synth | 17,969 | - | +926.2 | - | - | - | - | - | - | not laid out |
-| `gk_fill_pop` | this version | finish | 14,064 | 31.2% | +126.5 | +57.2 | +768.4 | +13.7 | 14,807 | 0 | 0 | pass |
+| `gk_fill_slots` | this version | synth | 29,733 | - | +444.0 | - | - | - | - | - | - | not laid out |
+| `gk_fill_pop` | earlier layout, RTL since changed | finish | 14,064 | 31.2% | +126.5 | +57.2 | +768.4 | +13.7 | 14,807 | 0 | 0 | pass |
 | `gk_fill_report` | this version | finish | 9,481 | 24.5% | +250.3 | +40.4 | +775.2 | +13.6 | 10,980 | 0 | 0 | pass |
 | `gk_fill_forward` | this version | synth | 20,179 | - | +591.2 | - | - | - | - | - | - | not laid out |
 | `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
 | `gk_fill_reader` | this version | finish | 13,609 | 20.7% | +1,283.4 | +73.5 | +1,702.9 | +41.5 | 15,841 | 0 | 0 | pass |
 | `gk_fill_store` | this version | synth | 34,863 | - | +558.8 | - | - | - | - | - | - | not laid out |
-| `gk_fill_queue` | this version | finish | 3,868 | 31.2% | +1,244.9 | +62.8 | +1,561.2 | +45.0 | 4,003 | 0 | 0 | pass |
+| `gk_fill_queue` | earlier layout, RTL since changed | finish | 3,868 | 31.2% | +1,244.9 | +62.8 | +1,561.2 | +45.0 | 4,003 | 0 | 0 | pass |
 | `gk_fill_fixup` | this version | finish | 671 | 16.1% | +1,100.5 | +29.2 | +1,154.1 | +9.6 | 829 | 0 | 0 | pass |
 
 `gk_port_wr` fails setup at synthesis by 464 ps on its path from
@@ -675,16 +678,6 @@ other failure in them fails CI (see the test plan's Testbench section).
   outstanding at one port, above the upstream limit, so partition 2 waits
   on the in-order AR channel. `rc4_rob_limit` checks the same reserve
   within the limit and passes.
-- A write hit waits behind another partition's request of the same tag
-  bank that waits for far memory. In `dispatch_far_wait` (both builds,
-  checks `limit_write_hit` and `raw_write_hit`) a reserved partition's
-  32-byte write hit, 32 cycles on the idle block, gets no near write and
-  no B within 5,000 cycles when it follows, in another set of the bank,
-  either a full write that evicts dirty data while the writer's fills
-  hold the fill limit, or a read whose far read waits for a write-back's
-  B. It completes only once far memory answers again. The specification
-  holds a write hit back only while no buffer or fill and eviction entry
-  is free.
 - `make synth` met 3,000 ps (+61.1 ps at WC) on the RTL after the fill
   engine's write-count change, but it has not been run on the merged RTL
   with the restructured units, whose own syntheses leave the slave port's
@@ -718,7 +711,7 @@ other failure in them fails CI (see the test plan's Testbench section).
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version
-  (see Layout). 31 of its 50 runs pass. `gk_port_wr` fails setup at
+  (see Layout). 29 of its 50 runs pass on this version's RTL, and the fill pop unit and fill queue wait for a new layout. `gk_port_wr` fails setup at
   synthesis by 464 ps on its `init_busy` to `cand_full` path through the
   unit. The tag fronts, tag compare, NT store, NT entries and key
   halves, the port read half's piece table, burst table and order unit,
@@ -844,13 +837,26 @@ other failure in them fails CI (see the test plan's Testbench section).
 - The shared-token wait bound (2 * SLAVE_PORTS + 1 cycles) is proved at
   two ports only. At four ports it is checked by the tracker checker's
   assertion in simulation.
-- A write whose fill-engine entry waits for the read-out of a dirty
-  victim's write-back, and a write-around, still count against the fill
-  limit of 40 data slots, so they wait while other partitions' fills hold
-  39 or 40 slots. They are kept inside the limit so that they cannot take
-  the slots that the read-outs need. `dispatch_far_wait` presents such a
-  write while its partition's fills hold the limit, but it times only
-  another partition's write hit behind it, not the write itself.
+- A write that evicts dirty data, and a write-around, count against the
+  fill limit of 40 data slots until the read-out of the write-back, so
+  they wait while fills hold 39 or 40 slots. They are kept inside the
+  limit so that they cannot take the slots that the read-outs need. Later
+  dispatches of the same tag bank pass such a held dispatch, and also a
+  fill or write-around that waits for a write-back's far B and a dispatch
+  that waits for a free write-back record, unless they name its sector or
+  the sector that it writes back (`dispatch_far_wait`, both builds: the
+  reserved partition's write hit took 31 to 32 cycles behind either,
+  against 31 solo). A bank whose four dispatch credits are all taken by
+  held dispatches takes no further dispatch until one of them leaves, so a
+  write hit of another partition in that bank then waits as well. No test
+  covers that case. A dispatch also stays behind every older queued
+  dispatch that shares its sector, even for another subsector.
+- Every entry of the four dispatch queues is now compared with the
+  write-back records for the far-write hazard, which grew `gk_fill_slots`
+  from 17,969 to 29,733 cells in the small build at 256 sets
+  (`GK_TOP=gk_fill_slots bash syn/synth.sh`). The fill engine was already
+  over its cell budget. A held entry whose condition clears pops one cycle
+  later than before, because the queue's offer is chosen a cycle ahead.
 - The near memory model returns an error for a whole burst, so the rule
   that a near R error marks only the R beats with data from the failed
   beat is not exercised by any test.
