@@ -94,31 +94,35 @@ versions, extra seeds and the other large-build runs are in
 `dv/tests/list_long.txt` (`make test-long`).
 
 `.ci/run` was run on a clean clone of this version's code with an empty
-HOME, pinned to two of the eight cores of the shared 23 GiB machine
-(`taskset`, so that it ran with two jobs), and passed in 4,610 s (76.8
-min) against the 90 minutes allowed on two cores. For most of that time
-a second two-core run of the code before the fill table's limit flag and
-unit layouts ran on the other cores. That earlier run passed in 5,136 s
-(85.6 min) beside them, so the two-core margin depends on what else the
-machine runs. The eight-core time of this version was not measured (the
-previous version took 44.8 min on eight loaded cores). Only the README
-and the reason text of one row of `dv/tests/known_issues.txt` changed
-after the run.
-
-| Phase | Two cores, seconds after the start of `.ci/run` |
-|-------|-------------------------------------------------|
-| Proofs (all passed by) | 496 |
-| First mutant verdict, after both testbench builds | 635 |
-| Top-level runs, 107, summary | 3,587 |
-| Last mutant verdict | 4,527 |
-| Coverage report | 4,597 |
-| End of `make ci` | 4,610 |
-
-In that run 104 top-level runs passed and 3 failed as listed known
+HOME, pinned to six of the eight cores of the shared 23 GiB machine
+(`taskset`, so that it ran with six jobs), and ran in 3,418 s (57.0 min).
+Beside it ran a two-core run of the code before the fill engine's
+dispatch change (every test of this version, with the dispatch tests
+still failing as listed known issues) and two unit layouts. In the
+six-core run 115 top-level runs passed and 3 failed as listed known
 issues, lint, elab, the unit tests, the proofs and coverage passed
-(99.7% of lines, 3,925 of 3,938, 99.5% of branches, 1,732 of 1,741, and
-all 114 cover points), and of the 66 mutant rows 58 were killed, 5 were
-proved equivalent by eqy and 3 survived as waived.
+(99.7% of lines, 3,965 of 3,977, 99.5% of branches, 1,738 of 1,746, and
+all 114 cover points), and of the 66 mutant rows 57 were killed, 5 were
+proved equivalent by eqy and 3 survived as waived. The remaining row,
+M01, reported NOBUILD, because the build of its fill unit testbench
+failed while the machine carried both runs and a layout, and its build
+log is removed with the mutant copy. That made the run fail. Run alone
+afterwards on the same code (`bash dv/mutants/run_one.sh build/mutants
+M01`), M01 was killed. The two-core run was still going after 6,818 s
+(113.6 min) on the loaded machine, so the two-core time of this version
+is not known. The previous version passed in 76.8 min alone on two
+cores, and the tests added since take about 9 minutes of processor time
+in all, so this version is expected near the 90 minutes allowed on two
+cores (see Known issues). Only the README and the figures in the reason
+text of one row of `dv/tests/known_issues.txt` changed after the run.
+
+| Phase | Six cores, seconds after the start of `.ci/run` |
+|-------|-------------------------------------------------|
+| Proofs (all passed by) | 147 |
+| First mutant verdict, after both testbench builds | 510 |
+| Top-level runs, 118, summary | 3,374 |
+| Coverage report | 3,381 |
+| Last mutant verdict, end of `make ci` | 3,418 |
 
 `make test-long` was run in part, on the RTL before the port read half
 and NT tags were split, with two jobs on the shared machine, and stopped
@@ -298,7 +302,7 @@ from `make test-long` says so.
 | Isolation, every port shared within the upstream limit (2 miss reads per partition and port, 4 in the small build): hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, every port shared within the upstream limit: p99 latency ratio | 1.3 or less | 1.05 | 1.05 | `perf_isolation` |
 | Isolation, every port shared above the upstream limit (4 miss reads per partition and port): hit-rate loss | 2 points or fewer | 0.00 | no such arrangement | `perf_isolation` |
-| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.21, missed (Known issues) | no such arrangement | `perf_isolation` |
+| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.06, missed (Known issues) | no such arrangement | `perf_isolation` |
 | Solo p99 read latency of partition 0 | reported | 78 cycles | 78 cycles | `perf_isolation` |
 | Far bytes per partition against its share, worst partition | within 3% | 0.01% | 0.12% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
@@ -519,15 +523,15 @@ detailed routings (`gk_tag_front` bank 0, `gk_tag_compare` and
 11 GB. The register unit (PREADY now held low in reset), the tracker
 pool (shared tokens taken back from idle ports), the port read half's
 queues (read loads held while a head waits for staged reorder slots)
-were laid out again on this version, alone, after their changes. The
-fill pop unit and the fill queue changed after their layouts (dispatches
-that pass one held for far memory), so their rows are out of date and
-count as not passing. The six rows of the
+and the fill queue (dispatches that pass one held for far memory) were
+laid out again on this version after their changes, the fill queue beside
+two CI runs. The fill pop unit changed after its layout in the same way,
+so its row is out of date and counts as not passing. The six rows of the
 earlier layout are from an earlier version, on RTL unchanged since, with 900 ps on every port and no hold
 margin. The registered delays only relax setup and the margin only adds
 hold buffers, so those passes stand, but they were not rerun. A row that
 did not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. 29 of the 50
+synthesis is before placement and sizing. Slack is in ps. 30 of the 50
 runs pass on this version's RTL.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
@@ -580,7 +584,7 @@ runs pass on this version's RTL.
 | `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
 | `gk_fill_reader` | this version | finish | 13,609 | 20.7% | +1,283.4 | +73.5 | +1,702.9 | +41.5 | 15,841 | 0 | 0 | pass |
 | `gk_fill_store` | this version | synth | 34,863 | - | +558.8 | - | - | - | - | - | - | not laid out |
-| `gk_fill_queue` | earlier layout, RTL since changed | finish | 3,868 | 31.2% | +1,244.9 | +62.8 | +1,561.2 | +45.0 | 4,003 | 0 | 0 | pass |
+| `gk_fill_queue` | this version | finish | 5,155 | 32.0% | +1,226.5 | +57.6 | +1,542.8 | +45.1 | 5,289 | 0 | 0 | pass |
 | `gk_fill_fixup` | this version | finish | 671 | 16.1% | +1,100.5 | +29.2 | +1,154.1 | +9.6 | 829 | 0 | 0 | pass |
 
 `gk_port_wr` fails setup at synthesis by 464 ps on its path from
@@ -667,7 +671,7 @@ other failure in them fails CI (see the test plan's Testbench section).
 
 - With every port shared between partition 0 and fifteen miss partitions
   that keep 4 reads each in flight per port, partition 0's p99 read
-  latency is 2.21 times solo in the large build (`perf_isolation`, seed
+  latency is 2.06 times solo in the large build (`perf_isolation`, seed
   66, check `over_p99`). That arrangement holds 60 miss bursts per port,
   above the specification's upstream limit of 48 read bursts and 64 read
   pieces per port, and AXI gives the port no way to refuse one
@@ -711,7 +715,7 @@ other failure in them fails CI (see the test plan's Testbench section).
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version
-  (see Layout). 29 of its 50 runs pass on this version's RTL, and the fill pop unit and fill queue wait for a new layout. `gk_port_wr` fails setup at
+  (see Layout). 30 of its 50 runs pass on this version's RTL, and the fill pop unit waits for a new layout. `gk_port_wr` fails setup at
   synthesis by 464 ps on its `init_busy` to `cand_full` path through the
   unit. The tag fronts, tag compare, NT store, NT entries and key
   halves, the port read half's piece table, burst table and order unit,
@@ -819,10 +823,13 @@ other failure in them fails CI (see the test plan's Testbench section).
   tracker's sector search answer is not covered by the proofs, because
   the harness issues no search. The port order proof covers the order
   unit against assumptions taken from the read side of the port.
-- `.ci/run` took 76.8 min on two cores, and 85.6 min on two cores while
-  other builds ran on the rest of the machine, against the 90 minutes
-  allowed (see Running). Another few minutes of tests or mutants on two
-  cores would need the run shortened.
+- The two-core time of `.ci/run` on this version was not measured
+  alone. A two-core run beside a six-core run and two layouts was still
+  going after 113.6 min. The previous version took 76.8 min alone on two
+  cores, and this version adds 11 top-level runs (about 9 minutes of
+  processor time), so it is expected near, and may exceed, the 90
+  minutes allowed on two cores. Moving runs to `dv/tests/list_long.txt`
+  or splitting the mutants would be needed if it does.
 - While an eligible read head waits for staged reorder slots, the port
   loads no read piece, and the test looks at every eligible head rather
   than the granted one, to keep the grant off the send path. A port that
