@@ -108,9 +108,9 @@ M01, reported NOBUILD, because the build of its fill unit testbench
 failed while the machine carried both runs and a layout, and its build
 log is removed with the mutant copy. That made the run fail. Run alone
 afterwards on the same code (`bash dv/mutants/run_one.sh build/mutants
-M01`), M01 was killed. The two-core run was still going after 6,818 s
-(113.6 min) on the loaded machine, so the two-core time of this version
-is not known. The previous version passed in 76.8 min alone on two
+M01`), M01 was killed. The two-core run passed in 7,546 s
+(125.8 min) on the loaded machine, so the two-core time of this version
+alone is not known. The previous version passed in 76.8 min alone on two
 cores, and the tests added since take about 9 minutes of processor time
 in all, so this version is expected near the 90 minutes allowed on two
 cores (see Known issues). Only the README and the figures in the reason
@@ -824,8 +824,9 @@ other failure in them fails CI (see the test plan's Testbench section).
   the harness issues no search. The port order proof covers the order
   unit against assumptions taken from the read side of the port.
 - The two-core time of `.ci/run` on this version was not measured
-  alone. A two-core run beside a six-core run and two layouts was still
-  going after 113.6 min. The previous version took 76.8 min alone on two
+  alone. A two-core run of the code before the fill engine's dispatch
+  change, beside a six-core run and two layouts, passed but took 125.8
+  min. The previous version took 76.8 min alone on two
   cores, and this version adds 11 top-level runs (about 9 minutes of
   processor time), so it is expected near, and may exceed, the 90
   minutes allowed on two cores. Moving runs to `dv/tests/list_long.txt`
