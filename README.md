@@ -523,15 +523,14 @@ detailed routings (`gk_tag_front` bank 0, `gk_tag_compare` and
 11 GB. The register unit (PREADY now held low in reset), the tracker
 pool (shared tokens taken back from idle ports), the port read half's
 queues (read loads held while a head waits for staged reorder slots)
-and the fill queue (dispatches that pass one held for far memory) were
-laid out again on this version after their changes, the fill queue beside
-two CI runs. The fill pop unit changed after its layout in the same way,
-so its row is out of date and counts as not passing. The six rows of the
+and the fill pop unit and fill queue (dispatches that pass one held for
+far memory) were laid out again on this version after their changes, the
+fill units beside two CI runs. The six rows of the
 earlier layout are from an earlier version, on RTL unchanged since, with 900 ps on every port and no hold
 margin. The registered delays only relax setup and the margin only adds
 hold buffers, so those passes stand, but they were not rerun. A row that
 did not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. 30 of the 50
+synthesis is before placement and sizing. Slack is in ps. 31 of the 50
 runs pass on this version's RTL.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
@@ -578,7 +577,7 @@ runs pass on this version's RTL.
 | `gk_fill_search` | this version | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
 | `gk_fill_slots` | this version | synth | 29,733 | - | +444.0 | - | - | - | - | - | - | not laid out |
-| `gk_fill_pop` | earlier layout, RTL since changed | finish | 14,064 | 31.2% | +126.5 | +57.2 | +768.4 | +13.7 | 14,807 | 0 | 0 | pass |
+| `gk_fill_pop` | this version | finish | 14,086 | 31.3% | +134.8 | +59.6 | +787.7 | +15.9 | 14,832 | 0 | 0 | pass |
 | `gk_fill_report` | this version | finish | 9,481 | 24.5% | +250.3 | +40.4 | +775.2 | +13.6 | 10,980 | 0 | 0 | pass |
 | `gk_fill_forward` | this version | synth | 20,179 | - | +591.2 | - | - | - | - | - | - | not laid out |
 | `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
@@ -715,7 +714,7 @@ other failure in them fails CI (see the test plan's Testbench section).
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version
-  (see Layout). 30 of its 50 runs pass on this version's RTL, and the fill pop unit waits for a new layout. `gk_port_wr` fails setup at
+  (see Layout). 31 of its 50 runs pass on this version's RTL. `gk_port_wr` fails setup at
   synthesis by 464 ps on its `init_busy` to `cand_full` path through the
   unit. The tag fronts, tag compare, NT store, NT entries and key
   halves, the port read half's piece table, burst table and order unit,
