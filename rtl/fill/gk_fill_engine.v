@@ -38,15 +38,26 @@ module gk_fill_engine #(
     input  wire [    BANKS*`GK_PART_W-1:0] fe_wb_part,
     input  wire [      BANKS*`GK_NT_W-1:0] fe_nt_slot,
     output wire [               BANKS-1:0] fe_credit,
+    input  wire [               BANKS-1:0] fe_wait,
+    output wire [               BANKS-1:0] fe_wait_credit,
 
     // ------------------------------------------------------------------------
     // Record search from the tag banks (issued T3, answered T4)
     // ------------------------------------------------------------------------
-    input  wire [          BANKS-1:0] fsrch_valid,
-    input  wire [    BANKS*SET_W-1:0] fsrch_set,
-    input  wire [BANKS*`GK_SUB_W-1:0] fsrch_sub,
-    output wire [     BANKS*WAYS-1:0] fsrch_busy_ways,
-    output wire [     BANKS*WAYS-1:0] fsrch_busy_sub,
+    input  wire [             BANKS-1:0] fsrch_valid,
+    input  wire [       BANKS*SET_W-1:0] fsrch_set,
+    input  wire [   BANKS*`GK_SUB_W-1:0] fsrch_sub,
+    input  wire [BANKS*`GK_SECTOR_W-1:0] fsrch_sector,
+    output wire [        BANKS*WAYS-1:0] fsrch_busy_ways,
+    output wire [        BANKS*WAYS-1:0] fsrch_busy_sub,
+    output wire [             BANKS-1:0] fsrch_sector_held,
+
+    // ------------------------------------------------------------------------
+    // Victim locks of the tag banks (registered)
+    // ------------------------------------------------------------------------
+    input wire [      BANKS-1:0] vlock_valid,
+    input wire [BANKS*SET_W-1:0] vlock_set,
+    input wire [BANKS*WAY_W-1:0] vlock_way,
 
     // ------------------------------------------------------------------------
     // Tracker completion and record release
@@ -173,6 +184,7 @@ module gk_fill_engine #(
     // Far scheduler: work waiting for issue and its grants
     // ------------------------------------------------------------------------
     output wire [    NUM_PART-1:0] fq_rd_work,
+    output wire [    NUM_PART-1:0] fq_rd_urgent,
     output wire                    fq_rd_room,
     output wire [    NUM_PART-1:0] fq_wr_work,
     output wire                    fq_wr_room,
@@ -305,6 +317,12 @@ module gk_fill_engine #(
       );
     end
   endgenerate
+
+  // Interface placeholders until the wait class, the sector search and the
+  // lock compare are in place
+  assign fe_wait_credit    = fe_credit;
+  assign fsrch_sector_held = {BANKS{1'b0}};
+  assign fq_rd_urgent      = {NUM_PART{1'b0}};
 
   // ==========================================================================
   // Buffer table

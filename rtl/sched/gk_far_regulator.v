@@ -18,6 +18,7 @@ module gk_far_regulator #(
     // Candidates and grant
     // ------------------------------------------------------------------------
     input  wire [  NUM_PART-1:0] work,
+    input  wire [  NUM_PART-1:0] urgent,
     input  wire                  ignore_tokens,
     input  wire                  ready,
     output wire                  grant_valid,
@@ -116,6 +117,25 @@ module gk_far_regulator #(
   // ==========================================================================
   // Deficit round robin
   // ==========================================================================
+  // Urgent work goes first, whatever the tokens and deficits, in its own
+  // rotation. Its cost is still taken from the bucket.
+  wire [NUM_PART-1:0] urgent_work = urgent & work;
+  wire                any_urgent = |urgent_work;
+  wire [NUM_PART-1:0] urgent_grant;
+  wire [  PART_W-1:0] urgent_idx;
+
+  gk_rr_arb #(
+      .N    (NUM_PART),
+      .IDX_W(PART_W)
+  ) u_urgent (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (urgent_work),
+      .advance  (grant_valid && any_urgent),
+      .grant    (urgent_grant),
+      .grant_idx(urgent_idx)
+  );
+
   wire [NUM_PART-1:0] rr_grant;
   wire [  PART_W-1:0] rr_idx;
   wire                any_funded = |funded;
@@ -128,13 +148,15 @@ module gk_far_regulator #(
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (funded),
-      .advance  (grant_valid),
+      .advance  (grant_valid && !any_urgent),
       .grant    (rr_grant),
       .grant_idx(rr_idx)
   );
 
-  assign grant_valid = ready && any_funded;
-  assign grant_part  = rr_idx;
+  wire [NUM_PART-1:0] granted = any_urgent ? urgent_grant : rr_grant;
+
+  assign grant_valid = ready && (any_urgent || any_funded);
+  assign grant_part  = any_urgent ? urgent_idx : rr_idx;
 
   // Quanta keep the shares' ratio, scaled by a power of two so the largest
   // candidate quantum covers one transfer and a refill always funds someone.
@@ -166,7 +188,7 @@ module gk_far_regulator #(
       end
     end else begin
       for (part = 0; part < NUM_PART; part = part + 1) begin
-        if (grant_valid && rr_grant[part]) begin
+        if (grant_valid && !any_urgent && rr_grant[part]) begin
           deficit_reg[part] <= deficit_reg[part] - XFER_BEATS;
         end else if (refill && candidate[part]) begin
           deficit_reg[part] <= deficit_reg[part] + quantum[part];
@@ -218,7 +240,7 @@ module gk_far_regulator #(
       end
     end else begin
       for (part = 0; part < NUM_PART; part = part + 1) begin
-        if (grant_valid && rr_grant[part]) begin
+        if (grant_valid && granted[part]) begin
           bucket_reg[part]   <= spend_value[part];
           eligible_reg[part] <= spend_eligible[part];
         end else begin

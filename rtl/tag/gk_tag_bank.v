@@ -53,11 +53,13 @@ module gk_tag_bank #(
     // ------------------------------------------------------------------------
     // Fill engine record search (issued T3, answered T4)
     // ------------------------------------------------------------------------
-    output wire                 fsrch_valid,
-    output wire [    SET_W-1:0] fsrch_set,
-    output wire [`GK_SUB_W-1:0] fsrch_sub,
-    input  wire [     WAYS-1:0] fsrch_busy_ways,
-    input  wire [     WAYS-1:0] fsrch_busy_sub,
+    output wire                    fsrch_valid,
+    output wire [       SET_W-1:0] fsrch_set,
+    output wire [   `GK_SUB_W-1:0] fsrch_sub,
+    output wire [`GK_SECTOR_W-1:0] fsrch_sector,
+    input  wire [        WAYS-1:0] fsrch_busy_ways,
+    input  wire [        WAYS-1:0] fsrch_busy_sub,
+    input  wire                    fsrch_sector_held,
 
     // ------------------------------------------------------------------------
     // Capacity margins (registered), approval (T5, from registers) and
@@ -121,6 +123,15 @@ module gk_tag_bank #(
     output wire [    `GK_PART_W-1:0] fe_wb_part,
     input  wire                      fe_credit,
     output wire [      `GK_NT_W-1:0] fe_nt_slot,
+    output wire                      fe_wait,
+    input  wire                      fe_wait_credit,
+
+    // ------------------------------------------------------------------------
+    // Victim lock (registered)
+    // ------------------------------------------------------------------------
+    output wire             vlock_valid,
+    output wire [SET_W-1:0] vlock_set,
+    output wire [WAY_W-1:0] vlock_way,
 
     // ------------------------------------------------------------------------
     // NT buffer probe (T4), state and decisions (T5)
@@ -300,6 +311,14 @@ module gk_tag_bank #(
   wire [WAY_W-1:0] lock_way_reg;
   wire [ENTRY_W-1:0] lock_entry_reg;
 
+  assign vlock_valid = lock_valid_reg;
+  assign vlock_set   = {lock_row_reg, BANK_ID};
+  assign vlock_way   = lock_way_reg;
+
+  // Interface placeholder: every dispatch is in the waiting class until the
+  // wait credits are counted
+  assign fe_wait     = 1'b1;
+
   wire [ROW_W-1:0] t6_row = t6_sector[`GK_BANK_W+:ROW_W];
 
   // T1 to T3: RAMs, row write queue and initialization walk
@@ -420,12 +439,13 @@ module gk_tag_bank #(
       .hint_recheck_nt(hint_recheck_nt)
   );
 
-  assign srch_valid  = t3_valid_reg && !t3_info_reg[I_INTERNAL];
-  assign srch_entry  = t3_info_reg[I_ENTRY+:ENTRY_W];
+  assign srch_valid = t3_valid_reg && !t3_info_reg[I_INTERNAL];
+  assign srch_entry = t3_info_reg[I_ENTRY+:ENTRY_W];
   assign srch_sector = t3_info_reg[I_SECTOR+:`GK_SECTOR_W];
   assign fsrch_valid = t3_valid_reg;
-  assign fsrch_set   = t3_info_reg[I_SECTOR+:SET_W];
-  assign fsrch_sub   = t3_info_reg[I_SUB+:`GK_SUB_W];
+  assign fsrch_set = t3_info_reg[I_SECTOR+:SET_W];
+  assign fsrch_sector = t3_info_reg[I_SECTOR+:`GK_SECTOR_W];
+  assign fsrch_sub = t3_info_reg[I_SUB+:`GK_SUB_W];
 
   // ==========================================================================
   // T4: compare and victim choice

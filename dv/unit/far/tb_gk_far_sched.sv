@@ -65,6 +65,7 @@ module tb_gk_far_sched;
       .fb_buf        (),
       .fb_resp       (),
       .fq_rd_work    (rd_work),
+      .fq_rd_urgent  ('0),
       .fq_rd_room    (rd_room),
       .fq_wr_work    (wr_work),
       .fq_wr_room    (wr_room),
