@@ -731,6 +731,7 @@ Address                40    Flops    Subsector address, compared by the probes
 Address, partition     44    RAMs     Payload of the victim and visit views
 Valid, dirty, poison   3     Flops    State of the held subsector
 Pin                    1     Flops    Held by a hit or fill until its access is done
+Fill pin               1     Flops    Pin of a read fill, released when the store has written the entry
 Owner                  7     Flops    Tracker entry that holds the pin
 Leave                  1     Flops    Read-out of the old data pending
 New state              3     Flops    Valid, dirty and poison taken when the read-out ends
@@ -1008,18 +1009,20 @@ was acknowledged, about 60 cycles more with near memory at 60 cycles, and
 the far port was 69 % used. The entries left after the data slots are
 released cover the near write latency of about 17 fills.
 
-A main-array read fill reports its tracker entry done when it is placed
-in the table, because its data reaches the slave port by port tag and the
-table entry guards the way from then on. The tracker entry is then held
-for about 10 cycles from allocation to placement, plus the wait for
-tokens, so the tracker holds mainly the fills that wait for the
-regulator. Held to the near write acknowledgement, about 235 cycles with
-near memory at 60 cycles, the entries would have to cover 235 / 4.4 = 53
-fills in flight at 90 % of the far port, one fill starting every 4.4
-cycles, and the 30 entries of the small build gave 37.5 %. Write fills
-keep their entry until the near write is acknowledged, because the write
-completes only then, and NT fills keep it because it holds the pin of
-their NT buffer slot.
+A read fill reports its tracker entry done when it is placed in the
+table, because its data reaches the slave port by port tag. For a fill of
+the main array the table entry guards the way from then on. An NT buffer
+slot stays pinned until the NT store has written it, and that pin is
+released by the slot number, because the tracker entry number may be
+taken again before the write. The tracker entry is then held for about 10
+cycles from allocation to placement, plus the wait for tokens, so the
+tracker holds mainly the fills that wait for the regulator. Held to the
+near write acknowledgement, about 235 cycles with near memory at 60
+cycles, the entries would have to cover 235 / 4.4 = 53 fills in flight at
+90 % of the far port, one fill starting every 4.4 cycles, and the 30
+entries of the small build gave 37.5 %. Write fills keep their entry
+until the near write is acknowledged, because the write completes only
+then.
 
 Each bank searches only sets of its own, so every pending row, buffer and
 record is compared with the search of the bank named by its own set bits,

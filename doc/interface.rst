@@ -794,18 +794,19 @@ Tracker reserves
 
 Each piece holds one tracker entry from its allocation, when the bank
 arbiter grants it, until it is done. A read hit is done when it is
-dispatched to near memory, and a read miss that fills the main array is
-done when its far read is issued. Both return their data through the
-port's reorder buffer. Every other piece is done when the fill and
-eviction engine reports it complete. The pool that partitions can use is
-TRACKERS.POOL, which is the number of entries less the two that the
-maintenance engine reserves. The shared part of the pool is the pool less
-the sum of PART_RESERVE. A port may send a piece of partition p when the
-entries of p, the pieces of p sent and not yet allocated, and the reserve
-tokens of p at the ports number fewer than PART_RESERVE_p, or when the port
-holds a shared token. An idle port keeps its shared token, so that the
-first piece of a burst loads without waiting, until the token is withdrawn
-by the rules of the section on the reserved-tracker bound.
+dispatched to near memory, and a read miss is done when its far read is
+issued, whether it fills the main array or the NT buffer. Both return
+their data through the port's reorder buffer. Every other piece is done
+when the fill and eviction engine reports it complete. The pool that
+partitions can use is TRACKERS.POOL, which is the number of entries less
+the two that the maintenance engine reserves. The shared part of the pool
+is the pool less the sum of PART_RESERVE. A port may send a piece of
+partition p when the entries of p, the pieces of p sent and not yet
+allocated, and the reserve tokens of p at the ports number fewer than
+PART_RESERVE_p, or when the port holds a shared token. An idle port keeps
+its shared token, so that the first piece of a burst loads without
+waiting, until the token is withdrawn by the rules of the section on the
+reserved-tracker bound.
 
 Ingress arbitration
 -------------------
@@ -1091,7 +1092,9 @@ by every lookup in parallel with the main array. A fill replaces an
 invalid entry if there is one, and otherwise the least recently used entry
 that is not pinned. A hit (read or write) or a fill makes an entry the most
 recently used. An entry is pinned from the lookup that hits or fills it
-until that access is done. When every valid entry is pinned and none is
+until that access is done, and an entry filled by a read miss until its
+data has been written into the buffer. A lookup that finds its subsector
+in a pinned entry replays. When every valid entry is pinned and none is
 invalid, the lookup is refused and replays. At most one fill in the whole
 block is given an entry in a cycle, and a fill refused for that reason
 replays.

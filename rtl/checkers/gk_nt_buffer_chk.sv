@@ -38,6 +38,9 @@ module gk_nt_buffer_chk #(
     input logic [        ENTRIES-1:0] dirty_reg,
     input logic [        ENTRIES-1:0] poison_reg,
     input logic [        ENTRIES-1:0] pin_reg,
+    input logic [        ENTRIES-1:0] fill_pin_reg,
+    input logic                       written_valid,
+    input logic [         SLOT_W-1:0] written_slot,
     input logic [        ENTRIES-1:0] leave_reg,
     input logic [        ENTRIES-1:0] changed_reg,
     input logic [          BANKS-1:0] maint_busy,
@@ -397,6 +400,25 @@ module gk_nt_buffer_chk #(
   cover property (|fill_grant && valid_reg[grant_slot]);
 
   // ==========================================================================
+  // Read fill pins
+  // ==========================================================================
+  // A read fill's slot is pinned from its grant until the store has written
+  // it, whatever completions name its tracker entry meanwhile
+  assert property ((fill_pin_reg & ~pin_reg) == '0)
+  else $error("NT buffer: read fill slot unpinned while its fill pin is set");
+
+  assert property (written_valid && fill_pin_reg[written_slot] |=> !pin_reg[$past(written_slot)])
+  else $error("NT buffer: read fill slot %0d still pinned after its write", $past(written_slot));
+
+  for (genvar gslot = 0; gslot < ENTRIES; gslot++) begin : g_fill_pin
+    assert property (fill_pin_reg[gslot] && !(written_valid && (written_slot == gslot)) |=>
+                     fill_pin_reg[gslot])
+    else $error("NT buffer: read fill pin of slot %0d dropped without its write", gslot);
+  end
+
+  cover property (written_valid && fill_pin_reg[written_slot]);
+
+  // ==========================================================================
   // Event counts, printed with +GK_NT_FIGURES
   // ==========================================================================
   longint fills = 0;
@@ -474,6 +496,9 @@ bind gk_nt_buffer gk_nt_buffer_chk #(
     .dirty_reg         (u_tags.u_entries.dirty_reg),
     .poison_reg        (u_tags.u_entries.poison_reg),
     .pin_reg           (u_tags.u_entries.pin_reg),
+    .fill_pin_reg      (u_tags.u_entries.fill_pin_reg),
+    .written_valid     (wb_valid),
+    .written_slot      (u_store.wb_slot),
     .leave_reg         (u_tags.u_entries.leave_reg),
     .changed_reg       (u_tags.u_entries.changed_reg),
     .maint_busy        (maint_busy),

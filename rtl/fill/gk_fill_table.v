@@ -471,13 +471,13 @@ module gk_fill_table #(
           data_reg[buffer] <= 1'b0;
         end
 
-        // Allocation by a dispatch or a far issue. A main-array read fill
-        // reports its tracker entry done at once, because its data reaches
-        // the slave port by port tag and the buffer guards the way. An NT
-        // fill keeps the entry, which holds the pin of its NT buffer slot.
+        // Allocation by a dispatch or a far issue. A read fill reports its
+        // tracker entry done at once, because its data reaches the slave
+        // port by port tag. The buffer guards a main-array way, and an NT
+        // buffer slot stays pinned until the NT store has written it.
         if (alloc_valid && (free_low == buffer[BUF_W-1:0])) begin
-          early_reg[buffer]     <= (alloc_op == `GK_FE_READ_FILL);
-          done_pend_reg[buffer] <= (alloc_op == `GK_FE_READ_FILL);
+          early_reg[buffer]     <= (alloc_base == `GK_FE_READ_FILL);
+          done_pend_reg[buffer] <= (alloc_base == `GK_FE_READ_FILL);
           busy_reg[buffer]      <= 1'b1;
           data_reg[buffer]      <= 1'b1;
           wb_reg[buffer]        <= 1'b0;

@@ -117,6 +117,7 @@ module gk_nt_buffer #(
   wire [`GK_NT_ENTRIES-1:0] entry_poison;
   wire                      ro_done_valid;
   wire [      `GK_NT_W-1:0] ro_done_slot;
+  wire [      `GK_NT_W-1:0] written_slot;
   wire                      hd_valid;
   wire [       ENTRY_W-1:0] hd_entry;
   wire                      tags_idle;
@@ -177,6 +178,8 @@ module gk_nt_buffer #(
       .done_entry        (done_entry),
       .rdo_done_valid    (ro_done_valid),
       .rdo_done_slot     (ro_done_slot),
+      .written_valid     (wb_valid),
+      .written_slot      (written_slot),
       .poison_valid      (poison_valid),
       .poison_slot       (poison_slot),
       .hint_valid        (hint_valid),
@@ -207,6 +210,7 @@ module gk_nt_buffer #(
       .wd_strb      (wd_strb),
       .wb_valid     (wb_valid),
       .wb_buf       (wb_buf),
+      .wb_slot      (written_slot),
       .rc_valid     (rc_valid),
       .rc_ready     (rc_ready),
       .rc_buf       (rc_buf),

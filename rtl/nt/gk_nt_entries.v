@@ -80,6 +80,8 @@ module gk_nt_entries #(
     input wire [ENTRY_W-1:0] done_entry,
     input wire               rdo_done_valid,
     input wire [ SLOT_W-1:0] rdo_done_slot,
+    input wire               written_valid,
+    input wire [ SLOT_W-1:0] written_slot,
 
     // ------------------------------------------------------------------------
     // Far data of a fill that arrived with an error or poison
@@ -119,6 +121,7 @@ module gk_nt_entries #(
   reg     [ENTRIES-1:0] dirty_reg;
   reg     [ENTRIES-1:0] poison_reg;
   reg     [ENTRIES-1:0] pin_reg;
+  reg     [ENTRIES-1:0] fill_pin_reg;
   reg     [ENTRIES-1:0] leave_reg;
   reg     [ENTRIES-1:0] changed_reg;
   reg     [ENTRIES-1:0] new_valid_reg;
@@ -540,7 +543,8 @@ module gk_nt_entries #(
 
   always @(*) begin
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
-      done_hot[slot] = done_valid && pin_reg[slot] && (owner_reg[slot] == done_entry);
+      done_hot[slot] = done_valid && pin_reg[slot] && !fill_pin_reg[slot] &&
+          (owner_reg[slot] == done_entry);
     end
     take_hot       = {ENTRIES{1'b0}};
     take_write_hot = {ENTRIES{1'b0}};
@@ -578,8 +582,8 @@ module gk_nt_entries #(
   wire [ENTRIES-1:0] grant_new_dirty = grant_write ? grant_leave : {ENTRIES{1'b0}};
 
   // A fill that lost its far data leaves its entry poisoned, as the tag
-  // fix-up does for a way. The fill pins the entry until it is done, so the
-  // slot cannot have been granted again.
+  // fix-up does for a way. The fill pins the entry until the store has
+  // written it, so the slot cannot have been granted again.
   wire [ENTRIES-1:0] poison_later = poison_hot & leave_reg & ~rdo_hot;
   wire [ENTRIES-1:0] poison_now = poison_hot & ~poison_later;
 
@@ -589,7 +593,15 @@ module gk_nt_entries #(
       take_write_hot) & ~grant_place) | grant_dirty;
   wire [ENTRIES-1:0] poison_next = (((poison_reg & ~rdo_apply) | (new_poison_reg & rdo_apply)) &
       ~take_full_hot & ~grant_place) | poison_now;
-  wire [ENTRIES-1:0] pin_next = (pin_reg & ~done_hot) | take_hot | grant_hot;
+  // A read fill's tracker entry is done when its far read is issued, and
+  // the entry number may be taken again meanwhile. Its slot is therefore
+  // unpinned by the store's write of the slot and never by a completion.
+  wire [ENTRIES-1:0] written_hot = written_valid ? (one_hot << written_slot) : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] fill_done_hot = written_hot & fill_pin_reg;
+  wire [ENTRIES-1:0] grant_read = grant_write ? {ENTRIES{1'b0}} : grant_hot;
+
+  wire [ENTRIES-1:0] pin_next = (pin_reg & ~done_hot & ~fill_done_hot) | take_hot | grant_hot;
+  wire [ENTRIES-1:0] fill_pin_next = (fill_pin_reg & ~fill_done_hot) | grant_read;
   wire [ENTRIES-1:0] leave_next = (leave_reg & ~rdo_hot) | grant_leave | clean_hot;
   wire [ENTRIES-1:0] new_valid_next = (new_valid_reg & ~clean_hot) | grant_leave | clean_keep_hot;
   wire [ENTRIES-1:0] new_dirty_next = (new_dirty_reg & ~grant_leave & ~clean_hot) | grant_new_dirty;
@@ -601,6 +613,7 @@ module gk_nt_entries #(
       dirty_reg      <= {ENTRIES{1'b0}};
       poison_reg     <= {ENTRIES{1'b0}};
       pin_reg        <= {ENTRIES{1'b0}};
+      fill_pin_reg   <= {ENTRIES{1'b0}};
       leave_reg      <= {ENTRIES{1'b0}};
       changed_reg    <= {ENTRIES{1'b0}};
       new_valid_reg  <= {ENTRIES{1'b0}};
@@ -611,6 +624,7 @@ module gk_nt_entries #(
       dirty_reg      <= dirty_next;
       poison_reg     <= poison_next;
       pin_reg        <= pin_next;
+      fill_pin_reg   <= fill_pin_next;
       leave_reg      <= leave_next;
       changed_reg    <= grant_place | inval_hot;
       new_valid_reg  <= new_valid_next;

@@ -27,6 +27,7 @@ module gk_nt_store #(
     input  wire [ `GK_MP_STRB_W-1:0] wd_strb,
     output reg                       wb_valid,
     output reg  [`GK_FILL_BUF_W-1:0] wb_buf,
+    output reg  [        SLOT_W-1:0] wb_slot,
 
     // ------------------------------------------------------------------------
     // Write-back read-outs into fill buffers
@@ -313,7 +314,8 @@ module gk_nt_store #(
       out_data_reg <= ram_rdata;
     end
     if (write_beat && last_beat) begin
-      wb_buf <= buf_reg;
+      wb_buf  <= buf_reg;
+      wb_slot <= slot_reg;
     end
     if (out_fire && (out_beat_reg == last_reg)) begin
       ro_done_slot <= slot_reg;

@@ -71,6 +71,8 @@ module gk_nt_tags #(
     input wire [ENTRY_W-1:0] done_entry,
     input wire               rdo_done_valid,
     input wire [ SLOT_W-1:0] rdo_done_slot,
+    input wire               written_valid,
+    input wire [ SLOT_W-1:0] written_slot,
 
     // ------------------------------------------------------------------------
     // Far data of a fill that arrived with an error or poison
@@ -162,6 +164,8 @@ module gk_nt_tags #(
       .done_entry          (done_entry),
       .rdo_done_valid      (rdo_done_valid),
       .rdo_done_slot       (rdo_done_slot),
+      .written_valid       (written_valid),
+      .written_slot        (written_slot),
       .poison_valid        (poison_valid),
       .poison_slot         (poison_slot),
       .hint_valid          (hint_valid),

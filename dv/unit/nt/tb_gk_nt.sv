@@ -430,6 +430,23 @@ module tb_gk_nt;
     cycles(2);
   endtask
 
+  // A read fill's tracker entry is done at its far read, and its slot stays
+  // pinned until the store has written it
+  task automatic entry_done(int entry);
+    fe_done_valid = 1'b1;
+    fe_done_entry = ENTRY_W'(entry);
+    cycles(1);
+    fe_done_valid = 1'b0;
+    cycles(2);
+  endtask
+
+  task automatic fill_written(int slot);
+    check(dut.u_tags.u_entries.pin_reg[slot], $sformatf("read fill of slot %0d unpinned before its write", slot));
+    store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
+    model[slot].pin = 1'b0;
+    check(!dut.u_tags.u_entries.pin_reg[slot], $sformatf("read fill of slot %0d pinned after its write", slot));
+  endtask
+
   // ==========================================================================
   // Operations
   // ==========================================================================
@@ -491,8 +508,13 @@ module tb_gk_nt;
     model[slot].addr = addr;
     model[slot].dirty = write;
     model[slot].poison = 1'b0;
-    store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
-    done(entry, slot);
+    if (write) begin
+      store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
+      done(entry, slot);
+    end else begin
+      entry_done(entry);
+      fill_written(slot);
+    end
     fills++;
   endtask
 
@@ -850,14 +872,16 @@ module tb_gk_nt;
     check(withheld > 0, "no fill waited for hint queue room");
     cycles(8);
 
-    // Release the burst's pins
+    // The burst's tracker entries are done, several of them reused, and
+    // only the writes of the slots release the pins
     for (int entry = 16; entry < 32; entry++) begin
       fe_done_valid = 1'b1;
       fe_done_entry = ENTRY_W'(entry);
       cycles(1);
     end
     fe_done_valid = 1'b0;
-    foreach (owners[index]) model[owners[index]].pin = 1'b0;
+    cycles(2);
+    foreach (owners[index]) fill_written(owners[index]);
     fills += fill_count;
     cycles(2);
 
@@ -961,9 +985,10 @@ module tb_gk_nt;
       fe_done_valid = 1'b1;
       fe_done_entry = ENTRY_W'(16 + index);
       cycles(1);
-      model[leaving[index]].pin = 1'b0;
     end
     fe_done_valid = 1'b0;
+    cycles(2);
+    foreach (leaving[index]) fill_written(leaving[index]);
     fills += leaving.size();
     cycles(2);
     $display("Move burst: %0d dirty displacements, %0d cycles withheld", leaving.size(), withheld);
@@ -1218,9 +1243,9 @@ module tb_gk_nt;
       fe_done_entry = ENTRY_W'(91);
       cycles(1);
       fe_done_valid = 1'b0;
-      model[first_slot].pin = 1'b0;
-      model[second_slot].pin = 1'b0;
       cycles(2);
+      fill_written(first_slot);
+      fill_written(second_slot);
       fills += 2;
       displaced += 2;
     end
@@ -1253,18 +1278,17 @@ module tb_gk_nt;
     if (test == "pair") begin
       for (int round = 0; round < 8; round++) begin
         fill_pair(pool[4*round], pool[4*round+1]);
-        for (int slot = 0; slot < ENTRIES; slot++) begin
-          if (state_busy[slot]) begin
-            fe_done_valid = 1'b1;
-            fe_done_entry = ENTRY_W'(90);
-            cycles(1);
-            fe_done_entry = ENTRY_W'(91);
-            cycles(1);
-            fe_done_valid = 1'b0;
-            cycles(2);
-            break;
-          end
-        end
+        fe_done_valid = 1'b1;
+        fe_done_entry = ENTRY_W'(90);
+        cycles(1);
+        fe_done_entry = ENTRY_W'(91);
+        cycles(1);
+        fe_done_valid = 1'b0;
+        cycles(2);
+        // The second grant is only seen, so one slot is pinned
+        check($countones(state_busy) == 1, "read fill pin kept after its entry is done");
+        for (int slot = 0; slot < ENTRIES; slot++)
+          if (state_busy[slot]) store_write(slot, 0, 3, 1'b1, BUF_W'(slot % 40));
       end
       check(state_busy == '0, "pins released");
     end else if (test == "visit_race") begin
