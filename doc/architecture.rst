@@ -1084,6 +1084,16 @@ cycle without a grant. The quantum is the share shifted left by 0, 1 or
 candidate is funded only when every candidate has share 0, and those
 candidates then gain 4 beats each.
 
+In a read batch a partition whose bucket holds the cost, which has no
+fill waiting but holds tracker entries, also gains its quantum at a
+refill while its deficit is below one quantum. The tracker registers for
+every partition whether it holds an entry (``part_held``). A partition
+whose misses reach the regulator one or two at a time, as with a reserve
+of three entries, would otherwise miss every refill that falls in the gap
+after its last grant and fall short of its share. The gain is bounded, so
+a partition whose entries never turn into far reads takes less than two
+quanta when it next has work.
+
 A fill is granted only when the engine can place it in the next cycle:
 fewer than 40 data slots counted against the fill limit, including the
 placement still to come, and at least three free table entries and data

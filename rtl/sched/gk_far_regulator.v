@@ -19,6 +19,7 @@ module gk_far_regulator #(
     // ------------------------------------------------------------------------
     input  wire [  NUM_PART-1:0] work,
     input  wire [  NUM_PART-1:0] urgent,
+    input  wire [  NUM_PART-1:0] held,
     input  wire                  ignore_tokens,
     input  wire                  ready,
     output wire                  grant_valid,
@@ -181,6 +182,18 @@ module gk_far_regulator #(
     end
   end
 
+  // A partition whose work is absent at a refill while it holds tracker
+  // entries still gains its quantum, up to two quanta, because its next
+  // miss is on the way and would otherwise find its turns given away.
+  reg [NUM_PART-1:0] absent_gain;
+
+  always @(*) begin
+    for (part = 0; part < NUM_PART; part = part + 1) begin
+      absent_gain[part] = held[part] && !work[part] && eligible_reg[part] && !zero_only &&
+          (deficit_reg[part] < quantum[part]);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (part = 0; part < NUM_PART; part = part + 1) begin
@@ -190,7 +203,7 @@ module gk_far_regulator #(
       for (part = 0; part < NUM_PART; part = part + 1) begin
         if (grant_valid && !any_urgent && rr_grant[part]) begin
           deficit_reg[part] <= deficit_reg[part] - XFER_BEATS;
-        end else if (refill && candidate[part]) begin
+        end else if (refill && (candidate[part] || absent_gain[part])) begin
           deficit_reg[part] <= deficit_reg[part] + quantum[part];
         end
       end

@@ -52,6 +52,7 @@ module gk_far_sched #(
     // ------------------------------------------------------------------------
     input  wire [    NUM_PART-1:0] fq_rd_work,
     input  wire [    NUM_PART-1:0] fq_rd_urgent,
+    input  wire [    NUM_PART-1:0] fq_rd_held,
     input  wire                    fq_rd_room,
     input  wire [    NUM_PART-1:0] fq_wr_work,
     input  wire                    fq_wr_room,
@@ -247,6 +248,7 @@ module gk_far_sched #(
       .cfg_share    (cfg_share),
       .work         (write_mode_reg ? fq_wr_work : fq_rd_work),
       .urgent       (write_mode_reg ? {NUM_PART{1'b0}} : fq_rd_urgent),
+      .held         (write_mode_reg ? {NUM_PART{1'b0}} : fq_rd_held),
       .ignore_tokens(write_mode_reg && forced_reg),
       .ready        (active_reg && (write_mode_reg ? fq_wr_room : fq_rd_room)),
       .grant_valid  (reg_grant),

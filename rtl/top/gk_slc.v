@@ -480,6 +480,7 @@ module gk_slc (
   wire [       `GK_FILL_BUF_W-1:0] fb_buf;
   wire [                      1:0] fb_resp;
   wire [             NUM_PART-1:0] fq_rd_work;
+  wire [             NUM_PART-1:0] part_held;
   wire                             fq_rd_room;
   wire [             NUM_PART-1:0] fq_wr_work;
   wire                             fq_wr_room;
@@ -789,6 +790,7 @@ module gk_slc (
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),
       .rel_set          (rel_set),
+      .part_held        (part_held),
       .idle             (tracker_idle)
   );
 
@@ -1520,6 +1522,7 @@ module gk_slc (
       .fb_resp       (fb_resp),
       .fq_rd_work    (fq_rd_work),
       .fq_rd_urgent  (fq_rd_urgent),
+      .fq_rd_held    (part_held),
       .fq_rd_room    (fq_rd_room),
       .fq_wr_work    (fq_wr_work),
       .fq_wr_room    (fq_wr_room),

@@ -19,6 +19,7 @@ module tb_gk_far_sched;
   // ==========================================================================
   logic [PARTS*SW-1:0] cfg_share;
   logic [   PARTS-1:0] rd_work;
+  logic [   PARTS-1:0] rd_held;
   logic                rd_room;
   logic [   PARTS-1:0] wr_work;
   logic                wr_room;
@@ -66,6 +67,7 @@ module tb_gk_far_sched;
       .fb_resp       (),
       .fq_rd_work    (rd_work),
       .fq_rd_urgent  ('0),
+      .fq_rd_held    (rd_held),
       .fq_rd_room    (rd_room),
       .fq_wr_work    (wr_work),
       .fq_wr_room    (wr_room),
@@ -276,6 +278,47 @@ module tb_gk_far_sched;
     end
   endtask
 
+  // Partition 4 keeps ENTRIES reads, each back at the regulator GAP cycles
+  // after its grant, as a partition with a small reserve does
+  localparam int GAP = 40;
+  localparam int ENTRIES = 3;
+  int gap_shares [8] = '{1, 4, 5, 5, 10, 3, 5, 5};
+
+  task automatic gapped_phase();
+    int     shares [PARTS];
+    int     ready_count;
+    longint due [$];
+    bit     granted;
+    logic [PARTS-1:0] worked;
+    foreach (shares[p]) shares[p] = (p < 8) ? gap_shares[p] : 0;
+    set_shares(shares);
+    rd_work = '0;
+    rd_room = 1'b0;
+    repeat (200) @(negedge clk);
+    worked = '0;
+    for (int p = 0; p < 8; p++) worked[p] = 1'b1;
+    rd_work = worked;
+    rd_held = worked;
+    ready_count = ENTRIES;
+    clear_counts();
+    for (int step = 0; step < 60000; step++) begin
+      rd_room = (step % 5) == 0;
+      #0.5;
+      granted = grant_valid && !grant_write && int'(grant_part) == 4;
+      @(negedge clk);
+      if (granted) begin
+        ready_count--;
+        due.push_back(cycle + GAP);
+      end
+      while (due.size() > 0 && due[0] <= cycle) begin
+        void'(due.pop_front());
+        ready_count++;
+      end
+      rd_work[4] = ready_count > 0;
+    end
+    check_ratio("three reads with a gap", 0, worked, 3.0);
+  endtask
+
   int base_shares [PARTS];
   int first_shares [6] = '{12, 8, 6, 4, 2, 0};
   int seed = 1;
@@ -286,6 +329,7 @@ module tb_gk_far_sched;
     foreach (base_shares[p]) base_shares[p] = (p < 6) ? first_shares[p] : 1;
     set_shares(base_shares);
     rd_work = '0;
+    rd_held = '0;
     wr_work = '0;
     rd_room = 1'b0;
     wr_room = 1'b0;
@@ -363,6 +407,27 @@ module tb_gk_far_sched;
     force_batch = 1'b0;
     wr_waiting = 0;
     wr_work = '0;
+
+    // A partition whose next read is on the way keeps its turns. Partition
+    // 4 has one read at a time, and the next one arrives GAP cycles after
+    // each grant, while it holds tracker entries. The port runs below its
+    // peak, so the buckets stay full and the deficit round robin alone sets
+    // the shares.
+    gapped_phase();
+
+    // A partition that holds entries but has no work gains at most two quanta
+    rd_work = '1;
+    rd_work[4] = 1'b0;
+    for (int step = 0; step < 4000; step++) begin
+      rd_room = (step % 5) == 0;
+      @(negedge clk);
+      if (u_dut.u_regulator.deficit_reg[4] >= 20)
+        fail($sformatf("held partition without work has deficit %0d, two quanta are 20",
+                       u_dut.u_regulator.deficit_reg[4]));
+    end
+    rd_held = '0;
+    set_shares(base_shares);
+    repeat (4) @(negedge clk);
 
     // Share change under traffic: buckets carry over, checked every cycle
     zero_rule_on = 1'b0;
