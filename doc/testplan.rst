@@ -273,11 +273,33 @@ rule of the specification that it checks, and the builds it runs in.
      - perf_share
      - large, small
      - Six partitions with shares of 12, 8, 6, 4, 2 and 0 stream two-fill
-       read misses, far memory at 150 cycles. Far bytes per partition
-       within 3% of its share over 200,000 cycles (40,000 in the small
-       build), far port at least 90% busy, then the same with two
-       partitions idle, and the far byte counters equal to the far-memory
-       model's count per partition
+       read misses, near memory at 60 cycles and far memory at 150 cycles.
+       Far bytes per partition within 3% of its share over 200,000 cycles,
+       far port at least 90% busy, then the same with two partitions idle,
+       and the far byte counters equal to the far-memory model's count per
+       partition. The error is taken relative to the share, as
+       abs(f - s) / s, where f is the partition's fraction of all far bytes
+       in the window and s its share divided by the sum of the active
+       shares. The share-0 partition must get no far byte in the window.
+       In the small build each read takes a new sector in a random set,
+       the sets dealt once per round from a shuffled deck, and the window
+       starts when the occupancy counters show every way valid
+       (+GK_FRESH +GK_FULL). The large build, and a small-build run of
+       40,000 cycles, measure after a warm-up of 5,000 cycles from reset,
+       with each partition coming back to its own 4,096 sectors, so the
+       cache never fills. A longer run measures the large build over 1,024
+       sets once they are full
+   * - Bandwidth sharing with equal reserves
+     - perf_share (+GK_ARRANGEMENT=eight)
+     - small
+     - Eight partitions with shares of 1, 4, 5, 5, 10, 3, 5 and 5 and a
+       reserve of 3 each keep 3, 9, 11, 11, 20, 7, 11 and 11 reads of 64
+       bytes in flight, each at the start of a random subsector of a new
+       sector and sent to a random port with fewer than 48 reads
+       outstanding, near memory at 10 cycles and far memory at 150 cycles.
+       Far bytes per partition within 3% of its share over 200,000 cycles
+       after a warm-up of 4,000 cycles, as above. A longer run repeats it
+       with reserves of 1, 3, 3, 3, 6, 2, 3 and 3 (+GK_RESERVES)
    * - Review O1: a refused lookup keeps its chain place
      - o1_replay_order
      - large, small

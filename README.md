@@ -83,8 +83,9 @@ the mutant copies reuse the object files of the unchanged modules.
 
 The runs of `dv/tests/list.txt` keep every test in at least one build
 and every small-build run. Every run that measures a target of the requirements keeps the build and conditions that
-the target states: `perf_share` measures 200,000 cycles in the large build
-with far memory at 150 cycles, `perf_bandwidth` uses all four ports and
+the target states: `perf_share` measures 200,000 cycles with far memory at
+150 cycles in both builds (in the small build once the cache is full),
+`perf_bandwidth` uses all four ports and
 `perf_isolation` fifteen miss partitions. `perf_isolation` measures the
 two arrangements that keep to the specification's upstream limit in one
 run and the arrangement above it in a run of its own. The corner-case
@@ -323,8 +324,10 @@ from `make test-long` says so.
 | RTL branches covered, both builds merged | 90% or more | 99.5% (1,732 of 1,741) | merged | `make coverage` |
 | Cover points hit | every one | 114 of 114 | merged | `make coverage` |
 
-`perf_share` measures 200,000 cycles in the large build and 40,000 in the
-small build, after warm-up. One sector read by all four ports is bounded
+`perf_share` measures 200,000 cycles in the large build after a warm-up of
+5,000 cycles. The small build measures 200,000 cycles once every way of the
+cache holds a sector, and 40,000 cycles after the same warm-up as the large
+build. One sector read by all four ports is bounded
 at 50% in the large build, because every read of a sector goes to one
 bank and one near port, which carries half of the upstream bandwidth.
 `nt_traffic` makes hundreds of NT fills, displacements of clean and dirty
