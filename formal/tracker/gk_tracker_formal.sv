@@ -924,6 +924,7 @@ module gk_tracker_formal (
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),
       .rel_set          (rel_set),
+      .part_held        (),
       .idle             (idle)
   );
 

@@ -58,6 +58,7 @@ module gk_tracker_chk #(
     input logic [ENTRIES*`GK_SECTOR_W-1:0] entry_sector,
     input logic [  ENTRIES*`GK_PART_W-1:0] entry_part,
     input logic [NUM_PART*(ENTRY_W+1)-1:0] held,
+    input logic [            NUM_PART-1:0] part_held,
     input logic                            idle,
 
     input logic [          BANKS-1:0] apply_valid,
@@ -550,6 +551,13 @@ module gk_tracker_chk #(
     a_held_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(held[part*COUNT_W+:COUNT_W]) == model_held[part]);
+
+    // The far regulator's view lags the count by one cycle
+    logic held_before;
+    always_ff @(posedge clk) held_before <= rst_n && (model_held[part] != 0);
+
+    a_part_held :
+    assert property (@(posedge clk) disable iff (!rst_n) part_held[part] == held_before);
   end
 
   // No token is given beyond the unclaimed entries
@@ -735,6 +743,7 @@ bind gk_tracker gk_tracker_chk #(
     .entry_sector      (entry_sector),
     .entry_part        (entry_part),
     .held              (held),
+    .part_held         (part_held),
     .idle              (idle),
     .apply_valid       (apply_valid),
     .apply_entry       (apply_entry),

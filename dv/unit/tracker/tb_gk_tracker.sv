@@ -141,6 +141,7 @@ module tb_gk_tracker;
       .done_entry       (done_entry),
       .rel_valid        (rel_valid),
       .rel_set          (rel_set),
+      .part_held        (),
       .idle             (idle)
   );
 
