@@ -121,13 +121,14 @@ module gk_tracker #(
   wire [      ENTRIES*PART_W-1:0] entry_part;
   wire [           ENTRIES*2-1:0] entry_port;
 
-  // Chain membership, states and sectors are read only by the bound checker
+  // Chain membership, states, sectors and held counts are read only by the
+  // bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    ENTRIES*SECTOR_W-1:0] entry_sector;
   wire [             ENTRIES-1:0] entry_chained;
   wire [           ENTRIES*3-1:0] entry_state;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PART*(ENTRY_W+1)-1:0] held;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // bank_member[b*ENTRIES+e] is set when entry e belongs to bank b
   wire [       BANKS*ENTRIES-1:0] bank_member;
@@ -513,26 +514,10 @@ module gk_tracker #(
       .entry_freed  (entry_freed),
       .release_valid(release_valid),
       .release_part (release_part),
-      .held         (held)
+      .held         (held),
+      .part_held    (part_held)
   );
 
-  // ==========================================================================
-  // Partitions holding entries, for the far regulator
-  // ==========================================================================
-  reg     [NUM_PART-1:0] part_held_reg;
-  integer                held_part;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      part_held_reg <= {NUM_PART{1'b0}};
-    end else begin
-      for (held_part = 0; held_part < NUM_PART; held_part = held_part + 1) begin
-        part_held_reg[held_part] <= |held[held_part*(ENTRY_W+1)+:(ENTRY_W+1)];
-      end
-    end
-  end
-
-  assign part_held = part_held_reg;
-  assign idle      = ~|entry_valid;
+  assign idle = ~|entry_valid;
 
 endmodule

@@ -46,7 +46,8 @@ module gk_tracker_pool #(
     // ------------------------------------------------------------------------
     // Partition status
     // ------------------------------------------------------------------------
-    output wire [NUM_PART*(ENTRY_W+1)-1:0] held
+    output wire [NUM_PART*(ENTRY_W+1)-1:0] held,
+    output reg  [            NUM_PART-1:0] part_held
 );
 
   // ==========================================================================
@@ -327,6 +328,17 @@ module gk_tracker_pool #(
       assign held[part_gen*COUNT_W+:COUNT_W] = held_reg[part_gen];
     end
   endgenerate
+
+  // Partitions holding an entry, registered for the far regulator
+  always @(posedge clk) begin
+    for (part_index = 0; part_index < NUM_PART; part_index = part_index + 1) begin
+      if (!rst_n) begin
+        part_held[part_index] <= 1'b0;
+      end else begin
+        part_held[part_index] <= |held_reg[part_index];
+      end
+    end
+  end
 
   // ==========================================================================
   // Room for new tokens
