@@ -1430,12 +1430,13 @@ its own outstanding to use its share. The tests measure them with the
 arrangements below, near memory at 60 cycles and far memory at 150
 cycles.
 
-================= ================================================================================================================================================================================================================================================================================================
+================= ========================================================================================================================================================================================================================================================================================================================================================
 Target            Upstream arrangement
-================= ================================================================================================================================================================================================================================================================================================
+================= ========================================================================================================================================================================================================================================================================================================================================================
 Isolation         Every port carries partition 0 and the 15 miss partitions. Each miss partition keeps 2 reads of one piece in flight at each port (4 in the small build, which has 7 miss partitions). Partition 0 sends a 64-byte read every 4 cycles to the ports in turn, with at most 16 in flight at a port.
-Bandwidth sharing Six partitions with shares 12, 8, 6, 4, 2 and 0 and reserves 28, 22, 18, 14, 10 and 0 (8, 6, 5, 4, 3 and 0 in the small build) keep at most 16, 10, 10, 6, 4 and 4 reads in flight. Each read is 64 bytes across a subsector boundary and needs two fills.
-================= ================================================================================================================================================================================================================================================================================================
+Bandwidth sharing Six partitions with shares 12, 8, 6, 4, 2 and 0 and reserves 28, 22, 18, 14, 10 and 0 (8, 6, 5, 4, 3 and 0 in the small build) keep at most 16, 10, 10, 6, 4 and 4 reads in flight. Each read is 64 bytes across a subsector boundary and needs two fills. In the small build each read takes a new sector and the window starts once the cache is full.
+Bandwidth sharing Small build, near memory at 10 cycles. Eight partitions with shares 1, 4, 5, 5, 10, 3, 5 and 5 and a reserve of 3 each keep at most 3, 9, 11, 11, 20, 7, 11 and 11 reads of 64 bytes in flight, each in one subsector of a new sector.
+================= ========================================================================================================================================================================================================================================================================================================================================================
 
 Behaviour left free
 ===================
