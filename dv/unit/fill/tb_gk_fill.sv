@@ -85,6 +85,10 @@ module tb_gk_fill;
   logic [BANKS*`GK_PART_W-1:0]           fe_wb_part;
   logic [BANKS*`GK_NT_W-1:0]             fe_nt_slot;
   logic                                  nrd_nt;
+  logic                                  nw_nt;
+  logic [`GK_NT_W-1:0]                   nw_slot;
+  logic                                  ntb_valid;
+  logic [BUF_W-1:0]                      ntb_buf;
   logic [`GK_NT_W-1:0]                   nrd_slot;
   logic [BANKS-1:0]                      fe_credit;
   logic [BANKS-1:0]                      fsrch_valid;
@@ -273,8 +277,8 @@ module tb_gk_fill;
       .nw_buf          (nw_buf),
       .nw_beat_first   (nw_beat_first),
       .nw_beat_last    (nw_beat_last),
-      .nw_nt           (),
-      .nw_slot         (),
+      .nw_nt           (nw_nt),
+      .nw_slot         (nw_slot),
       .nwd_valid       (nwd_valid),
       .nwd_ready       (nwd_ready),
       .nwd_data        (nwd_data),
@@ -283,8 +287,8 @@ module tb_gk_fill;
       .nb_valid        (nb_valid),
       .nb_buf          (nb_buf),
       .nb_resp         (nb_resp),
-      .ntb_valid       (1'b0),
-      .ntb_buf         ('0),
+      .ntb_valid       (ntb_valid),
+      .ntb_buf         (ntb_buf),
       .nrd_valid       (nrd_valid),
       .nrd_ready       (nrd_ready),
       .nrd_addr        (nrd_addr),
@@ -382,6 +386,15 @@ module tb_gk_fill;
   beat_t far_mem    [longint];
   beat_t far_exp    [longint];
   beat_t nt_mem     [longint];
+
+  // NT read fills: expected slot data, the entry filling each slot, whether
+  // that entry is done, and the store acknowledgements still to send
+  beat_t nt_exp        [longint];
+  int    nt_fill_entry [int];
+  bit    nt_fill_done  [int];
+  int    ntb_q         [$];
+  int    ntb_slot_q    [$];
+  int    nt_fills_written = 0;
   beat_t near_mem   [longint];
   beat_t near_exp   [longint];
 
@@ -775,7 +788,7 @@ module tb_gk_fill;
       end
     end
 
-    if (d.op == `GK_FE_READ_FILL || d.op == `GK_FE_WRITE_FILL) begin
+    if (d.op == `GK_FE_READ_FILL || d.op == `GK_FE_WRITE_FILL || d.op == `GK_FE_NT_READ_FILL) begin
       exp_crit[d.ssaddr] = d.first;
       exp_part[d.ssaddr] = d.part;
     end
@@ -791,6 +804,19 @@ module tb_gk_fill;
         exp_rd_pois[key] = 0;
         exp_rd_ss[key]   = d.ssaddr;
         rtag_busy[key]   = 1;
+      end
+      // An NT read fill forwards like a main-array one and writes its slot
+      `GK_FE_NT_READ_FILL: begin
+        for (int b = 0; b < 4; b++) begin
+          exp_rd_data[key * 4 + b] = far_expect(far_key(d.ssaddr, b));
+          nt_exp[d.nt_slot * 4 + b] = far_expect(far_key(d.ssaddr, b));
+        end
+        exp_rd_next[key] = d.first;
+        exp_rd_last[key] = d.last;
+        exp_rd_pois[key] = 0;
+        exp_rd_ss[key]   = d.ssaddr;
+        rtag_busy[key]   = 1;
+        nt_fill_entry[d.nt_slot] = d.entry;
       end
       `GK_FE_POISON_READ: begin
         for (int b = 0; b < 4; b++) exp_rd_data[key * 4 + b] = '0;
@@ -834,7 +860,7 @@ module tb_gk_fill;
     endcase
 
     if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND &&
-        d.op != `GK_FE_NT_CLEAN)
+        d.op != `GK_FE_NT_CLEAN && d.op != `GK_FE_NT_READ_FILL)
       busy_add(set, d.way, sub, 1);
     entry_busy[d.entry] = 1;
     entry_op[d.entry]   = d;
@@ -1122,8 +1148,14 @@ module tb_gk_fill;
             if (around_berr.exists(d.ssaddr)) around_berr.delete(d.ssaddr);
           end
           if (d.op != `GK_FE_NONE && d.op != `GK_FE_POISON_READ && d.op != `GK_FE_WRITE_AROUND &&
-              d.op != `GK_FE_READ_FILL && d.op != `GK_FE_NT_CLEAN)
+              d.op != `GK_FE_READ_FILL && d.op != `GK_FE_NT_CLEAN && d.op != `GK_FE_NT_READ_FILL)
             busy_add(int'(d.ssaddr[4+:SET_W]), d.way, int'(d.ssaddr[3:0]), -1);
+          // An NT read fill is done at its far read, before its slot is written
+          if (d.op == `GK_FE_NT_READ_FILL) begin
+            if (!nt_fill_entry.exists(d.nt_slot) || nt_fill_entry[d.nt_slot] != e)
+              fail($sformatf("NT read fill of entry %0d done after its slot %0d was written", e, d.nt_slot));
+            else nt_fill_done[d.nt_slot] = 1;
+          end
           entry_busy[e] = 0;
           ops_done++;
           last_progress = cycle;
@@ -1170,6 +1202,8 @@ module tb_gk_fill;
     longint  due;
     beat_t   data [4];
     strb_t   strb [4];
+    bit      nt;
+    int      slot;
   } nwr_t;
 
   typedef struct {
@@ -1211,13 +1245,26 @@ module tb_gk_fill;
       nwd_ready <= '0;
       nrr_valid <= '0;
       nb_valid  <= '0;
+      ntb_valid <= 1'b0;
       for (int n = 0; n < 2; n++) begin
         reads_in[n] = 0;
         reads_out[n] = 0;
       end
     end else begin
       // Write requests
-      if (nw_valid && nw_ready) begin
+      if (nw_valid && nw_ready && nw_nt) begin
+        nwr_t w;
+        w.addr = '0;
+        w.buf_id = int'(nw_buf);
+        w.first = int'(nw_beat_first);
+        w.last = int'(nw_beat_last);
+        w.beats = 0;
+        w.reads_before = 0;
+        w.nt = 1;
+        w.slot = int'(nw_slot);
+        if (!nt_fill_entry.exists(w.slot)) fail($sformatf("NT write to slot %0d with no fill", w.slot));
+        nw_q[0].push_back(w);
+      end else if (nw_valid && nw_ready) begin
         nwr_t w;
         automatic int np = near_port_of(longint'(nw_addr));
         w.addr = longint'(nw_addr);
@@ -1226,6 +1273,8 @@ module tb_gk_fill;
         w.last = int'(nw_beat_last);
         w.beats = 0;
         w.reads_before = reads_in[np];
+        w.nt = 0;
+        w.slot = 0;
         if (int'(nw_addr[7:6]) != w.first) fail("near write address does not start at its first beat");
         begin
           automatic int set, way, sub, beat;
@@ -1277,6 +1326,17 @@ module tb_gk_fill;
         for (int index = 0; index < nw_wait[n].size(); index++) begin
           if (nw_wait[n][index].reads_before <= reads_out[n] && nw_wait[n][index].due <= cycle) begin
             automatic nwr_t w = nw_wait[n][index];
+            if (w.nt) begin
+              for (int b = w.first; b <= w.last; b++) begin
+                nt_mem[w.slot * 4 + b] = w.data[b];
+                if (w.data[b] !== nt_exp[w.slot * 4 + b])
+                  fail($sformatf("NT slot %0d beat %0d written with other data than its fill's", w.slot, b));
+              end
+              ntb_q.push_back(w.buf_id);
+              ntb_slot_q.push_back(w.slot);
+              nw_wait[n].delete(index);
+              break;
+            end
             for (int b = w.first; b <= w.last; b++) begin
               automatic longint key = (w.addr >> 6) - w.first + b;
               near_mem[key] = merge(near_read(key), w.data[b], w.strb[b]);
@@ -1304,6 +1364,19 @@ module tb_gk_fill;
             nw_early_by_buf.delete(id);
           end
         end
+      end
+
+      // NT store write acknowledgements
+      ntb_valid <= 1'b0;
+      if (ntb_q.size() > 0 && $urandom_range(99, 0) < 60) begin
+        automatic int slot = ntb_slot_q.pop_front();
+        ntb_valid <= 1'b1;
+        ntb_buf   <= BUF_W'(ntb_q.pop_front());
+        if (!(nt_fill_done.exists(slot) && nt_fill_done[slot]))
+          fail($sformatf("NT slot %0d written before its read fill was done", slot));
+        nt_fill_done.delete(slot);
+        nt_fill_entry.delete(slot);
+        nt_fills_written++;
       end
 
       // Read-out requests
@@ -1629,9 +1702,10 @@ module tb_gk_fill;
       fsrch_valid <= '0;
       for (int b = 0; b < BANKS; b++) srch_way_check[b] = srch_way[b];
       for (int b = 0; b < BANKS; b++) begin
-        // Search one cycle after a dispatch that moves data
+        // Search one cycle after a dispatch that moves data of a way. NT
+        // buffer operations hold no way.
         if (fe_valid[b] && fe_op[b*OP_W+:OP_W] != `GK_FE_POISON_READ && fe_op[b*OP_W+:OP_W] != `GK_FE_NONE &&
-            fe_op[b*OP_W+:OP_W] != `GK_FE_WRITE_AROUND && fe_op[b*OP_W+:OP_W] != `GK_FE_NT_CLEAN) begin
+            fe_op[b*OP_W+:OP_W] != `GK_FE_WRITE_AROUND && !fe_op[b*OP_W+`GK_FE_NT_BIT]) begin
           fsrch_valid[b] <= 1'b1;
           fsrch_set[b*SET_W+:SET_W] <= fe_ssaddr[b*`GK_SSADDR_W+4+:SET_W];
           fsrch_sub[b*4+:4] <= fe_ssaddr[b*`GK_SSADDR_W+:4];
@@ -1753,6 +1827,37 @@ module tb_gk_fill;
     while (pending[d.bank].size() >= 8 || free_entry_peek() < 0) @(posedge clk);
     d.entry = free_entry();
     apply(d);
+  endtask
+
+  // NT read fills of fresh subsectors, one slot each, with up to 16 in
+  // flight. Each must be done before the store has written its slot.
+  task automatic run_ntfill();
+    for (int round = 0; round < ops_target; round++) begin
+      automatic int set = set_of(round % tb_sets);
+      automatic int port = $urandom_range(NUM_SP - 1, 0);
+      automatic int slot = round % 16;
+      automatic int tag = free_tag(port, 0);
+      disp_t d;
+      while (nt_fill_entry.exists(slot) || tag < 0) begin
+        @(posedge clk);
+        if (tag < 0) tag = free_tag(port, 0);
+        if (cycle - last_progress > 20000) begin
+          fail("no NT fill ended for 20000 cycles");
+          return;
+        end
+      end
+      d = '{default: 0};
+      d.bank = set % BANKS;
+      d.op = `GK_FE_NT_READ_FILL;
+      d.ssaddr = {sector_of(set, 3000 + round), 4'($urandom_range(15, 0))};
+      d.part = $urandom_range(`GK_NUM_PART - 1, 0);
+      d.port = port;
+      d.tag = tag;
+      d.first = $urandom_range(3, 0);
+      d.last = $urandom_range(3, d.first);
+      d.nt_slot = slot;
+      ntx_dispatch(d);
+    end
   endtask
 
   task automatic run_ntx();
@@ -2190,6 +2295,13 @@ module tb_gk_fill;
         far_wr_pct = 100;
         ops_target = 200;
       end
+      "ntfill": begin
+        tb_sets = 8;
+        far_latency = 40;
+        near_latency = 4;
+        ready_pct = 90;
+        ops_target = 300;
+      end
       "waw": begin
         tb_ways = 1;
         tb_sets = 2;
@@ -2224,6 +2336,8 @@ module tb_gk_fill;
       run_drain();
     end else if (test_name == "ntx") begin
       run_ntx();
+    end else if (test_name == "ntfill") begin
+      run_ntfill();
     end else if (test_name == "held") begin
       run_held();
     end else if (test_name == "pass") begin
@@ -2260,6 +2374,12 @@ module tb_gk_fill;
       if (rec_chained == 0) fail("no record allocated behind a live record of its sector");
       if (buf_after_alloc == 0) fail("no buffer issued in the first cycle after its allocation");
     end
+    if (test_name == "ntfill") begin
+      $display("NT read fills written %0d", nt_fills_written);
+      if (nt_fills_written != ops_target)
+        fail($sformatf("%0d of %0d NT read fills written", nt_fills_written, ops_target));
+    end
+    if (nt_fill_entry.size() != 0) fail($sformatf("%0d NT read fills never written", nt_fill_entry.size()));
     if (test_name == "pass")
       $display("write hit %0d cycles behind a refill, %0d cycles behind an eviction at the fill limit",
                held_cycles[0], held_cycles[1]);
