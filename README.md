@@ -301,11 +301,15 @@ from `make test-long` says so.
 | Isolation, partition 0 alone on port 0: hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, partition 0 alone on port 0: p99 latency ratio | 1.3 or less | 1.04 | 1.03 | `perf_isolation` |
 | Isolation, every port shared within the upstream limit (2 miss reads per partition and port, 4 in the small build): hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
-| Isolation, every port shared within the upstream limit: p99 latency ratio | 1.3 or less | 1.05 | 1.05 | `perf_isolation` |
+| Isolation, every port shared within the upstream limit: p99 latency ratio | 1.3 or less | 1.03 | 1.05 | `perf_isolation` |
 | Isolation, every port shared above the upstream limit (4 miss reads per partition and port): hit-rate loss | 2 points or fewer | 0.00 | no such arrangement | `perf_isolation` |
-| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.06, missed (Known issues) | no such arrangement | `perf_isolation` |
+| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.26, missed (Known issues) | no such arrangement | `perf_isolation` |
 | Solo p99 read latency of partition 0 | reported | 78 cycles | 78 cycles | `perf_isolation` |
-| Far bytes per partition against its share, worst partition | within 3% | 0.01% | 0.12% | `perf_share` |
+| Far bytes per partition against its share, worst partition | within 3% | 0.03% | 0.12% | `perf_share` |
+| The same in the small build on a full cache, every partition busy | within 3% | in `make test-long` only | 2.32% | `perf_share` |
+| The same on a full cache, two partitions idle | within 3% | in `make test-long` only | 22.84%, missed (Known issues) | `perf_share` |
+| Bytes to the share-0 partition on a full cache | 0% | in `make test-long` only | 0.01%, missed (Known issues) | `perf_share` |
+| Far bytes against share, eight partitions with a reserve of 3 each, worst partition | within 3% | no such arrangement | 0.03% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
 | Far port utilization, two partitions idle | 90% or more | 94.1% | 94.1% | `perf_share` |
 | Bytes to the share-0 partition while others have tokens | 0% | 0.00% | 0.00% | `perf_share` |
@@ -323,6 +327,11 @@ from `make test-long` says so.
 | RTL lines covered, both builds merged | 90% or more | 99.7% (3,925 of 3,938) | merged | `make coverage` |
 | RTL branches covered, both builds merged | 90% or more | 99.5% (1,732 of 1,741) | merged | `make coverage` |
 | Cover points hit | every one | 114 of 114 | merged | `make coverage` |
+
+The `perf_share` and `perf_isolation` rows come from runs of the RTL in
+which an NT read fill releases its tracker entry at far issue and the
+regulator keeps quanta for partitions that hold tracker entries (both
+builds, the list's seeds), and the other rows from the CI run above.
 
 `perf_share` measures 200,000 cycles in the large build after a warm-up of
 5,000 cycles. The small build measures 200,000 cycles once every way of the
@@ -529,16 +538,21 @@ queues (read loads held while a head waits for staged reorder slots)
 and the fill pop unit and fill queue (dispatches that pass one held for
 far memory) were laid out again on this version after their changes, the
 fill units beside two CI runs. The six rows of the
-earlier layout are from an earlier version, on RTL unchanged since, with 900 ps on every port and no hold
+earlier layout are from an earlier version, on RTL unchanged since except
+for the far scheduler, with 900 ps on every port and no hold
 margin. The registered delays only relax setup and the margin only adds
 hold buffers, so those passes stand, but they were not rerun. A row that
 did not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. 31 of the 50
-runs pass on this version's RTL.
+synthesis is before placement and sizing. Slack is in ps. The far
+scheduler (held partitions keep their quanta), the tracker pool (the
+registered `part_held`), the NT entries and store (the read fill pin) and
+the fill table (NT read fills done at far issue) changed after their rows
+were taken, which are marked earlier RTL and are to be laid out or
+synthesized again. 29 of the 50 runs pass on this version's RTL.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
 |------|----------------|-------|-------|-------------|----------|---------|----------|---------|------|----------|-----|--------|
-| `gk_far_sched` | earlier layout, same RTL | finish | 23,409 | 30.9% | +377.0 | +32.5 | +827.6 | +26.0 | 24,553 | 0 | 0 | pass |
+| `gk_far_sched` | earlier RTL | finish | 23,409 | 30.9% | +377.0 | +32.5 | +827.6 | +26.0 | 24,553 | 0 | 0 | pass |
 | `gk_capacity` | earlier layout, same RTL | finish | 8,016 | 31.6% | +304.4 | +94.7 | +791.8 | +43.6 | 8,311 | 0 | 0 | pass |
 | `gk_maint` | earlier layout, same RTL | finish | 3,524 | 31.3% | +1,514.9 | +76.3 | +1,842.7 | +43.2 | 3,649 | 0 | 0 | pass |
 | `gk_rsp_mux` | earlier layout, same RTL | finish | 4,354 | 13.9% | +530.1 | +72.8 | +861.3 | +55.6 | 5,931 | 0 | 0 | pass |
@@ -558,7 +572,7 @@ runs pass on this version's RTL.
 | `gk_tracker_link` | this version | finish | 6,525 | 16.8% | +834.7 | +19.1 | +1,031.6 | +22.5 | 7,226 | 0 | 0 | pass |
 | `gk_tracker_wake` | this version | finish | 6,203 | 32.4% | +452.9 | +26.0 | +870.9 | +6.5 | 6,897 | 0 | 0 | pass |
 | `gk_tracker_lookup` | this version | finish | 2,887 | 35.7% | +684.4 | +73.2 | +978.6 | +44.8 | 3,293 | 0 | 0 | pass |
-| `gk_tracker_pool` | this version | finish | 4,286 | 31.5% | +877.6 | +102.9 | +1,061.4 | +48.0 | 4,472 | 0 | 0 | pass |
+| `gk_tracker_pool` | earlier RTL | finish | 4,286 | 31.5% | +877.6 | +102.9 | +1,061.4 | +48.0 | 4,472 | 0 | 0 | pass |
 | `gk_tag_front_BANK0` | this version | synth | 26,574 | - | +1,003.0 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK1` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK2` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
@@ -571,12 +585,12 @@ runs pass on this version's RTL.
 | `gk_tag_fixup_BANK1` | this version | finish | 321 | 33.7% | +1,043.3 | +70.6 | +1,127.8 | +45.7 | 368 | 0 | 0 | pass |
 | `gk_tag_fixup_BANK2` | this version | finish | 322 | 33.7% | +1,045.7 | +71.6 | +1,128.6 | +46.0 | 368 | 0 | 0 | pass |
 | `gk_tag_fixup_BANK3` | this version | finish | 322 | 35.3% | +1,010.7 | +67.4 | +1,113.5 | +46.2 | 369 | 0 | 0 | pass |
-| `gk_nt_entries` | this version | synth | 23,593 | - | +217.1 | - | - | - | - | - | - | not laid out |
+| `gk_nt_entries` | earlier RTL | synth | 23,593 | - | +217.1 | - | - | - | - | - | - | not laid out |
 | `gk_nt_match_BASE0` | this version | synth | 16,710 | - | +1,336.8 | - | - | - | - | - | - | not laid out |
 | `gk_nt_match_BASE32` | this version | synth | 16,711 | - | +1,335.7 | - | - | - | - | - | - | not laid out |
 | `gk_nt_visit` | this version | finish | 5,265 | 31.8% | +488.4 | +31.5 | +846.3 | +21.6 | 5,990 | 0 | 0 | pass |
-| `gk_nt_store` | this version | grt | 14,639 | - | +1,180.2 | - | - | - | - | - | - | not laid out |
-| `gk_fill_table` | this version | synth | 39,474 | - | +817.4 | - | - | - | - | - | - | not laid out |
+| `gk_nt_store` | earlier RTL | grt | 14,639 | - | +1,180.2 | - | - | - | - | - | - | not laid out |
+| `gk_fill_table` | earlier RTL | synth | 39,474 | - | +817.4 | - | - | - | - | - | - | not laid out |
 | `gk_fill_search` | this version | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
 | `gk_fill_slots` | this version | synth | 29,733 | - | +444.0 | - | - | - | - | - | - | not laid out |
@@ -673,13 +687,28 @@ other failure in them fails CI (see the test plan's Testbench section).
 
 - With every port shared between partition 0 and fifteen miss partitions
   that keep 4 reads each in flight per port, partition 0's p99 read
-  latency is 2.06 times solo in the large build (`perf_isolation`, seed
+  latency is 2.26 times solo in the large build (`perf_isolation`, seed
   66, check `over_p99`). That arrangement holds 60 miss bursts per port,
   above the specification's upstream limit of 48 read bursts and 64 read
   pieces per port, and AXI gives the port no way to refuse one
-  partition's AR alone. Within the limit the ratio is 1.05. The guarantee
+  partition's AR alone. Within the limit the ratio is 1.03. The guarantee
   at a shared port also needs different AXI IDs per partition, as the
   specification states.
+- In the small build on a full cache with partitions 1 and 3 idle, the
+  share-2 partition gets 7.72% of the far bytes against 10% (`perf_share`,
+  seed 182, check `share`). It keeps 4 reads of two fills each in flight
+  and 3 tracker entries, and it has a fill waiting at the far regulator
+  in 75.7% of read-batch cycles, while about 0.5 of its entries wait in a
+  sector chain or for a replay (both figures from a monitor of the
+  regulator's inputs and the tracker's entry states in the same run). With
+  every partition busy in the same arrangement every share is within
+  2.32% (seed 181).
+- In the same arrangement with every partition busy, the share-0
+  partition gets 1,024 far bytes (0.01%) in the window (`perf_share`,
+  seed 181, check `share_zero`). The regulator serves it only in cycles
+  in which no partition with a share has a fill waiting, as the
+  specification's token bucket rules require, so that the port never
+  idles while work waits.
 - `rc4_rob_reserve` keeps 68 (large) or 100 (small) read bursts
   outstanding at one port, above the upstream limit, so partition 2 waits
   on the in-order AR channel. `rc4_rob_limit` checks the same reserve
