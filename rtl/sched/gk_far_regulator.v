@@ -183,8 +183,9 @@ module gk_far_regulator #(
   end
 
   // A partition whose work is absent at a refill while it holds tracker
-  // entries still gains its quantum, up to two quanta, because its next
-  // miss is on the way and would otherwise find its turns given away.
+  // entries still gains its quantum while it holds less than one, so it
+  // never reaches two. Its next miss is on the way and would otherwise find
+  // its turns given away.
   reg [NUM_PART-1:0] absent_gain;
 
   always @(*) begin
