@@ -1385,7 +1385,7 @@ gk_tag_bank (per bank)     76,712       60,000       46,842       40,000       +
 gk_tracker                 196,180      120,000      49,169       40,000       +172.8 ps
 gk_nt_buffer, gk_nt_route  69,074       60,000       65,480       60,000       +95.3 ps
 gk_fill_engine             332,277 (2)  120,000      213,590      100,000      +350.9 ps (2)
-gk_far_sched and regulator not run      30,000       18,399       20,000
+gk_far_sched and regulator 32,268       30,000       18,399       20,000       +345.3 ps
 gk_capacity                not run      20,000 (1)   8,016        15,000 (1)
 gk_maint                   not run      20,000 (1)   3,405        15,000 (1)
 gk_rsp_mux (per port)      not run      20,000 (1)   2,480        15,000 (1)
