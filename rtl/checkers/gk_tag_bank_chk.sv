@@ -20,13 +20,16 @@ module gk_tag_bank_chk #(
     input logic [ ENTRY_W-1:0] lk_entry,
     input logic [`GK_OP_W-1:0] lk_op,
 
-    input logic                 dec_valid,
-    input logic [  ENTRY_W-1:0] dec_entry,
-    input logic [`GK_DEC_W-1:0] dec_kind,
-    input logic                 nr_valid,
-    input logic                 fe_valid,
-    input logic                 cap_req_valid,
-    input logic                 cap_grant,
+    input logic                    dec_valid,
+    input logic [     ENTRY_W-1:0] dec_entry,
+    input logic [   `GK_DEC_W-1:0] dec_kind,
+    input logic                    nr_valid,
+    input logic                    fe_valid,
+    input logic [ `GK_FE_OP_W-1:0] fe_op,
+    input logic [`GK_SSADDR_W-1:0] fe_ssaddr,
+    input logic [       WAY_W-1:0] fe_way,
+    input logic                    cap_req_valid,
+    input logic                    cap_grant,
 
     input logic [`GK_CREDIT_W-1:0] nr_credits,
     input logic [`GK_CREDIT_W-1:0] fe_credits,
@@ -35,6 +38,8 @@ module gk_tag_bank_chk #(
 
     input logic              install,
     input logic              victim_busy,
+    input logic [  WAYS-1:0] wait_ways,
+    input logic [ WAY_W-1:0] victim_way,
     input logic              t5_valid,
     input logic              t5_internal,
     input logic [DROW_W-1:0] t5_row,
@@ -133,6 +138,13 @@ module gk_tag_bank_chk #(
   a_victim_not_busy :
   assert property (install |-> !victim_busy);
 
+  // Nor a way whose main-array fill had not been issued at its search
+  logic [WAYS-1:0] t5_wait_ways;
+  always_ff @(posedge clk) t5_wait_ways <= wait_ways;
+
+  a_victim_not_waiting :
+  assert property (install |-> !t5_wait_ways[victim_way]);
+
   // The row written at T6 is the forwarded row with at most the action way
   // changed, and the set poison flag changed only by a poison clear
   logic [DROW_W-1:0] way_field;
@@ -174,6 +186,25 @@ module gk_tag_bank_chk #(
   assert property (
       t5_valid && !t5_internal && t5_touch && lock_valid && (t5_set_row == lock_row) &&
       (t5_way == lock_way) |-> t5_is_holder);
+
+  // No lookup decided under the lock dispatches a main-array fill on the
+  // locked way but the holder, so a locked way gains no unissued fill
+  logic             t5_lock_valid;
+  logic [ROW_W-1:0] t5_lock_row;
+  logic [WAY_W-1:0] t5_lock_way;
+  logic             t5_was_holder;
+  always_ff @(posedge clk) begin
+    t5_lock_valid <= lock_valid;
+    t5_lock_row   <= lock_row;
+    t5_lock_way   <= lock_way;
+    t5_was_holder <= t5_valid && !t5_internal && t5_is_holder;
+  end
+
+  a_lock_no_new_fill :
+  assert property (
+      fe_valid && (fe_op inside {`GK_FE_READ_FILL, `GK_FE_WRITE_FILL}) && t5_lock_valid &&
+      (fe_ssaddr[`GK_SUB_W+`GK_BANK_W+:ROW_W] == t5_lock_row) && (fe_way == t5_lock_way) |->
+      t5_was_holder);
 
   // A miss that waits always leaves a lock behind it
   a_wait_leaves_lock :
@@ -452,6 +483,9 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .dec_kind     (dec_kind),
     .nr_valid     (nr_valid),
     .fe_valid     (fe_valid),
+    .fe_op        (fe_op),
+    .fe_ssaddr    (fe_ssaddr),
+    .fe_way       (fe_way),
     .cap_req_valid(u_resolve.decide_cap_want),
     .cap_grant    (u_resolve.cap_use),
     .nr_credits   (u_resolve.nr_credits_reg),
@@ -460,6 +494,8 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .spend_fe     (u_resolve.decide_dispatch),
     .install      (u_resolve.decide_cap_want && u_resolve.cap_use),
     .victim_busy  (u_resolve.t5_victim_busy_reg || u_resolve.t5_view_stale_reg),
+    .wait_ways    (fsrch_wait_ways),
+    .victim_way   (u_compare.t5_victim_way_reg),
     .t5_valid     (t5_valid_reg),
     .t5_internal  (t5_info_reg[I_INTERNAL]),
     .t5_row       (u_resolve.t5_set_row),

@@ -50,6 +50,7 @@ module gk_fill_engine #(
     input  wire [BANKS*`GK_SECTOR_W-1:0] fsrch_sector,
     output wire [        BANKS*WAYS-1:0] fsrch_busy_ways,
     output wire [        BANKS*WAYS-1:0] fsrch_busy_sub,
+    output wire [        BANKS*WAYS-1:0] fsrch_wait_ways,
     output wire [             BANKS-1:0] fsrch_sector_held,
 
     // ------------------------------------------------------------------------
@@ -248,6 +249,7 @@ module gk_fill_engine #(
   wire [         BANKS-1:0] queue_empty;
   wire [    BANKS*WAYS-1:0] queue_busy_ways;
   wire [    BANKS*WAYS-1:0] queue_busy_sub;
+  wire [    BANKS*WAYS-1:0] queue_wait_ways;
   wire [         BANKS-1:0] pop_bank;
   wire [         BANKS-1:0] head_raw;
   wire [         BANKS-1:0] raw_wait;
@@ -313,6 +315,7 @@ module gk_fill_engine #(
           .srch_sub       (fsrch_sub[gbank*SUB_W+:SUB_W]),
           .busy_ways      (queue_busy_ways[gbank*WAYS+:WAYS]),
           .busy_sub       (queue_busy_sub[gbank*WAYS+:WAYS]),
+          .wait_ways      (queue_wait_ways[gbank*WAYS+:WAYS]),
           .empty          (queue_empty[gbank])
       );
     end
@@ -1072,10 +1075,12 @@ module gk_fill_engine #(
       .slot_busy_sub  (slot_busy_sub),
       .queue_busy_ways(queue_busy_ways),
       .queue_busy_sub (queue_busy_sub),
+      .queue_wait_ways(queue_wait_ways),
       .pend_busy_ways (pend_busy_ways),
       .pend_busy_sub  (pend_busy_sub),
       .fsrch_busy_ways(fsrch_busy_ways),
-      .fsrch_busy_sub (fsrch_busy_sub)
+      .fsrch_busy_sub (fsrch_busy_sub),
+      .fsrch_wait_ways(fsrch_wait_ways)
   );
 
   // ==========================================================================

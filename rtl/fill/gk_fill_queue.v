@@ -73,6 +73,7 @@ module gk_fill_queue #(
     input  wire [`GK_SUB_W-1:0] srch_sub,
     output reg  [     WAYS-1:0] busy_ways,
     output reg  [     WAYS-1:0] busy_sub,
+    output reg  [     WAYS-1:0] wait_ways,
 
     output wire empty
 );
@@ -321,19 +322,25 @@ module gk_fill_queue #(
   // Record search
   // ==========================================================================
   // A queued poison read or NT buffer op touches no near location and is not
-  // a record.
+  // a record. A queued main-array fill is not yet issued to far memory.
   reg            moves_data;
+  reg            main_fill;
   reg [WAYS-1:0] way_bit;
   always @(*) begin
     busy_ways = {WAYS{1'b0}};
     busy_sub  = {WAYS{1'b0}};
+    wait_ways = {WAYS{1'b0}};
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       moves_data = (op_mem[slot] != `GK_FE_NONE) && (op_mem[slot] != `GK_FE_POISON_READ) &&
           !op_mem[slot][`GK_FE_NT_BIT];
+      main_fill = (op_mem[slot] == `GK_FE_READ_FILL) || (op_mem[slot] == `GK_FE_WRITE_FILL);
       way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way_mem[slot];
       if (valid_reg[slot] && (ssaddr_mem[slot][`GK_SUB_W+:SET_W] == srch_set)) begin
         if (moves_data || (wb_valid_mem[slot] && !op_mem[slot][`GK_FE_NT_BIT])) begin
           busy_ways = busy_ways | way_bit;
+        end
+        if (main_fill) begin
+          wait_ways = wait_ways | way_bit;
         end
         if ((moves_data && (ssaddr_mem[slot][`GK_SUB_W-1:0] == srch_sub)) ||
             (wb_valid_mem[slot] && !op_mem[slot][`GK_FE_NT_BIT] && wb_mask_mem[slot][srch_sub])) begin

@@ -35,10 +35,12 @@ module gk_fill_search #(
     input  wire [     BANKS*WAYS-1:0] slot_busy_sub,
     input  wire [     BANKS*WAYS-1:0] queue_busy_ways,
     input  wire [     BANKS*WAYS-1:0] queue_busy_sub,
+    input  wire [     BANKS*WAYS-1:0] queue_wait_ways,
     input  wire [     BANKS*WAYS-1:0] pend_busy_ways,
     input  wire [     BANKS*WAYS-1:0] pend_busy_sub,
     output wire [     BANKS*WAYS-1:0] fsrch_busy_ways,
-    output wire [     BANKS*WAYS-1:0] fsrch_busy_sub
+    output wire [     BANKS*WAYS-1:0] fsrch_busy_sub,
+    output wire [     BANKS*WAYS-1:0] fsrch_wait_ways
 );
 
   localparam SUB_W = `GK_SUB_W;
@@ -72,6 +74,7 @@ module gk_fill_search #(
   reg                  buf_sub_hit;
   reg [BANKS*WAYS-1:0] busy_ways_reg;
   reg [BANKS*WAYS-1:0] busy_sub_reg;
+  reg [BANKS*WAYS-1:0] wait_ways_reg;
   always @(*) begin
     buf_busy_ways = {BANKS * WAYS{1'b0}};
     buf_busy_sub  = {BANKS * WAYS{1'b0}};
@@ -95,10 +98,12 @@ module gk_fill_search #(
     end
   end
 
+  // Wait ways: main-array fills still queued or waiting for far issue
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_ways_reg <= {BANKS * WAYS{1'b0}};
       busy_sub_reg  <= {BANKS * WAYS{1'b0}};
+      wait_ways_reg <= {BANKS * WAYS{1'b0}};
     end else begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (fsrch_valid[bank]) begin
@@ -108,6 +113,8 @@ module gk_fill_search #(
           busy_sub_reg[bank*WAYS+:WAYS] <= buf_busy_sub[bank*WAYS+:WAYS] |
               slot_busy_sub[bank*WAYS+:WAYS] | queue_busy_sub[bank*WAYS+:WAYS] |
               pend_busy_sub[bank*WAYS+:WAYS];
+          wait_ways_reg[bank*WAYS+:WAYS] <= queue_wait_ways[bank*WAYS+:WAYS] |
+              pend_busy_ways[bank*WAYS+:WAYS];
         end
       end
     end
@@ -115,5 +122,6 @@ module gk_fill_search #(
 
   assign fsrch_busy_ways = busy_ways_reg;
   assign fsrch_busy_sub  = busy_sub_reg;
+  assign fsrch_wait_ways = wait_ways_reg;
 
 endmodule

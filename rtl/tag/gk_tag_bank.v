@@ -58,6 +58,7 @@ module gk_tag_bank #(
     output wire [   `GK_SUB_W-1:0] fsrch_sub,
     output wire [`GK_SECTOR_W-1:0] fsrch_sector,
     input  wire [        WAYS-1:0] fsrch_busy_ways,
+    input  wire [        WAYS-1:0] fsrch_wait_ways,
     input  wire [        WAYS-1:0] fsrch_busy_sub,
     input  wire                    fsrch_sector_held,
 
@@ -480,6 +481,7 @@ module gk_tag_bank #(
       .t3_plru                (t3_plru),
       .t3_hint                (t3_hint_reg),
       .fsrch_busy_ways        (fsrch_busy_ways),
+      .fsrch_wait_ways        (fsrch_wait_ways),
       .fsrch_busy_sub         (fsrch_busy_sub),
       .srch_chain             (srch_chain),
       .ntp_match              (ntp_match),

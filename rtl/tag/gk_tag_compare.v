@@ -35,6 +35,7 @@ module gk_tag_compare #(
     input wire [    WAYS-2:0] t3_plru,
     input wire                t3_hint,
     input wire [    WAYS-1:0] fsrch_busy_ways,
+    input wire [    WAYS-1:0] fsrch_wait_ways,
     input wire [    WAYS-1:0] fsrch_busy_sub,
     input wire                srch_chain,
     input wire                ntp_match,
@@ -351,6 +352,8 @@ module gk_tag_compare #(
     endcase
   end
 
+  // A way whose fill is not yet issued is no candidate, because that fill
+  // may wait for far-memory tokens without limit. Other busy ways stay.
   gk_tag_victim #(
       .WAYS    (WAYS),
       .WAY_W   (WAY_W),
@@ -358,7 +361,7 @@ module gk_tag_compare #(
   ) u_victim (
       .present     (t4_present),
       .owner       (t4_owner),
-      .waymask     (cfg_waymask[t4_part*WAYS+:WAYS]),
+      .waymask     (cfg_waymask[t4_part*WAYS+:WAYS] & ~fsrch_wait_ways),
       .part        (t4_part),
       .over_max    (t4_over_max),
       .at_max      (t4_at_max),

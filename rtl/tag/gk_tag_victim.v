@@ -40,8 +40,8 @@ module gk_tag_victim #(
     end
   endfunction
 
-  // Busy ways stay candidates, so the choice is the one a sequential order
-  // makes. A lookup whose chosen way is busy waits for it.
+  // Busy ways in the mask stay candidates, and a lookup whose chosen way is
+  // busy waits for it. The caller leaves ways with an unissued fill out.
   wire [WAYS-1:0] candidate = waymask;
   reg [WAYS-1:0] invalid_ways;
   reg [WAYS-1:0] over_ways;

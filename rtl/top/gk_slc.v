@@ -328,6 +328,7 @@ module gk_slc (
   wire [          BANKS*SET_W-1:0] fsrch_set;
   wire [      BANKS*`GK_SUB_W-1:0] fsrch_sub;
   wire [           BANKS*WAYS-1:0] fsrch_busy_ways;
+  wire [           BANKS*WAYS-1:0] fsrch_wait_ways;
   wire [           BANKS*WAYS-1:0] fsrch_busy_sub;
   wire [   BANKS*`GK_SECTOR_W-1:0] fsrch_sector;
   wire [                BANKS-1:0] fsrch_sector_held;
@@ -832,6 +833,7 @@ module gk_slc (
           .fsrch_set              (fsrch_set[bank*SET_W+:SET_W]),
           .fsrch_sub              (fsrch_sub[bank*`GK_SUB_W+:`GK_SUB_W]),
           .fsrch_busy_ways        (fsrch_busy_ways[bank*WAYS+:WAYS]),
+          .fsrch_wait_ways        (fsrch_wait_ways[bank*WAYS+:WAYS]),
           .fsrch_busy_sub         (fsrch_busy_sub[bank*WAYS+:WAYS]),
           .fsrch_sector           (fsrch_sector[bank*`GK_SECTOR_W+:`GK_SECTOR_W]),
           .fsrch_sector_held      (fsrch_sector_held[bank]),
@@ -1039,6 +1041,7 @@ module gk_slc (
       .fsrch_sub        (fsrch_sub),
       .fsrch_sector     (fsrch_sector),
       .fsrch_busy_ways  (fsrch_busy_ways),
+      .fsrch_wait_ways  (fsrch_wait_ways),
       .fsrch_busy_sub   (fsrch_busy_sub),
       .fsrch_sector_held(fsrch_sector_held),
       .vlock_valid      (vlock_valid),

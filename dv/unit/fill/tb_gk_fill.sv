@@ -92,6 +92,7 @@ module tb_gk_fill;
   logic [BANKS*4-1:0]                    fsrch_sub;
   logic [BANKS*WAYS-1:0]                 fsrch_busy_ways;
   logic [BANKS*WAYS-1:0]                 fsrch_busy_sub;
+  logic [BANKS*WAYS-1:0]                 fsrch_wait_ways;
   logic                                  done_valid;
   logic [ENTRY_W-1:0]                    done_entry;
   logic                                  rel_valid;
@@ -243,6 +244,7 @@ module tb_gk_fill;
       .fsrch_sub       (fsrch_sub),
       .fsrch_busy_ways (fsrch_busy_ways),
       .fsrch_busy_sub  (fsrch_busy_sub),
+      .fsrch_wait_ways (fsrch_wait_ways),
       .fsrch_sector    ('0),
       .fsrch_sector_held(),
       .vlock_valid     ('0),
@@ -1610,24 +1612,72 @@ module tb_gk_fill;
   // Record search checks
   // ==========================================================================
   // A search presented in cycle c answers in c+1 and must show every
-  // dispatch presented up to c-1.
+  // dispatch presented up to c-1. Its wait ways hold the way of a main-array
+  // fill dispatched in c-1, and no way without a fill that was dispatched by
+  // c-1 and had no far read by then.
+  typedef struct {
+    int                     bank;
+    logic [`GK_SSADDR_W-1:0] ssaddr;
+    int                     way;
+  } unissued_t;
+
+  unissued_t              unissued[$];
   logic [BANKS-1:0]       srch_expect;
   int                     srch_way [BANKS];
   int                     srch_way_check [BANKS];
+  logic [WAYS-1:0]        srch_allow [BANKS];
+  logic [WAYS-1:0]        srch_allow_check [BANKS];
+  logic [BANKS-1:0]       srch_need;
+  logic [BANKS-1:0]       srch_need_check;
+  int                     wait_ways_seen = 0;
+
+  function automatic logic [WAYS-1:0] unissued_ways(int bank, logic [SET_W-1:0] set);
+    logic [WAYS-1:0] ways = '0;
+    foreach (unissued[k])
+      if (unissued[k].bank == bank && unissued[k].ssaddr[4+:SET_W] == set) ways[unissued[k].way] = 1'b1;
+    return ways;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fsrch_valid <= '0;
       srch_expect <= '0;
+      unissued.delete();
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (srch_expect[b]) begin
           if (!fsrch_busy_ways[b*WAYS+srch_way_check[b]] || !fsrch_busy_sub[b*WAYS+srch_way_check[b]])
             fail($sformatf("bank %0d search misses a dispatch of way %0d", b, srch_way_check[b]));
+          if (srch_need_check[b] && !fsrch_wait_ways[b*WAYS+srch_way_check[b]])
+            fail($sformatf("bank %0d search misses the unissued fill of way %0d", b, srch_way_check[b]));
+          if ((fsrch_wait_ways[b*WAYS+:WAYS] & ~srch_allow_check[b]) != '0)
+            fail($sformatf("bank %0d wait ways %b name a way without an unissued fill (%b)", b,
+                           fsrch_wait_ways[b*WAYS+:WAYS], srch_allow_check[b]));
+          if (fsrch_wait_ways[b*WAYS+:WAYS] != '0) wait_ways_seen++;
         end
       end
+
+      // Main-array fills from dispatch to far read
+      if (frd_valid && frd_ready) begin
+        foreach (unissued[k]) begin
+          if (unissued[k].ssaddr == frd_ssaddr) begin
+            unissued.delete(k);
+            break;
+          end
+        end
+      end
+      for (int b = 0; b < BANKS; b++)
+        if (fe_valid[b] && fe_op[b*OP_W+:OP_W] inside {`GK_FE_READ_FILL, `GK_FE_WRITE_FILL})
+          unissued.push_back('{b, fe_ssaddr[b*`GK_SSADDR_W+:`GK_SSADDR_W], int'(fe_way[b*WAY_W+:WAY_W])});
+
       srch_expect <= '0;
       fsrch_valid <= '0;
-      for (int b = 0; b < BANKS; b++) srch_way_check[b] = srch_way[b];
+      for (int b = 0; b < BANKS; b++) begin
+        srch_way_check[b]   = srch_way[b];
+        srch_allow_check[b] = srch_allow[b];
+        srch_need_check[b]  = srch_need[b];
+        srch_need[b]        = 1'b0;
+      end
       for (int b = 0; b < BANKS; b++) begin
         // Search one cycle after a dispatch that moves data
         if (fe_valid[b] && fe_op[b*OP_W+:OP_W] != `GK_FE_POISON_READ && fe_op[b*OP_W+:OP_W] != `GK_FE_NONE &&
@@ -1636,6 +1686,8 @@ module tb_gk_fill;
           fsrch_set[b*SET_W+:SET_W] <= fe_ssaddr[b*`GK_SSADDR_W+4+:SET_W];
           fsrch_sub[b*4+:4] <= fe_ssaddr[b*`GK_SSADDR_W+:4];
           srch_way[b] = int'(fe_way[b*WAY_W+:WAY_W]);
+          srch_allow[b] = unissued_ways(b, fe_ssaddr[b*`GK_SSADDR_W+4+:SET_W]);
+          srch_need[b] = fe_op[b*OP_W+:OP_W] inside {`GK_FE_READ_FILL, `GK_FE_WRITE_FILL};
         end else if ($urandom_range(3, 0) == 0) begin
           // A read fill already reported done still guards its way until
           // its near write has been acknowledged
@@ -1647,6 +1699,7 @@ module tb_gk_fill;
               fsrch_set[b*SET_W+:SET_W] <= early_op[k].ssaddr[4+:SET_W];
               fsrch_sub[b*4+:4] <= early_op[k].ssaddr[3:0];
               srch_way[b] = early_op[k].way;
+              srch_allow[b] = unissued_ways(b, early_op[k].ssaddr[4+:SET_W]);
               break;
             end
           end
@@ -2247,6 +2300,7 @@ module tb_gk_fill;
              op_count[0], op_count[1], op_count[2], op_count[3], op_count[4], op_count[5], op_count[6], fixups);
     $display("table timing: read-out after record write %0d, same cycle %0d, back-to-back %0d, chained records %0d, buffer issue after write %0d",
              rdo_after_alloc, rdo_same_alloc, rdo_back2back, rec_chained, buf_after_alloc);
+    $display("searches that found a way with an unissued fill %0d", wait_ways_seen);
     if (rdo_same_alloc != 0) fail($sformatf("%0d read-outs of a record in the cycle that wrote it", rdo_same_alloc));
     for (int ram = 0; ram < FIELD_RAMS; ram++) begin
       $display("%s fields: read after write %0d, same cycle %0d, back-to-back %0d",
@@ -2268,6 +2322,7 @@ module tb_gk_fill;
     if (test_name == "random") begin
       if (field_after[0] == 0) fail("no far read fields read in the first cycle after their write");
       if (field_after[4] == 0) fail("no done entry read in the first cycle after its write");
+      if (wait_ways_seen == 0) fail("no search found a way with an unissued fill");
     end
     if (ops_done != ops_made) fail($sformatf("%0d ops made, %0d done", ops_made, ops_done));
     if (rel_count < op_count[1] + op_count[2] + op_count[3] + op_count[4])

@@ -190,6 +190,106 @@
   endtask
 
   // ==========================================================================
+  // Victim ways with an unissued fill
+  // ==========================================================================
+  // Partition 5 holds four ways of row 16. A subsector fill of the
+  // pseudo-LRU victim V waits for far issue and makes no pseudo-LRU access,
+  // so miss G places in another of the four ways at once, without waiting.
+  task automatic test_wait_way();
+    int row = 16;
+    int victim;
+    int placed;
+    int wait_before = victim_wait_count;
+    set_t ways;
+    lookup_t g;
+    logic [TAG_W-1:0] resident[4];
+    cfg_mask[5] = WAYS'(8'hF0);
+    for (int k = 0; k < 4; k++) begin
+      resident[k] = temporal_tag(row, 5, 1400 + 10 * k);
+      issue(make(`GK_OP_READ, row, resident[k], 0, 5, 40));
+    end
+    drain();
+    repeat (100) @(posedge clk);
+    for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+    victim = choose_victim(ways, 5, m_occ, m_plru[row]);
+    if (victim < 4 || victim > 7) fail($sformatf("victim %0d outside the partition's ways", victim));
+
+    fill_wait_min = 300;
+    fill_wait_max = 300;
+    issue(make(`GK_OP_READ, row, m_ways[row][victim].tag, 6, 5, 1));
+    g = make(`GK_OP_READ, row, temporal_tag(row, 5, 1450), 2, 5, 20);
+    issue(g);
+    drain();
+    for (int w = 0; w < WAYS; w++) ways[w] = m_ways[row][w];
+    placed = find_way(ways, g.tag);
+    if (placed < 4 || placed > 7 || placed == victim)
+      fail($sformatf("the miss placed in way %0d beside the unissued fill of way %0d", placed, victim));
+    if (victim_wait_count != wait_before) fail("the miss waited for a way with an unissued fill");
+    repeat (400) @(posedge clk);
+    fill_wait_min = 0;
+    fill_wait_max = 0;
+    compare_arrays("unissued fill");
+    $display("unissued fill: victim way %0d passed over, miss placed in way %0d", victim, placed);
+    test_wait_distance();
+    open_quotas();
+  endtask
+
+  // Partition 7 holds way 3 of row 17. The install of A waits for far issue
+  // while B misses behind it at every distance. B either waits for a lookup
+  // ahead or finds no candidate and goes to the NT buffer, and it never
+  // places in the way. B looked up again while the fill still waits goes to
+  // the NT buffer.
+  task automatic test_wait_distance();
+    int row = 17;
+    int waited = 0;
+    int in_flight_waits = 0;
+    int nt_first = 0;
+    int nt_before;
+    int replay_before;
+    int inflight_before;
+    lookup_t a;
+    lookup_t b;
+    cfg_mask[7] = '0;
+    cfg_mask[7][3] = 1'b1;
+    fill_wait_min = 150;
+    fill_wait_max = 150;
+    for (int d = 1; d <= 12; d++) begin
+      a = make(`GK_OP_READ, row, temporal_tag(row, 7, 1500 + 20 * d), d % SUBS, 7, 80);
+      b = make(d % 2 == 0 ? `GK_OP_WRITE : `GK_OP_READ, row, temporal_tag(row, 7, 1510 + 20 * d),
+               (d + 3) % SUBS, 7, d);
+      nt_before = no_candidate_count;
+      replay_before = kind_count[`GK_DEC_REPLAY];
+      inflight_before = reason_count[`GK_RPL_INFLIGHT];
+      issue(a);
+      issue(b);
+      drain();
+      if (m_ways[row][3].tag != a.tag || !present(m_ways[row][3]))
+        fail($sformatf("distance %0d: the install of A is not in the way", d));
+      if (kind_count[`GK_DEC_REPLAY] != replay_before) begin
+        waited++;
+        in_flight_waits += reason_count[`GK_RPL_INFLIGHT] - inflight_before;
+        b.gap = 1;
+        issue(b);
+        drain();
+        if (no_candidate_count - nt_before != 1)
+          fail($sformatf("distance %0d: B looked up again did not go to the NT buffer", d));
+      end else begin
+        nt_first++;
+        if (no_candidate_count - nt_before != 1)
+          fail($sformatf("distance %0d: B neither waited nor went to the NT buffer", d));
+      end
+      if (m_ways[row][3].tag != a.tag) fail($sformatf("distance %0d: B placed in the way", d));
+      repeat (260) @(posedge clk);
+    end
+    fill_wait_min = 0;
+    fill_wait_max = 0;
+    compare_arrays("unissued fill distance");
+    if (waited == 0 || nt_first == 0) fail("no distance with a wait, or none with a direct NT fill");
+    $display("unissued fill at distance 1..12: %0d waited (%0d for a record), %0d to the NT buffer",
+             waited, in_flight_waits, nt_first);
+  endtask
+
+  // ==========================================================================
   // Misses of one bank waiting for busy ways
   // ==========================================================================
   // First tag from n on whose hint for the partition is temporal, so that
@@ -935,6 +1035,7 @@
     test_credits();
     test_chain();
     test_busy_victim();
+    test_wait_way();
     test_victim_lock();
     test_ecc();
     test_ecc_empty_way();
@@ -942,6 +1043,9 @@
     test_ecc_snoop();
     test_reset_in_traffic();
     test_random(20000);
+    fill_wait_max = 40;
+    test_random(5000);
+    fill_wait_max = 0;
     test_idle_row();
 
     $display("decisions %0d: stream %0d dispatch %0d chain %0d replay %0d", decisions,

@@ -77,6 +77,7 @@ module tb_gk_tag_bank;
   logic [`GK_SUB_W-1:0]          fsrch_sub;
   logic [WAYS-1:0]               fsrch_busy_ways = '0;
   logic [WAYS-1:0]               fsrch_busy_sub = '0;
+  logic [WAYS-1:0]               fsrch_wait_ways = '0;
   localparam int ROOM_W = 3;
   localparam int ROOM_CAP = (1 << (ROOM_W - 1)) - 1;
   logic [NUM_PART*ROOM_W-1:0]    cap_room_min;
@@ -189,6 +190,7 @@ module tb_gk_tag_bank;
       .fsrch_set           (fsrch_set),
       .fsrch_sub           (fsrch_sub),
       .fsrch_busy_ways     (fsrch_busy_ways),
+      .fsrch_wait_ways     (fsrch_wait_ways),
       .fsrch_busy_sub      (fsrch_busy_sub),
       .fsrch_sector        (),
       .fsrch_sector_held   (1'b0),
@@ -469,12 +471,16 @@ module tb_gk_tag_bank;
     int              way;
     logic [SUBS-1:0] mask;
     int              create;
+    int              issue;
     int              finish;
   } record_t;
 
   record_t records[$];
   int      record_life_min = 4;
   int      record_life_max = 30;
+  // Cycles from the dispatch of a main-array fill to its far issue
+  int      fill_wait_min = 0;
+  int      fill_wait_max = 0;
   int      nr_delay_max = 6;
   int      fe_delay_max = 10;
   int      nr_spend[$];
@@ -501,6 +507,15 @@ module tb_gk_tag_bank;
     foreach (records[i])
       if (records[i].row == row &&
           ((records[i].create <= at && records[i].finish > at) || records[i].create == at + 1))
+        ways[records[i].way] = 1'b1;
+    return ways;
+  endfunction
+
+  // Ways whose main-array fill was dispatched and not yet issued at the search
+  function automatic logic [WAYS-1:0] wait_ways(int row, int at);
+    logic [WAYS-1:0] ways = '0;
+    foreach (records[i])
+      if (records[i].row == row && records[i].create <= at && records[i].issue > at)
         ways[records[i].way] = 1'b1;
     return ways;
   endfunction
@@ -633,9 +648,11 @@ module tb_gk_tag_bank;
 
   // Victim order: invalid, over its maximum, then own before others above
   // their minimum unless the requester is below its own minimum. Busy ways
-  // stay candidates.
+  // stay candidates, but ways with an unissued fill are no candidates of
+  // any class.
   function automatic int choose_victim(set_t ways, int part, int occ[NUM_PART],
-                                       logic [WAYS-2:0] bits, int prefer = -1);
+                                       logic [WAYS-2:0] bits, int prefer = -1,
+                                       logic [WAYS-1:0] excluded = '0);
     logic [WAYS-1:0] cls[4];
     logic starved = occ[part] < cfg_min[part];
     for (int c = 0; c < 4; c++) cls[c] = '0;
@@ -643,13 +660,14 @@ module tb_gk_tag_bank;
     if (occ[part] >= cfg_max[part]) begin
       logic [WAYS-1:0] own = '0;
       for (int w = 0; w < WAYS; w++)
-        if (cfg_mask[part][w] && present(ways[w]) && int'(ways[w].part) == part) own[w] = 1'b1;
+        if (cfg_mask[part][w] && !excluded[w] && present(ways[w]) && int'(ways[w].part) == part)
+          own[w] = 1'b1;
       if (prefer >= 0 && own[prefer]) return prefer;
       return (own != '0) ? plru_choose(bits, own) : -1;
     end
     for (int w = 0; w < WAYS; w++) begin
       int owner = int'(ways[w].part);
-      if (!cfg_mask[part][w]) continue;
+      if (!cfg_mask[part][w] || excluded[w]) continue;
       if (!present(ways[w])) cls[0][w] = 1'b1;
       else if (owner < NUM_PART && occ[owner] > cfg_max[owner]) cls[1][w] = 1'b1;
       else if (owner == part) cls[starved ? 3 : 2][w] = 1'b1;
@@ -772,7 +790,8 @@ module tb_gk_tag_bank;
     if (locked4) busy[lock4.way] = 1'b1;
 
     hit4   = find_way(view, l.tag);
-    victim = choose_victim(view, l.part, view_occ, view_plru, holder4 ? lock4.way : -1);
+    victim = choose_victim(view, l.part, view_occ, view_plru, holder4 ? lock4.way : -1,
+                           wait_ways(row, t3));
     hit    = find_way(seq, l.tag);
     victim_busy   = (victim >= 0) && busy[victim];
     victim_record = (victim >= 0) && searched_ways(row, t3)[victim];
@@ -1093,6 +1112,7 @@ module tb_gk_tag_bank;
       srch_chain      <= 1'b0;
       fsrch_busy_ways <= '0;
       fsrch_busy_sub  <= '0;
+      fsrch_wait_ways <= '0;
       for (int p = 0; p < NUM_PART; p++) tb_occ[p] <= 0;
     end else begin
       // Lookup handshake
@@ -1138,6 +1158,7 @@ module tb_gk_tag_bank;
       srch_chain <= srch_valid && chain_answer[srch_entry];
       fsrch_busy_ways <= fsrch_valid ? live_ways(int'(fsrch_set) >> 2, cyc) : '0;
       fsrch_busy_sub <= fsrch_valid ? live_subs(int'(fsrch_set) >> 2, int'(fsrch_sub), cyc) : '0;
+      fsrch_wait_ways <= fsrch_valid ? wait_ways(int'(fsrch_set) >> 2, cyc) : '0;
 
       // Decisions
       if (dec_valid) begin
@@ -1181,7 +1202,10 @@ module tb_gk_tag_bank;
         r.way    = int'(fe_way);
         r.mask   = (near_op ? (16'h1 << fe_ssaddr[3:0]) : 16'h0) | (fe_wb_valid ? fe_wb_mask : 16'h0);
         r.create = cyc + 1;
-        r.finish = cyc + 1 + $urandom_range(record_life_max, record_life_min);
+        r.issue  = r.create;
+        if (fe_op inside {`GK_FE_READ_FILL, `GK_FE_WRITE_FILL} && fill_wait_max > 0)
+          r.issue = r.create + $urandom_range(fill_wait_max, fill_wait_min);
+        r.finish = r.issue + $urandom_range(record_life_max, record_life_min);
         if (near_op || fe_wb_valid) records.push_back(r);
       end
       while (records.size() > 0 && records[0].finish < cyc - 64) void'(records.pop_front());
