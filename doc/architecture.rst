@@ -476,8 +476,17 @@ leaves no trace in the array. Its capacity request and the charge of the
 lookup in T6 are added to the registered margins in the same way. Charges
 of other banks reach the margins one or two cycles later.
 
-Busy ways are not taken out of the choice, so the way chosen is the one
-that the sequential order gives. Busy ways are the record search answer
+Ways with a main-array fill not yet issued to far memory (the wait ways
+of the record search) are taken out of the way mask before the class and
+pseudo-LRU choice, because such a fill can wait for tokens without limit
+and a miss that waited for its way would hold the bank's victim lock as
+long. The wait ways are a register output like the busy ways, so the mask
+costs one AND gate per way at T4. A lookup ahead that is placing a fill
+into a way makes that way busy with a short retry, and the retry finds
+the fill in the queue.
+
+Other busy ways are not taken out of the choice, so the way chosen is the
+one that the sequential order gives. Busy ways are the record search answer
 and the ways claimed by the lookups in T5, T6 and the first shadow stage.
 A lookup in T6 claims its ways only if it streamed or dispatched, because
 a lookup that chained or replayed writes nothing. When the chosen way is
@@ -539,9 +548,16 @@ dispatches on V or places into V (checker assertion a_lock_exclusive).
 V then stays busy only for the records that were live when it was locked,
 which end without waiting for any lookup, for at most one maintenance
 clean of its sector per operation, and for the few cycles in which a
-lookup already in the pipeline claims it. The holder is woken by a record
+lookup already in the pipeline claims it. No lookup but the holder
+dispatches a main-array fill on V while it is locked (a_lock_no_new_fill),
+so V gains no unissued fill under the lock. It can still hold one that a
+lookup decided just before the lock dispatched, and the holder's next pass
+then passes over V. The holder is woken by a record
 release of its set, by the 7-cycle retry of a resource replay or by the
-255-cycle in-flight timeout. A holder handed the lock in another row, or
+255-cycle in-flight timeout. The timeout is the only wake of a miss whose
+victim was dispatched on by the lookup in the first shadow stage when that
+dispatch is a fill still waiting for far memory, because the shadow
+dispatch counts as a record and no record of the set may end. A holder handed the lock in another row, or
 for another way, is not protected until its first pass, so a turn covers
 at most two record lifetimes and two wake-ups, which gives the turn limit
 of the specification. Because the hand-off searches forward from the
@@ -1024,6 +1040,13 @@ their NT buffer slot.
 Each bank searches only sets of its own, so every pending row, buffer and
 record is compared with the search of the bank named by its own set bits,
 and the match is steered into that bank's busy ways.
+
+The search also answers the wait ways of the set (fsrch_wait_ways): the
+ways of main-array fills in the bank's dispatch queue and of the live
+pending rows. A fill is popped from the queue into the pending table in
+one edge, so at every edge an unissued fill is in one of the two, and the
+answer is registered with the busy ways. A pending row stays live until
+its table entry takes over the way, a cycle after the grant.
 
 The pending-fill fields sit on register-file macros in both builds. The
 buffer table keeps in flops what is tested for every buffer at once or

@@ -380,7 +380,9 @@ that cover it.
      - Busy ways stay candidates for victim choice. A miss whose chosen way
        is busy replays and chooses again once the way is free, and never
        goes to another way or the NT buffer because of it. A lookup that
-       chains or replays claims no way.
+       chains or replays claims no way. A way whose main-array fill has not
+       been issued to far memory is the one exception and is no candidate
+       (interface specification, Busy victim ways).
      - dv/tests/gk_test_exact_random.sv (seeds 77 and 79 pass in both
        builds), tag bank unit test (busy victim case, passes in both
        builds), dv/tests/gk_test_nt_all_busy.sv and

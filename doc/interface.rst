@@ -578,11 +578,11 @@ Same-ID reads in different partition queues               Leave the port in AR o
 Lookup refused for capacity, record, NT slot or credit    Replays and keeps its place at the head of its chain, so no younger piece to the sector passes it
 Piece whose subsector is still being moved                Replays until that fill, write or read-out has ended
 Victim choice against a sector in use                     A busy way is never evicted. The miss waits until the way is no longer busy, then chooses again.
-Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way.
+Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way. A way whose fill has not been issued is never chosen (see Victim order).
 Misses of one bank waiting for busy ways                  One at a time holds the bank's lock, which passes to the next waiter in rotating order of tracker entry. Each is placed within the bound of the section on busy victim ways.
 Hit to a way locked by a waiting miss                     Replays while the way is locked, and misses once a holder has evicted its sector
 Sector installed while one of its subsectors is buffered  The buffered subsector is written back (dirty or poisoned) or dropped (clean) before the install
-Eviction while another subsector of the sector is filling A miss that chooses the way waits until the fill has ended, and then evicts the sector with that subsector
+Eviction while another subsector of the sector is filling A miss passes over the way until the fill is issued. A miss that chooses it later waits until the fill has ended, and then evicts the sector with that subsector.
 Read hit, then an eviction of the same way                The near write of the new sector waits until the read has returned its data
 Refill of a sector whose write-back is pending            The far read waits until the far write of that subsector is acknowledged
 Dirty NT entry displaced while its sector refills         The refill waits for the write-back, as above
@@ -611,8 +611,9 @@ Victim order
 ------------
 
 The candidates for a sector miss are the ways of the set that are in the
-requesting partition's way mask. Whether a way is busy plays no part in
-the choice (see the section on busy victim ways).
+requesting partition's way mask, except the ways that hold a main-array
+fill not yet issued to far memory (see the section on busy victim ways).
+Whether a way is busy for any other reason plays no part in the choice.
 
 When the requester r is at or above its maximum (OCC_r >= MAX_r), the only
 candidates are its own valid ways, so a partition at its maximum replaces
@@ -668,11 +669,14 @@ Lookups of one set are decided in the order in which they reach the tag
 bank, and each victim choice sees the installations, removals, pseudo-LRU
 accesses and occupancy changes of every lookup of the set decided before
 it. A miss is therefore placed where it would be placed if every lookup
-decided before it had completed first, whatever the timing of their
-transfers. The one exception is a miss that holds a victim lock (see the
-section on busy victim ways), which keeps its locked way while that way is
-in its chosen class. With one request outstanding at the block, every
-placement is the one that performing its pieces in order gives.
+decided before it had completed first, with two exceptions (see the
+section on busy victim ways). A way whose fill has not been issued is
+passed over, so placement can depend on when fills are issued. A miss
+that holds a victim lock keeps its locked way while that way is in its
+chosen class. With one request outstanding at the block, every fill of an
+earlier request has been issued, because a read returns its data and a
+write its B only after that, so every placement is the one that
+performing its pieces in order gives.
 
 Busy victim ways
 ----------------
@@ -681,6 +685,15 @@ A way is busy while any fill, write or read-out record covers one of its
 subsectors, and for a few cycles while an older lookup of the same set that
 hit the way or chose it as its victim is still in the tag pipeline. A busy
 way is never evicted.
+
+A main-array fill (a read miss or a partial write to an absent subsector)
+waits from the decision of its lookup until it is issued to far memory,
+when it takes a fill and eviction buffer (see Token buckets). A fill of a
+partition with a share of 0 can wait for as long as other partitions keep
+the far port busy. While a way holds such a waiting fill it is no
+candidate for a sector miss. The way is passed over before the class and
+pseudo-LRU choice, and a miss left with no candidate goes to the NT
+buffer. A fill into the NT buffer holds no way and passes over none.
 
 A sector miss whose chosen way is busy is not placed. It replays, keeping
 its place at the head of its sector's chain, in the same way as a piece
@@ -696,9 +709,10 @@ pipeline within a few cycles. Other requests can still keep it busy one
 after another, and the victim lock below bounds that.
 
 This applies to every sector miss, including a later piece of a burst
-whose chosen way is still busy with the fill of an earlier piece. A miss
-never moves to another way or to the NT buffer because its way is busy, so
-placement does not depend on when fills complete.
+whose chosen way is still busy with the fill of an earlier piece. Apart
+from passing over a way whose fill has not been issued, a miss never
+moves to another way or to the NT buffer because its way is busy, so
+placement does not depend on when issued fills complete.
 
 Each tag bank holds one victim lock, which passes between the misses of
 the bank that wait. A sector miss waits when it is not placed because its
@@ -731,10 +745,27 @@ A turn is the time for which one miss holds the lock. For a miss M that
 waits, let n be the number of sector misses of its bank that wait at some
 time during M's wait, M included, N the number of port requests
 outstanding at the block, and B the longest time during M's wait that one
-transfer keeps a way of the bank busy. A fill or write keeps its way busy
-from the decision of its lookup until the near-memory B of its write, and
-a write-back read-out until its near-memory read data has returned, so B
-includes the time a fill waits for far-memory tokens and for the far port.
+transfer keeps a candidate way of the bank busy, or 255 cycles if that is
+longer. The parts of B are listed below.
+
+* A fill counts from its issue until the near-memory B of its write. This
+  covers the wait of its far AR behind earlier far ARs and write batches,
+  the far-memory latency and the near write. The time a fill waits for
+  far-memory tokens and for the far port before its issue is not counted,
+  because its way is no candidate then, so B does not depend on the
+  shares.
+* A write counts from the decision of its lookup until the near-memory B
+  of its write, including the time it is held in the fill and eviction
+  engine for a buffer, an entry or a write-back record.
+* A write-back read-out counts until its near-memory read data has
+  returned.
+
+The 255 cycles cover a miss whose chosen way was dispatched on one cycle
+before the miss's record search, too late to be seen by it. The miss
+waits for a record of its set. When that dispatch is a fill that waits
+for far memory, no record of the set may end, and the miss is looked up
+again 255 cycles after its decision.
+
 No other miss holds the lock twice while M waits, so M holds it after at
 most n - 1 turns of other misses, and every turn ends within
 2 x (B + 64 + 8N) cycles. M is therefore decided as something other than

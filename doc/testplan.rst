@@ -15,8 +15,10 @@ reference model over DPI, which is written from the interface specification.
 In exact mode one request is outstanding and the model predicts every hit,
 miss, victim, write-back and counter. The next request is sent only after
 every near write of the last one has been acknowledged, so that the
-transfers seen belong to one request. A miss whose victim way is busy
-waits for it, so placement does not depend on when fills end. In concurrent mode the model checks
+transfers seen belong to one request. Every fill of an earlier request has
+then been issued, so no way is passed over for an unissued fill, and a miss
+whose victim way is busy waits for it. Exact-mode placement therefore does
+not depend on when fills are issued or end. In concurrent mode the model checks
 every returned byte against the values that the ordering rules allow, and a
 whole-cache clean ends the test with a comparison of far memory against the
 model's image.
@@ -210,6 +212,18 @@ rule of the specification that it checks, and the builds it runs in.
        and the final image matches. The unit test issues the miss at every
        distance from 1 to 12 cycles and checks that it never goes to the
        NT buffer
+   * - Victim way with a fill not yet issued to far memory
+     - tag bank unit test (wait_way, wait_distance, random pass with fill
+       waits), fill unit test
+     - large, small
+     - The bench's record stand-in issues each main-array fill a set time
+       after its dispatch. A miss whose pseudo-LRU victim holds an unissued
+       subsector fill places in another way of its partition at once. In a
+       one-way partition a miss at every distance from 1 to 12 cycles
+       behind an unissued install either waits for the lookup ahead or goes
+       to the NT buffer, and never places in the way. The fill unit test
+       checks every search's wait ways against its own list of main-array
+       fills dispatched and not yet read from far memory
    * - Misses of one set racing for a busy way, review D10
      - tag bank unit test (victim_lock, lock_rows, lock_yield,
        lock_keeps_way), wait_bounds

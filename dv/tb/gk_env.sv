@@ -384,9 +384,9 @@ class gk_env;
     end
   endtask
 
-  // Placement does not depend on when a fill ends, but the near transfers
-  // are matched to the request that made them, so the next exact request
-  // waits for every near B.
+  // The near transfers are matched to the request that made them, and a
+  // fill not yet issued would change the next request's victim, so the next
+  // exact request waits for every near B.
   task automatic wait_near_writes();
     longint start = gk_tb::cycle;
     bit     open  = 1'b1;

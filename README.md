@@ -196,12 +196,15 @@ The features below are built and run at the top level in `make test`.
 - Four six-stage tag banks with whole-row tag RAM, SECDED on both tag
   codewords, tree pseudo-LRU in a two-port array, same-set forwarding of
   rows, pseudo-LRU accesses and capacity requests into victim choice, and
-  the victim classes of the specification. A miss whose chosen way is busy
-  waits for that way, so placement does not depend on when fills end. A
-  waiting miss takes its bank's victim lock or sets a waiting bit for its
-  tracker entry, and the holder's last decision hands the lock to the next
-  waiting entry in rotating entry order, so every waiting miss has the
-  bound that the specification states (Busy victim ways). No other
+  the victim classes of the specification. A way whose main-array fill has
+  not yet been issued to far memory is no victim candidate, so no miss
+  waits for a fill that waits for tokens. A miss whose chosen way is
+  otherwise busy waits for that way, so placement does not depend on when
+  issued fills end. A waiting miss takes its bank's victim lock or sets a
+  waiting bit for its tracker entry, and the holder's last decision hands
+  the lock to the next waiting entry in rotating entry order, so every
+  waiting miss has the bound that the specification states (Busy victim
+  ways). No other
   request streams from, writes, fills or places into a locked way until
   the holder is placed (design review D10). The
   tag and pseudo-LRU RAMs are read from the T2 register, so their outputs
