@@ -545,6 +545,33 @@ rule of the specification that it checks, and the builds it runs in.
        build and the PART_WEIGHT registers. In the small build, whose one
        near port carries the stream too, the read must be answered while
        the stream runs. Data is checked against the model
+   * - Busy victim ways and token buckets: a miss whose victim way is busy
+       with the waiting fill of a share-0 partition
+     - victim_share_zero
+     - large, small
+     - Near memory answers in 10 cycles and far memory in 300. PART_SHARE
+       is 8 for partition A, 2 for Y, 1 for B and 0 for Z and every other
+       partition, PART_RESERVE is half of TRACKERS.POOL for A and 4 for Y,
+       and the commit must be accepted. A keeps 40 read misses of 256 bytes
+       to new sectors, each in a set of its own, in flight at every slave
+       port. 3,000 cycles later Z reads 32 bytes of a new sector of set
+       1028 at port 0, and Z's fill must still wait for far memory when Y
+       arrives. 200 cycles later B installs a sector in each other way of
+       the set by full writes at port 0, one at a time, and Y, which owns
+       no way of the set, then reads 32 bytes of a new sector of it. The
+       pseudo-LRU computed by the test from the specification's rules puts
+       Z's sector, each install and Y's sector in the ways that the near
+       writes show, so Y's sector goes to Z's way. Y's far read must follow
+       the near B of Z's fill. Y's R beat must come while A's stream runs,
+       with every port still holding at least 38 of A's reads and A's far
+       reads still issued, within the specification's wait bound for busy
+       victim ways with n = 1 plus T_p and Y's own fill (4,696 cycles in
+       the large build and 3,100 in the small build, with B taken as the
+       far latency plus 48 four-beat far transfers). The stream then stops,
+       a late read is reported with the cycles it took after the stop, and
+       all read data is checked against the model. GK_CASE=one gives Z a
+       share of 1 under the same bound, and +GK_OBSERVE=n keeps the stream
+       running up to n cycles after Y's AR
 
 Coverage
 ========

@@ -67,6 +67,7 @@
 `include "gk_test_reserved_wide_read.sv"
 `include "gk_test_dispatch_far_wait.sv"
 `include "gk_test_far_stall_traffic.sv"
+`include "gk_test_victim_share_zero.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -141,6 +142,7 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("reserved_wide_read", gk_test_reserved_wide_read)
     `GK_TEST_CASE("dispatch_far_wait", gk_test_dispatch_far_wait)
     `GK_TEST_CASE("far_stall_traffic", gk_test_far_stall_traffic)
+    `GK_TEST_CASE("victim_share_zero", gk_test_victim_share_zero)
     default: return null;
   endcase
 endfunction
