@@ -170,9 +170,9 @@ rule of the specification that it checks, and the builds it runs in.
        is filling
      - corner_evict_filling
      - large, small
-     - In a one-way partition, a sector miss arrives while a subsector of
-       the only resident sector is filling. The miss waits for the busy
-       way, then evicts the resident sector, whose dirty subsector is
+     - In a one-way partition, a sector miss arrives 5 to 125 cycles after
+       the far read of a subsector of the only resident sector, while that
+       fill is in flight. The miss waits for the busy way, then evicts the resident sector, whose dirty subsector is
        written back after the fill has ended. No clean subsector is written
        back, and every subsector reads back correctly
    * - Corner case: a partial write to an absent subsector racing a read

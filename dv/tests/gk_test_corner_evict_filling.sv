@@ -5,7 +5,9 @@
 // while the resident sector is still fetching one of its subsectors. The
 // way is busy until that fill ends, so the miss waits for it and then
 // evicts the resident sector: its dirty subsector is written back after the
-// fill has ended, and the filled subsector, clean, is not.
+// fill has ended, and the filled subsector, clean, is not. The miss is sent
+// after the fill's far read, because a way whose fill has not been issued
+// is no victim candidate and the miss would go to the NT buffer.
 class gk_test_corner_evict_filling extends gk_test;
 
   virtual function void configure();
@@ -46,6 +48,10 @@ class gk_test_corner_evict_filling extends gk_test;
 
       // Fill of another subsector of A, then a miss on B in the same way
       env.master[0].send(env.make_read(0, 1, absent | 48'((round % 4) * 64), 7, 5, 1, 1));
+      for (int count = 0; count < 2000 && far_burst(env.far.rd_log, rd_mark, absent) == null; count++)
+        env.wait_cycles(1);
+      if (far_burst(env.far.rd_log, rd_mark, absent) == null)
+        gk_tb::error($sformatf("round %0d: no far read of %012h before the miss", round, absent));
       env.wait_cycles(delay);
       case (round % 3)
         0: env.master[1 % env.num_sp].send(env.make_read(1 % env.num_sp, 1, b | 48'h500, 7, 5,
