@@ -534,7 +534,9 @@ margin. The registered delays only relax setup and the margin only adds
 hold buffers, so those passes stand, but they were not rerun. A row that
 did not finish gives the last stage reached, and its setup slack at
 synthesis is before placement and sizing. Slack is in ps. 31 of the 50
-runs pass on this version's RTL.
+runs pass on this version's RTL. The rows marked before the unissued-fill
+rule are of the RTL before the record search answered wait ways and T4
+passed over them, and were not run again on this version.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
 |------|----------------|-------|-------|-------------|----------|---------|----------|---------|------|----------|-----|--------|
@@ -563,7 +565,7 @@ runs pass on this version's RTL.
 | `gk_tag_front_BANK1` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK2` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK3` | this version | synth | 26,533 | - | +1,009.6 | - | - | - | - | - | - | not laid out |
-| `gk_tag_compare` | this version | grt | 10,643 | - | +132.7 | - | - | - | - | - | - | not laid out |
+| `gk_tag_compare` | before the unissued-fill rule | grt | 10,643 | - | +132.7 | - | - | - | - | - | - | not laid out |
 | `gk_tag_resolve` | this version | finish | 11,364 | 31.0% | +52.6 | +36.8 | +676.7 | +31.2 | 12,188 | 0 | 0 | pass |
 | `gk_tag_nt_check` | this version | finish | 1,252 | 36.7% | +641.6 | +32.5 | +949.0 | +26.0 | 1,642 | 0 | 0 | pass |
 | `gk_tag_err_drain` | this version | finish | 1,018 | 34.3% | +954.7 | +53.1 | +1,088.2 | +44.1 | 1,153 | 0 | 0 | pass |
@@ -577,7 +579,7 @@ runs pass on this version's RTL.
 | `gk_nt_visit` | this version | finish | 5,265 | 31.8% | +488.4 | +31.5 | +846.3 | +21.6 | 5,990 | 0 | 0 | pass |
 | `gk_nt_store` | this version | grt | 14,639 | - | +1,180.2 | - | - | - | - | - | - | not laid out |
 | `gk_fill_table` | this version | synth | 39,474 | - | +817.4 | - | - | - | - | - | - | not laid out |
-| `gk_fill_search` | this version | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
+| `gk_fill_search` | before the unissued-fill rule | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
 | `gk_fill_slots` | this version | synth | 29,733 | - | +444.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_pop` | this version | finish | 14,086 | 31.3% | +134.8 | +59.6 | +787.7 | +15.9 | 14,832 | 0 | 0 | pass |
@@ -586,7 +588,7 @@ runs pass on this version's RTL.
 | `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
 | `gk_fill_reader` | this version | finish | 13,609 | 20.7% | +1,283.4 | +73.5 | +1,702.9 | +41.5 | 15,841 | 0 | 0 | pass |
 | `gk_fill_store` | this version | synth | 34,863 | - | +558.8 | - | - | - | - | - | - | not laid out |
-| `gk_fill_queue` | this version | finish | 5,155 | 32.0% | +1,226.5 | +57.6 | +1,542.8 | +45.1 | 5,289 | 0 | 0 | pass |
+| `gk_fill_queue` | before the unissued-fill rule | finish | 5,155 | 32.0% | +1,226.5 | +57.6 | +1,542.8 | +45.1 | 5,289 | 0 | 0 | pass |
 | `gk_fill_fixup` | this version | finish | 671 | 16.1% | +1,100.5 | +29.2 | +1,154.1 | +9.6 | 829 | 0 | 0 | pass |
 
 `gk_port_wr` fails setup at synthesis by 464 ps on its path from
