@@ -15,8 +15,10 @@ reference model over DPI, which is written from the interface specification.
 In exact mode one request is outstanding and the model predicts every hit,
 miss, victim, write-back and counter. The next request is sent only after
 every near write of the last one has been acknowledged, so that the
-transfers seen belong to one request. A miss whose victim way is busy
-waits for it, so placement does not depend on when fills end. In concurrent mode the model checks
+transfers seen belong to one request. Every fill of an earlier request has
+then been issued, so no way is passed over for an unissued fill, and a miss
+whose victim way is busy waits for it. Exact-mode placement therefore does
+not depend on when fills are issued or end. In concurrent mode the model checks
 every returned byte against the values that the ordering rules allow, and a
 whole-cache clean ends the test with a comparison of far memory against the
 model's image.
@@ -168,9 +170,9 @@ rule of the specification that it checks, and the builds it runs in.
        is filling
      - corner_evict_filling
      - large, small
-     - In a one-way partition, a sector miss arrives while a subsector of
-       the only resident sector is filling. The miss waits for the busy
-       way, then evicts the resident sector, whose dirty subsector is
+     - In a one-way partition, a sector miss arrives 5 to 125 cycles after
+       the far read of a subsector of the only resident sector, while that
+       fill is in flight. The miss waits for the busy way, then evicts the resident sector, whose dirty subsector is
        written back after the fill has ended. No clean subsector is written
        back, and every subsector reads back correctly
    * - Corner case: a partial write to an absent subsector racing a read
@@ -210,6 +212,18 @@ rule of the specification that it checks, and the builds it runs in.
        and the final image matches. The unit test issues the miss at every
        distance from 1 to 12 cycles and checks that it never goes to the
        NT buffer
+   * - Victim way with a fill not yet issued to far memory
+     - tag bank unit test (wait_way, wait_distance, random pass with fill
+       waits), fill unit test
+     - large, small
+     - The bench's record stand-in issues each main-array fill a set time
+       after its dispatch. A miss whose pseudo-LRU victim holds an unissued
+       subsector fill places in another way of its partition at once. In a
+       one-way partition a miss at every distance from 1 to 12 cycles
+       behind an unissued install either waits for the lookup ahead or goes
+       to the NT buffer, and never places in the way. The fill unit test
+       checks every search's wait ways against its own list of main-array
+       fills dispatched and not yet read from far memory
    * - Misses of one set racing for a busy way, review D10
      - tag bank unit test (victim_lock, lock_rows, lock_yield,
        lock_keeps_way), wait_bounds
@@ -567,6 +581,33 @@ rule of the specification that it checks, and the builds it runs in.
        build and the PART_WEIGHT registers. In the small build, whose one
        near port carries the stream too, the read must be answered while
        the stream runs. Data is checked against the model
+   * - Busy victim ways and token buckets: a miss whose victim way is busy
+       with the waiting fill of a share-0 partition
+     - victim_share_zero
+     - large, small
+     - Near memory answers in 10 cycles and far memory in 300. PART_SHARE
+       is 8 for partition A, 2 for Y, 1 for B and 0 for Z and every other
+       partition, PART_RESERVE is half of TRACKERS.POOL for A and 4 for Y,
+       and the commit must be accepted. A keeps 40 read misses of 256 bytes
+       to new sectors, each in a set of its own, in flight at every slave
+       port. 3,000 cycles later Z reads 32 bytes of a new sector of set
+       1028 at port 0, and Z's fill must still wait for far memory when Y
+       arrives. 200 cycles later B installs a sector in each other way of
+       the set by full writes at port 0, one at a time, and Y, which owns
+       no way of the set, then reads 32 bytes of a new sector of it. The
+       pseudo-LRU computed by the test from the specification's rules puts
+       Z's sector, each install and Y's sector in the ways that the near
+       writes show, so Y's sector goes to Z's way. Y's far read must follow
+       the near B of Z's fill. Y's R beat must come while A's stream runs,
+       with every port still holding at least 38 of A's reads and A's far
+       reads still issued, within the specification's wait bound for busy
+       victim ways with n = 1 plus T_p and Y's own fill (4,696 cycles in
+       the large build and 3,100 in the small build, with B taken as the
+       far latency plus 48 four-beat far transfers). The stream then stops,
+       a late read is reported with the cycles it took after the stop, and
+       all read data is checked against the model. GK_CASE=one gives Z a
+       share of 1 under the same bound, and +GK_OBSERVE=n keeps the stream
+       running up to n cycles after Y's AR
 
 Coverage
 ========
