@@ -11,7 +11,6 @@ module gk_far_regulator_chk #(
     input logic [NUM_PART-1:0] held,
     input logic                ready,
     input logic                grant_valid,
-    input logic                any_urgent,
     input logic [NUM_PART-1:0] rr_grant,
     input logic                refill,
     input logic [NUM_PART-1:0] candidate,
@@ -35,7 +34,7 @@ module gk_far_regulator_chk #(
   // Deficits
   // ==========================================================================
   for (genvar gpart = 0; gpart < NUM_PART; gpart++) begin : g_part
-    assert property (grant_valid && !any_urgent && rr_grant[gpart] |-> deficit_reg[gpart] >= 4)
+    assert property (grant_valid && rr_grant[gpart] |-> deficit_reg[gpart] >= 4)
     else $error("far regulator: partition %0d granted with deficit %0d", gpart, deficit_reg[gpart]);
 
     assert property (refill && (candidate[gpart] || absent_gain[gpart]) |->
@@ -68,7 +67,6 @@ bind gk_far_regulator gk_far_regulator_chk #(
     .held       (held),
     .ready      (ready),
     .grant_valid(grant_valid),
-    .any_urgent (any_urgent),
     .rr_grant   (rr_grant),
     .refill     (refill),
     .candidate  (candidate),

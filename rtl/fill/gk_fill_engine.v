@@ -54,13 +54,6 @@ module gk_fill_engine #(
     output wire [             BANKS-1:0] fsrch_sector_held,
 
     // ------------------------------------------------------------------------
-    // Victim locks of the tag banks (registered)
-    // ------------------------------------------------------------------------
-    input wire [      BANKS-1:0] vlock_valid,
-    input wire [BANKS*SET_W-1:0] vlock_set,
-    input wire [BANKS*WAY_W-1:0] vlock_way,
-
-    // ------------------------------------------------------------------------
     // Tracker completion and record release
     // ------------------------------------------------------------------------
     output wire               done_valid,
@@ -185,7 +178,6 @@ module gk_fill_engine #(
     // Far scheduler: work waiting for issue and its grants
     // ------------------------------------------------------------------------
     output wire [    NUM_PART-1:0] fq_rd_work,
-    output wire [    NUM_PART-1:0] fq_rd_urgent,
     output wire                    fq_rd_room,
     output wire [    NUM_PART-1:0] fq_wr_work,
     output wire                    fq_wr_room,
@@ -321,11 +313,10 @@ module gk_fill_engine #(
     end
   endgenerate
 
-  // Interface placeholders until the wait class, the sector search and the
-  // lock compare are in place
+  // Interface placeholders until the wait class and the sector search are
+  // in place
   assign fe_wait_credit    = fe_credit;
   assign fsrch_sector_held = {BANKS{1'b0}};
-  assign fq_rd_urgent      = {NUM_PART{1'b0}};
 
   // ==========================================================================
   // Buffer table

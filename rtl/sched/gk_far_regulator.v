@@ -18,7 +18,6 @@ module gk_far_regulator #(
     // Candidates and grant
     // ------------------------------------------------------------------------
     input  wire [  NUM_PART-1:0] work,
-    input  wire [  NUM_PART-1:0] urgent,
     input  wire [  NUM_PART-1:0] held,
     input  wire                  ignore_tokens,
     input  wire                  ready,
@@ -118,25 +117,6 @@ module gk_far_regulator #(
   // ==========================================================================
   // Deficit round robin
   // ==========================================================================
-  // Urgent work goes first, whatever the tokens and deficits, in its own
-  // rotation. Its cost is still taken from the bucket.
-  wire [NUM_PART-1:0] urgent_work = urgent & work;
-  wire                any_urgent = |urgent_work;
-  wire [NUM_PART-1:0] urgent_grant;
-  wire [  PART_W-1:0] urgent_idx;
-
-  gk_rr_arb #(
-      .N    (NUM_PART),
-      .IDX_W(PART_W)
-  ) u_urgent (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req      (urgent_work),
-      .advance  (grant_valid && any_urgent),
-      .grant    (urgent_grant),
-      .grant_idx(urgent_idx)
-  );
-
   wire [NUM_PART-1:0] rr_grant;
   wire [  PART_W-1:0] rr_idx;
   wire                any_funded = |funded;
@@ -149,15 +129,13 @@ module gk_far_regulator #(
       .clk      (clk),
       .rst_n    (rst_n),
       .req      (funded),
-      .advance  (grant_valid && !any_urgent),
+      .advance  (grant_valid),
       .grant    (rr_grant),
       .grant_idx(rr_idx)
   );
 
-  wire [NUM_PART-1:0] granted = any_urgent ? urgent_grant : rr_grant;
-
-  assign grant_valid = ready && (any_urgent || any_funded);
-  assign grant_part  = any_urgent ? urgent_idx : rr_idx;
+  assign grant_valid = ready && any_funded;
+  assign grant_part  = rr_idx;
 
   // Quanta keep the shares' ratio, scaled by a power of two so the largest
   // candidate quantum covers one transfer and a refill always funds someone.
@@ -202,7 +180,7 @@ module gk_far_regulator #(
       end
     end else begin
       for (part = 0; part < NUM_PART; part = part + 1) begin
-        if (grant_valid && !any_urgent && rr_grant[part]) begin
+        if (grant_valid && rr_grant[part]) begin
           deficit_reg[part] <= deficit_reg[part] - XFER_BEATS;
         end else if (refill && (candidate[part] || absent_gain[part])) begin
           deficit_reg[part] <= deficit_reg[part] + quantum[part];
@@ -254,7 +232,7 @@ module gk_far_regulator #(
       end
     end else begin
       for (part = 0; part < NUM_PART; part = part + 1) begin
-        if (grant_valid && granted[part]) begin
+        if (grant_valid && rr_grant[part]) begin
           bucket_reg[part]   <= spend_value[part];
           eligible_reg[part] <= spend_eligible[part];
         end else begin

@@ -51,7 +51,6 @@ module gk_far_sched #(
     // Fill engine work and grants
     // ------------------------------------------------------------------------
     input  wire [    NUM_PART-1:0] fq_rd_work,
-    input  wire [    NUM_PART-1:0] fq_rd_urgent,
     input  wire [    NUM_PART-1:0] fq_rd_held,
     input  wire                    fq_rd_room,
     input  wire [    NUM_PART-1:0] fq_wr_work,
@@ -204,7 +203,7 @@ module gk_far_sched #(
   assign writes_waiting = {1'b0, fq_wr_waiting} + {{(`GK_FILL_BUF_W+2-QUEUE_CNT_W){1'b0}}, wq_count};
   assign write_waits = (writes_waiting != 0);
   assign read_waits = (|fq_rd_work) || rq_valid;
-  assign read_eligible = |(fq_rd_work & (eligible | fq_rd_urgent));
+  assign read_eligible = |(fq_rd_work & eligible);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -235,8 +234,7 @@ module gk_far_sched #(
   // Regulation
   // ========================================================================
   // One grant per cycle in the direction of the batch. A forced batch
-  // ignores tokens until its condition clears, and an urgent read counts as
-  // eligible so that it ends a write batch.
+  // ignores tokens until its condition clears.
   wire                  reg_grant;
   wire [`GK_PART_W-1:0] reg_part;
 
@@ -247,7 +245,6 @@ module gk_far_sched #(
       .rst_n        (rst_n),
       .cfg_share    (cfg_share),
       .work         (write_mode_reg ? fq_wr_work : fq_rd_work),
-      .urgent       (write_mode_reg ? {NUM_PART{1'b0}} : fq_rd_urgent),
       .held         (write_mode_reg ? {NUM_PART{1'b0}} : fq_rd_held),
       .ignore_tokens(write_mode_reg && forced_reg),
       .ready        (active_reg && (write_mode_reg ? fq_wr_room : fq_rd_room)),

@@ -128,13 +128,6 @@ module gk_tag_bank #(
     input  wire                      fe_wait_credit,
 
     // ------------------------------------------------------------------------
-    // Victim lock (registered)
-    // ------------------------------------------------------------------------
-    output wire             vlock_valid,
-    output wire [SET_W-1:0] vlock_set,
-    output wire [WAY_W-1:0] vlock_way,
-
-    // ------------------------------------------------------------------------
     // NT buffer probe (T4), state and decisions (T5)
     // ------------------------------------------------------------------------
     output wire [  `GK_SSADDR_W-1:0] ntp_ssaddr,
@@ -312,13 +305,9 @@ module gk_tag_bank #(
   wire [WAY_W-1:0] lock_way_reg;
   wire [ENTRY_W-1:0] lock_entry_reg;
 
-  assign vlock_valid = lock_valid_reg;
-  assign vlock_set   = {lock_row_reg, BANK_ID};
-  assign vlock_way   = lock_way_reg;
-
   // Interface placeholder: every dispatch is in the waiting class until the
   // wait credits are counted
-  assign fe_wait     = 1'b1;
+  assign fe_wait = 1'b1;
 
   wire [ROW_W-1:0] t6_row = t6_sector[`GK_BANK_W+:ROW_W];
 

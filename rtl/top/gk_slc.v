@@ -334,10 +334,6 @@ module gk_slc (
   wire [                BANKS-1:0] fsrch_sector_held;
   wire [                BANKS-1:0] fe_wait;
   wire [                BANKS-1:0] fe_wait_credit;
-  wire [                BANKS-1:0] vlock_valid;
-  wire [          BANKS*SET_W-1:0] vlock_set;
-  wire [          BANKS*WAY_W-1:0] vlock_way;
-  wire [             NUM_PART-1:0] fq_rd_urgent;
   wire [                BANKS-1:0] fe_valid;
   wire [        BANKS*ENTRY_W-1:0] fe_entry;
   wire [    BANKS*`GK_FE_OP_W-1:0] fe_op;
@@ -887,9 +883,6 @@ module gk_slc (
           .fe_nt_slot             (fe_nt_slot[bank*`GK_NT_W+:`GK_NT_W]),
           .fe_wait                (fe_wait[bank]),
           .fe_wait_credit         (fe_wait_credit[bank]),
-          .vlock_valid            (vlock_valid[bank]),
-          .vlock_set              (vlock_set[bank*SET_W+:SET_W]),
-          .vlock_way              (vlock_way[bank*WAY_W+:WAY_W]),
           .ntp_ssaddr             (ntp_ssaddr[bank*`GK_SSADDR_W+:`GK_SSADDR_W]),
           .ntp_match              (ntp_match[bank]),
           .ntp_slot               (ntp_slot[bank*`GK_NT_W+:`GK_NT_W]),
@@ -1046,9 +1039,6 @@ module gk_slc (
       .fsrch_wait_ways  (fsrch_wait_ways),
       .fsrch_busy_sub   (fsrch_busy_sub),
       .fsrch_sector_held(fsrch_sector_held),
-      .vlock_valid      (vlock_valid),
-      .vlock_set        (vlock_set),
-      .vlock_way        (vlock_way),
       .done_valid       (fe_done_valid),
       .done_entry       (fe_done_entry),
       .rel_valid        (rel_valid),
@@ -1143,7 +1133,6 @@ module gk_slc (
       .fix_way          (fix_way),
       .fix_done         (|fix_done),
       .fq_rd_work       (fq_rd_work),
-      .fq_rd_urgent     (fq_rd_urgent),
       .fq_rd_room       (fq_rd_room),
       .fq_wr_work       (fq_wr_work),
       .fq_wr_room       (fq_wr_room),
@@ -1524,7 +1513,6 @@ module gk_slc (
       .fb_buf        (fb_buf),
       .fb_resp       (fb_resp),
       .fq_rd_work    (fq_rd_work),
-      .fq_rd_urgent  (fq_rd_urgent),
       .fq_rd_held    (part_held),
       .fq_rd_room    (fq_rd_room),
       .fq_wr_work    (fq_wr_work),

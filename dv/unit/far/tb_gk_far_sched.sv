@@ -66,7 +66,6 @@ module tb_gk_far_sched;
       .fb_buf        (),
       .fb_resp       (),
       .fq_rd_work    (rd_work),
-      .fq_rd_urgent  ('0),
       .fq_rd_held    (rd_held),
       .fq_rd_room    (rd_room),
       .fq_wr_work    (wr_work),
