@@ -29,6 +29,8 @@ module gk_fill_engine_chk #(
     input logic [BANKS*SECTOR_W-1:0] fe_wb_sector,
     input logic [      BANKS*16-1:0] fe_wb_mask,
     input logic [         BANKS-1:0] fe_credit,
+    input logic [         BANKS-1:0] fe_wait,
+    input logic [         BANKS-1:0] fe_wait_credit,
     input logic                      done_valid,
     input logic [       ENTRY_W-1:0] done_entry,
     input logic                      ntr_valid,
@@ -260,6 +262,7 @@ module gk_fill_engine_chk #(
     logic [39:0]         ssaddr;
     logic                wb;
     logic [SECTOR_W-1:0] wb_sector;
+    logic                waits;
   } queued_t;
 
   queued_t queued[BANKS][$];
@@ -290,6 +293,9 @@ module gk_fill_engine_chk #(
       for (int bank = 0; bank < BANKS; bank++) queued[bank].delete();
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
+        automatic queued_t waiting_before[$];
+        foreach (queued[bank][index])
+        if (queued[bank][index].waits) waiting_before.push_back(queued[bank][index]);
         if (pop_bank[bank]) begin
           automatic queued_t popped;
           automatic int found = -1;
@@ -330,17 +336,31 @@ module gk_fill_engine_chk #(
           item.ssaddr    = fe_ssaddr[bank*40+:40];
           item.wb        = fe_wb_valid[bank] && (fe_wb_mask[bank*16+:16] != 16'd0);
           item.wb_sector = fe_wb_sector[bank*SECTOR_W+:SECTOR_W];
+          item.waits     = fe_wait[bank];
+          // Checked against the queue as it was before this cycle's pop
+          if (!item.waits) begin
+            foreach (waiting_before[index]) begin
+              assert (!shares_sector(waiting_before[index], item))
+              else
+                $error(
+                    "fill engine: bank %0d entry %0d outside the wait class names a sector of waiting entry %0d",
+                    bank,
+                    item.entry,
+                    waiting_before[index].entry
+                );
+            end
+          end
           queued[bank].push_back(item);
         end
       end
     end
   end
 
-  // A write that needs only a buffer, behind older dispatches that may wait
-  // for far memory and share no sector with it, leaves within a few cycles
-  // in which a table entry and a data slot are free and nothing else takes
-  // them. The offer moves a cycle after a hold changes, and a bank skips
-  // the cycle after its own pop.
+  // A write outside the wait class that needs only a buffer, behind older
+  // dispatches that may wait and share no sector with it, leaves within a
+  // few cycles in which a table entry and a data slot are free and nothing
+  // else takes them. The offer moves a cycle after a hold changes, and a
+  // bank skips the cycle after its own pop.
   localparam int WRITE_WAIT = 16;
 
   int data_held;
@@ -357,10 +377,11 @@ module gk_fill_engine_chk #(
       for (int bank = 0; bank < BANKS; bank++) begin
         automatic bit passable = 1'b0;
         foreach (queued[bank][index]) begin
-          automatic bit clear = near_only(queued[bank][index]);
+          automatic bit clear = near_only(queued[bank][index]) && !queued[bank][index].waits;
           for (int older = 0; older < index; older++) begin
             automatic queued_t ahead = queued[bank][older];
-            if (!far_kind(ahead) || shares_sector(ahead, queued[bank][index])) clear = 1'b0;
+            if (!(far_kind(ahead) || ahead.waits) || shares_sector(ahead, queued[bank][index]))
+              clear = 1'b0;
           end
           if (clear) passable = 1'b1;
         end
@@ -425,17 +446,27 @@ module gk_fill_engine_chk #(
   localparam int MAINT_FIRST = (1 << ENTRY_W) - 2;
 
   int credits[BANKS];
+  int wait_credits[BANKS];
   int maint_open;
   logic [(1<<ENTRY_W)-1:0] open_entry;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int bank = 0; bank < BANKS; bank++) credits[bank] <= CREDITS;
+      for (int bank = 0; bank < BANKS; bank++) wait_credits[bank] <= CREDITS - 1;
       open_entry <= '0;
       maint_open <= 0;
     end else begin
       automatic int maint_next = maint_open;
       for (int bank = 0; bank < BANKS; bank++) begin
         credits[bank] <= credits[bank] - int'(fe_valid[bank]) + int'(fe_credit[bank]);
+        wait_credits[bank] <= wait_credits[bank] - int'(fe_valid[bank] && fe_wait[bank]) +
+            int'(fe_wait_credit[bank]);
+        if (fe_valid[bank] && fe_wait[bank]) begin
+          assert (wait_credits[bank] > 0)
+          else $error("fill engine: bank %0d waiting dispatch without a wait credit", bank);
+        end
+        assert (wait_credits[bank] <= CREDITS - 1)
+        else $error("fill engine: bank %0d wait credit returned twice", bank);
         if (fe_valid[bank]) begin
           assert (credits[bank] > 0)
           else $error("fill engine: bank %0d dispatch without credit", bank);
@@ -561,6 +592,8 @@ bind gk_fill_engine gk_fill_engine_chk #(
     .fe_wb_sector   (fe_wb_sector),
     .fe_wb_mask     (fe_wb_mask),
     .fe_credit      (fe_credit),
+    .fe_wait        (fe_wait),
+    .fe_wait_credit (fe_wait_credit),
     .done_valid     (done_valid),
     .done_entry     (done_entry),
     .ntr_valid      (ntr_valid),

@@ -32,6 +32,11 @@ module gk_tag_bank_chk #(
     input logic [`GK_CREDIT_W-1:0] fe_credits,
     input logic                    spend_nr,
     input logic                    spend_fe,
+    input logic [`GK_CREDIT_W-1:0] wait_credits,
+    input logic                    spend_wait,
+    input logic                    fe_wait,
+    input logic [ `GK_FE_OP_W-1:0] fe_op,
+    input logic                    fe_wb_valid,
 
     input logic              install,
     input logic              victim_busy,
@@ -97,6 +102,24 @@ module gk_tag_bank_chk #(
   assert property (spend_fe |-> fe_credits != 0);
   a_cap_req_has_credit :
   assert property (cap_req_valid |-> fe_credits != 0);
+
+  // Wait credits, returned with the dispatch credit of a waiting entry
+  a_wait_credit_range :
+  assert property (wait_credits <= `GK_FE_WAIT_CREDITS);
+  a_wait_spend_has_credit :
+  assert property (spend_wait |-> spend_fe && (wait_credits != 0));
+  a_wait_credit_spare :
+  assert property (fe_credits <= wait_credits + 1'b1);
+
+  // Fills, write-arounds and write-backs are always in the wait class
+  logic [`GK_FE_OP_W-1:0] fe_base;
+  logic                   far_dispatch;
+  assign fe_base = fe_op & ~(`GK_FE_OP_W'(1) << `GK_FE_NT_BIT);
+  assign far_dispatch = fe_wb_valid || (fe_base == `GK_FE_READ_FILL) ||
+      (fe_base == `GK_FE_WRITE_FILL) || (fe_op == `GK_FE_WRITE_AROUND);
+
+  a_far_dispatch_waits :
+  assert property (fe_valid && far_dispatch |-> fe_wait);
 
   // ==========================================================================
   // One decision per lookup, five cycles after the handshake
@@ -458,6 +481,11 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .fe_credits   (u_resolve.fe_credits_reg),
     .spend_nr     (u_resolve.decide_stream),
     .spend_fe     (u_resolve.decide_dispatch),
+    .wait_credits (u_resolve.wait_credits_reg),
+    .spend_wait   (u_resolve.decide_dispatch && u_resolve.decide_waits),
+    .fe_wait      (fe_wait),
+    .fe_op        (fe_op),
+    .fe_wb_valid  (fe_wb_valid),
     .install      (u_resolve.decide_cap_want && u_resolve.cap_use),
     .victim_busy  (u_resolve.t5_victim_busy_reg || u_resolve.t5_view_stale_reg),
     .t5_valid     (t5_valid_reg),

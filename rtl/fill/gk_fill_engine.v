@@ -246,6 +246,8 @@ module gk_fill_engine #(
   wire [  BANKS*PART_W-1:0] head_wb_part;
   wire [BANKS*`GK_NT_W-1:0] head_nt_slot;
   wire [         BANKS-1:0] queue_empty;
+  wire [         BANKS-1:0] queue_sector_held;
+  reg  [         BANKS-1:0] sector_held_reg;
   wire [    BANKS*WAYS-1:0] queue_busy_ways;
   wire [    BANKS*WAYS-1:0] queue_busy_sub;
   wire [         BANKS-1:0] pop_bank;
@@ -285,6 +287,7 @@ module gk_fill_engine #(
           .in_wb_poison   (fe_wb_poison[gbank*`GK_SUBS+:`GK_SUBS]),
           .in_wb_part     (fe_wb_part[gbank*PART_W+:PART_W]),
           .in_nt_slot     (fe_nt_slot[gbank*`GK_NT_W+:`GK_NT_W]),
+          .in_wait        (fe_wait[gbank]),
           .head_valid     (head_valid[gbank]),
           .head_entry     (head_entry[gbank*ENTRY_W+:ENTRY_W]),
           .head_op        (head_op[gbank*OP_W+:OP_W]),
@@ -304,6 +307,7 @@ module gk_fill_engine #(
           .head_raw       (head_raw[gbank]),
           .pop            (pop_bank[gbank]),
           .credit         (fe_credit[gbank]),
+          .wait_credit    (fe_wait_credit[gbank]),
           .hold_limit     (hold_limit),
           .hold_record    (hold_record),
           .entry_ssaddr   (entry_ssaddr[gbank*`GK_FE_CREDITS*SSADDR_W+:`GK_FE_CREDITS*SSADDR_W]),
@@ -313,15 +317,25 @@ module gk_fill_engine #(
           .srch_sub       (fsrch_sub[gbank*SUB_W+:SUB_W]),
           .busy_ways      (queue_busy_ways[gbank*WAYS+:WAYS]),
           .busy_sub       (queue_busy_sub[gbank*WAYS+:WAYS]),
+          .srch_sector    (fsrch_sector[gbank*SECTOR_W+:SECTOR_W]),
+          .sector_held    (queue_sector_held[gbank]),
           .empty          (queue_empty[gbank])
       );
     end
   endgenerate
 
-  // Interface placeholders until the wait class, the sector search and the
-  // lock compare are in place
-  assign fe_wait_credit    = fe_credit;
-  assign fsrch_sector_held = {BANKS{1'b0}};
+  // Sector search, answered a cycle later like the record search
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sector_held_reg <= {BANKS{1'b0}};
+    end else begin
+      sector_held_reg <= queue_sector_held;
+    end
+  end
+
+  assign fsrch_sector_held = sector_held_reg;
+
+  // Interface placeholder until the lock compare is in place
   assign fq_rd_urgent      = {NUM_PART{1'b0}};
 
   // ==========================================================================

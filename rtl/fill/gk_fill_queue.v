@@ -33,6 +33,7 @@ module gk_fill_queue #(
     input wire [      `GK_SUBS-1:0] in_wb_poison,
     input wire [    `GK_PART_W-1:0] in_wb_part,
     input wire [      `GK_NT_W-1:0] in_nt_slot,
+    input wire                      in_wait,
 
     // ------------------------------------------------------------------------
     // Offered entry and pop
@@ -56,6 +57,7 @@ module gk_fill_queue #(
     output wire                      head_raw,
     input  wire                      pop,
     output wire                      credit,
+    output wire                      wait_credit,
 
     // ------------------------------------------------------------------------
     // Far-memory holds
@@ -74,6 +76,12 @@ module gk_fill_queue #(
     output reg  [     WAYS-1:0] busy_ways,
     output reg  [     WAYS-1:0] busy_sub,
 
+    // ------------------------------------------------------------------------
+    // Sector search
+    // ------------------------------------------------------------------------
+    input  wire [`GK_SECTOR_W-1:0] srch_sector,
+    output wire                    sector_held,
+
     output wire empty
 );
 
@@ -89,9 +97,11 @@ module gk_fill_queue #(
   reg     [         PTR_W-1:0] offer_reg;
   reg                          offer_valid_reg;
   reg                          credit_reg;
+  reg                          wait_credit_reg;
   reg     [         DEPTH-1:0] raw_reg;
   reg     [         DEPTH-1:0] counts_limit_reg;
   reg     [         DEPTH-1:0] waits_raw_reg;
+  reg     [         DEPTH-1:0] wait_reg;
 
   // Bit i*DEPTH+j of older_reg is set when entry i came before entry j. Bit
   // j*DEPTH+i of after_reg is set when entry j names a sector of the older
@@ -181,17 +191,20 @@ module gk_fill_queue #(
     end
   end
 
-  assign empty  = ~|valid_reg;
-  assign credit = credit_reg;
+  assign empty       = ~|valid_reg;
+  assign credit      = credit_reg;
+  assign wait_credit = wait_credit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg  <= {DEPTH{1'b0}};
-      credit_reg <= 1'b0;
-      older_reg  <= {DEPTH * DEPTH{1'b0}};
-      after_reg  <= {DEPTH * DEPTH{1'b0}};
+      valid_reg       <= {DEPTH{1'b0}};
+      credit_reg      <= 1'b0;
+      wait_credit_reg <= 1'b0;
+      older_reg       <= {DEPTH * DEPTH{1'b0}};
+      after_reg       <= {DEPTH * DEPTH{1'b0}};
     end else begin
-      credit_reg <= do_pop;
+      credit_reg      <= do_pop;
+      wait_credit_reg <= do_pop && wait_reg[offer_reg];
       if (do_pop) begin
         valid_reg[offer_reg] <= 1'b0;
       end
@@ -234,6 +247,7 @@ module gk_fill_queue #(
       nt_slot_mem[free_idx]      <= in_nt_slot;
       counts_limit_reg[free_idx] <= in_limit;
       waits_raw_reg[free_idx]    <= in_far;
+      wait_reg[free_idx]         <= in_wait;
     end
   end
 
@@ -342,5 +356,21 @@ module gk_fill_queue #(
       end
     end
   end
+
+
+  // ==========================================================================
+  // Sector search
+  // ==========================================================================
+  // A dispatch of a sector that a waiting entry names, as its sector or as
+  // its write-back sector, would be ordered behind that entry
+  reg [DEPTH-1:0] names_sector;
+  always @(*) begin
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      names_sector[slot] = (ssaddr_mem[slot][SSADDR_W-1:SUB_W] == srch_sector) ||
+          (wb_valid_mem[slot] && (wb_sector_mem[slot] == srch_sector));
+    end
+  end
+
+  assign sector_held = |(valid_reg & wait_reg & names_sector);
 
 endmodule

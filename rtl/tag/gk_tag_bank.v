@@ -310,14 +310,18 @@ module gk_tag_bank #(
   wire [ROW_W-1:0] lock_row_reg;
   wire [WAY_W-1:0] lock_way_reg;
   wire [ENTRY_W-1:0] lock_entry_reg;
+  wire t5_ordered_reg;
+  wire t5_t6_name_reg;
+  wire t6_waiting;
+  wire t6_wb_named;
+  wire [`GK_SECTOR_W-1:0] t6_wb_sector;
+  wire shadow_waiting_reg;
+  wire shadow_wb_named_reg;
+  wire [`GK_SECTOR_W-1:0] shadow_wb_sector_reg;
 
   assign vlock_valid = lock_valid_reg;
   assign vlock_set   = {lock_row_reg, BANK_ID};
   assign vlock_way   = lock_way_reg;
-
-  // Interface placeholder: every dispatch is in the waiting class until the
-  // wait credits are counted
-  assign fe_wait     = 1'b1;
 
   wire [ROW_W-1:0] t6_row = t6_sector[`GK_BANK_W+:ROW_W];
 
@@ -481,6 +485,7 @@ module gk_tag_bank #(
       .t3_hint                (t3_hint_reg),
       .fsrch_busy_ways        (fsrch_busy_ways),
       .fsrch_busy_sub         (fsrch_busy_sub),
+      .fsrch_sector_held      (fsrch_sector_held),
       .srch_chain             (srch_chain),
       .ntp_match              (ntp_match),
       .ntp_slot               (ntp_slot),
@@ -501,6 +506,12 @@ module gk_tag_bank #(
       .shadow_sector          (shadow_sector_reg),
       .shadow_dispatch        (shadow_dispatch),
       .shadow_way             (shadow_way),
+      .t6_waiting             (t6_waiting),
+      .t6_wb_named            (t6_wb_named),
+      .t6_wb_sector           (t6_wb_sector),
+      .shadow_waiting         (shadow_waiting_reg),
+      .shadow_wb_named        (shadow_wb_named_reg),
+      .shadow_wb_sector       (shadow_wb_sector_reg),
       .lock_valid             (lock_valid_reg),
       .lock_row               (lock_row_reg),
       .lock_way               (lock_way_reg),
@@ -529,7 +540,9 @@ module gk_tag_bank #(
       .t5_hint_reg            (t5_hint_reg),
       .t5_nt_match_reg        (t5_nt_match_reg),
       .t5_nt_slot_reg         (t5_nt_slot_reg),
-      .t5_lost_seen_reg       (t5_lost_seen_reg)
+      .t5_lost_seen_reg       (t5_lost_seen_reg),
+      .t5_ordered_reg         (t5_ordered_reg),
+      .t5_t6_name_reg         (t5_t6_name_reg)
   );
 
   // ==========================================================================
@@ -637,6 +650,8 @@ module gk_tag_bank #(
       .t5_cap_victim_part_reg (t5_cap_victim_part_reg),
       .t5_hint_reg            (t5_hint),
       .t5_lost_seen_reg       (t5_lost_seen_reg),
+      .t5_ordered_reg         (t5_ordered_reg),
+      .t5_t6_name_reg         (t5_t6_name_reg),
       .nt_hit                 (nt_hit),
       .nt_busy                (nt_busy),
       .nt_take                (nt_take),
@@ -666,6 +681,7 @@ module gk_tag_bank #(
       .t5_plru_next           (t5_plru_next),
       .nr_credit              (nr_credit),
       .fe_credit              (fe_credit),
+      .fe_wait_credit         (fe_wait_credit),
       .err_busy               (err_busy),
       .repend                 (decide_repend),
       .t6_valid_reg           (t6_valid_reg),
@@ -692,6 +708,12 @@ module gk_tag_bank #(
       .shadow_sector_reg      (shadow_sector_reg),
       .shadow_dispatch        (shadow_dispatch),
       .shadow_way             (shadow_way),
+      .t6_waiting             (t6_waiting),
+      .t6_wb_named            (t6_wb_named),
+      .t6_wb_sector           (t6_wb_sector),
+      .shadow_waiting_reg     (shadow_waiting_reg),
+      .shadow_wb_named_reg    (shadow_wb_named_reg),
+      .shadow_wb_sector_reg   (shadow_wb_sector_reg),
       .lock_valid_reg         (lock_valid_reg),
       .lock_row_reg           (lock_row_reg),
       .lock_way_reg           (lock_way_reg),
@@ -723,6 +745,7 @@ module gk_tag_bank #(
       .fe_wb_mask             (fe_wb_mask),
       .fe_wb_poison           (fe_wb_poison),
       .fe_wb_part             (fe_wb_part),
+      .fe_wait                (fe_wait),
       .mon_valid              (mon_valid),
       .mon_part               (mon_part),
       .mon_hit                (mon_hit),

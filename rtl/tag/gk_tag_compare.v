@@ -36,6 +36,7 @@ module gk_tag_compare #(
     input wire                t3_hint,
     input wire [    WAYS-1:0] fsrch_busy_ways,
     input wire [    WAYS-1:0] fsrch_busy_sub,
+    input wire                fsrch_sector_held,
     input wire                srch_chain,
     input wire                ntp_match,
     input wire [`GK_NT_W-1:0] ntp_slot,
@@ -64,6 +65,12 @@ module gk_tag_compare #(
     input wire [    `GK_SECTOR_W-1:0] shadow_sector,
     input wire                        shadow_dispatch,
     input wire [           WAY_W-1:0] shadow_way,
+    input wire                        t6_waiting,
+    input wire                        t6_wb_named,
+    input wire [    `GK_SECTOR_W-1:0] t6_wb_sector,
+    input wire                        shadow_waiting,
+    input wire                        shadow_wb_named,
+    input wire [    `GK_SECTOR_W-1:0] shadow_wb_sector,
 
     // ------------------------------------------------------------------------
     // Victim lock
@@ -102,7 +109,9 @@ module gk_tag_compare #(
     output reg                     t5_hint_reg,
     output reg                     t5_nt_match_reg,
     output reg  [    `GK_NT_W-1:0] t5_nt_slot_reg,
-    output reg                     t5_lost_seen_reg
+    output reg                     t5_lost_seen_reg,
+    output reg                     t5_ordered_reg,
+    output reg                     t5_t6_name_reg
 );
 
   `include "gk_tag_info.vh"
@@ -393,6 +402,19 @@ module gk_tag_compare #(
   wire t4_view_stale = (t4_ahead_t5 && ((!t5_internal && t5_cap_req_reg) || t5_maint)) || t4_yield;
 
   // ==========================================================================
+  // T4: order behind waiting dispatches
+  // ==========================================================================
+  // The sector search saw the fill queue as it was at T3. The waiting
+  // dispatches that have left T6 since are compared here. The lookup in T5
+  // is compared by sector alone, internal ones included, and its class is
+  // known at T5.
+  wire t4_t6_named = t6_waiting && ((t6_sector == t4_sector) ||
+                                    (t6_wb_named && (t6_wb_sector == t4_sector)));
+  wire t4_s1_named = shadow_waiting && ((shadow_sector == t4_sector) ||
+                                        (shadow_wb_named && (shadow_wb_sector == t4_sector)));
+  wire t4_ordered = fsrch_sector_held || t4_t6_named || t4_s1_named;
+
+  // ==========================================================================
   // T4: capacity request for T5
   // ==========================================================================
   // Every lookup that may install at T5 asks, so that the approval at T5
@@ -440,6 +462,8 @@ module gk_tag_compare #(
     t5_nt_match_reg <= ntp_match;
     t5_nt_slot_reg <= ntp_slot;
     t5_lost_seen_reg <= t4_lost_seen_reg || (t4_snoop && t4_lost);
+    t5_ordered_reg <= t4_ordered;
+    t5_t6_name_reg <= t4_ahead_t5 && (t5_sector == t4_sector);
   end
 
 endmodule

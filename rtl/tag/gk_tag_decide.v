@@ -53,6 +53,8 @@ module gk_tag_decide #(
     input wire err_block,
     input wire nr_credit_ok,
     input wire fe_credit_ok,
+    input wire wait_credit_ok,
+    input wire ordered,
 
     // ------------------------------------------------------------------------
     // NT buffer and hint
@@ -106,6 +108,7 @@ module gk_tag_decide #(
     output reg  [   `GK_RPL_W-1:0] dec_reason,
     output wire                    stream,
     output wire                    dispatch,
+    output wire                    waits,
     output reg  [ `GK_FE_OP_W-1:0] fe_op,
     output wire [       WAY_W-1:0] action_way,
     output wire                    wb_valid,
@@ -200,6 +203,9 @@ module gk_tag_decide #(
   wire                  fixup = valid && internal && (op == `GK_OP_FIXUP);
   assign maint = valid && internal && !clear && !fixup;
 
+  // Every write-back takes a wait credit as well
+  wire wait_ok = fe_credit_ok && wait_credit_ok;
+
   wire maint_act = maint && !maint_nt && maint_present && maint_in_scope;
   wire maint_wb = maint_clean && (|maint_dirty_subs);
   wire maint_gone = maint_inval || (maint_valid_subs == {`GK_SUBS{1'b0}});
@@ -207,7 +213,7 @@ module gk_tag_decide #(
   // A dropped sector shares cap_drop with the ECC drain, so the visit waits
   // while the drain may report
   wire maint_block = maint_busy || stale || has_errors || err_block ||
-      (maint_wb && !fe_credit_ok) || (maint_gone && drop_busy);
+      (maint_wb && !wait_ok) || (maint_gone && drop_busy);
   wire maint_do = maint_act && !maint_block;
   wire maint_dispatch = maint_do && maint_wb;
 
@@ -215,7 +221,7 @@ module gk_tag_decide #(
   wire nt_visit = maint && maint_nt;
   wire nt_m_wb = maint_clean && (nt_m_dirty || nt_m_poison);
   wire nt_m_act = nt_visit && nt_m_valid && nt_m_in_scope && (maint_inval || nt_m_wb);
-  wire nt_m_block = nt_m_busy || (nt_m_wb && !fe_credit_ok);
+  wire nt_m_block = nt_m_busy || (nt_m_wb && !wait_ok);
   wire [`GK_SUBS-1:0] nt_m_bit = {{(`GK_SUBS - 1) {1'b0}}, 1'b1} << nt_m_ssaddr[`GK_SUB_W-1:0];
 
 
@@ -291,30 +297,46 @@ module gk_tag_decide #(
   assign lock_keep = !open_path || (main_miss && (victim_found || view_stale));
   assign lock_aim  = main_miss && victim_found && !view_stale;
 
+  // ==========================================================================
+  // Wait class and credits
+  // ==========================================================================
+  // A dispatch that the fill queue may hold for far memory also takes one of
+  // the bank's wait credits: a fill, a write-around, one with a write-back,
+  // and one ordered behind a waiting dispatch of its sector.
+  wire hit_waits = ordered || (!sub_dirty && (!write || (!sub_valid && !full)));
+  wire around_waits = ordered || write;
+  wire install_waits = ordered || !(write && full) || (|victim_dirty_subs);
+  wire hit_credit_ok = hit_waits ? wait_ok : fe_credit_ok;
+  wire around_credit_ok = around_waits ? wait_ok : fe_credit_ok;
+  wire install_credit_ok = install_waits ? wait_ok : fe_credit_ok;
+
+  // NT buffer fills and every maintenance write-back are in the class
+  assign waits = !((want_hit_dispatch && !hit_waits) || (want_around && !around_waits) ||
+                   (want_nt_access && !ordered) || (want_install && !install_waits));
+
   // A sector is installed only when none of its subsectors is buffered. The
   // lookup writes back or drops one buffered subsector per pass and replays.
   wire flush_wb = nt_m_dirty || nt_m_poison;
-  wire nt_flush = want_flush && nt_flush_free && nt_m_valid && !nt_m_busy &&
-      (!flush_wb || fe_credit_ok);
+  wire nt_flush = want_flush && nt_flush_free && nt_m_valid && !nt_m_busy && (!flush_wb || wait_ok);
   assign flush = nt_flush && flush_wb;
 
   assign nt_m_take = (nt_m_act && !nt_m_block) || nt_flush;
   wire nt_m_dispatch = nt_m_take && nt_m_wb;
 
-  assign cap_req_valid        = want_install && fe_credit_ok;
+  assign cap_req_valid        = want_install && install_credit_ok;
   assign cap_req_victim_valid = victim_present;
   assign cap_req_victim_part  = victim_owner;
 
   assign stream               = want_stream && nr_credit_ok;
   wire install = cap_req_valid && cap_grant;
 
-  assign nt_take = want_nt_access && fe_credit_ok;
-  assign nt_req  = want_nt_fill && fe_credit_ok;
+  assign nt_take = want_nt_access && (ordered ? wait_ok : fe_credit_ok);
+  assign nt_req  = want_nt_fill && wait_ok;
   wire nt_fill = nt_req && nt_grant;
   wire nt_op = nt_take || nt_fill;
 
-  assign dispatch = ((want_hit_dispatch || want_around) && fe_credit_ok) || install ||
-      nt_op || maint_dispatch || nt_m_dispatch || flush;
+  assign dispatch = (want_hit_dispatch && hit_credit_ok) || (want_around && around_credit_ok) ||
+      install || nt_op || maint_dispatch || nt_m_dispatch || flush;
 
   // ==========================================================================
   // Decision kind
@@ -337,7 +359,7 @@ module gk_tag_decide #(
     end else if (want_nt_fill || want_flush) begin
       dec_reason = `GK_RPL_RESOURCE;
     end else if (want_install || sector_miss) begin
-      dec_reason = (want_install && !fe_credit_ok) ? `GK_RPL_RESOURCE : `GK_RPL_CAPACITY;
+      dec_reason = (want_install && !install_credit_ok) ? `GK_RPL_RESOURCE : `GK_RPL_CAPACITY;
     end
   end
 
@@ -481,7 +503,7 @@ module gk_tag_decide #(
 
   // The same access with an install assumed granted, for victim choice in T4
   assign plru_touch_early = !maint &&
-      ((hit && sub_held && (stream || (want_hit_dispatch && fe_credit_ok))) || cap_req_valid);
+      ((hit && sub_held && (stream || (want_hit_dispatch && hit_credit_ok))) || cap_req_valid);
 
   // ==========================================================================
   // Hint and monitor

@@ -41,6 +41,8 @@ module gk_tag_resolve #(
     input wire [`GK_PART_W-1:0] t5_cap_victim_part_reg,
     input wire                  t5_hint_reg,
     input wire                  t5_lost_seen_reg,
+    input wire                  t5_ordered_reg,
+    input wire                  t5_t6_name_reg,
 
     // ------------------------------------------------------------------------
     // NT buffer access, placement and maintenance visit
@@ -81,6 +83,7 @@ module gk_tag_resolve #(
     output wire                  cap_announce_any,
     input  wire                  nr_credit,
     input  wire                  fe_credit,
+    input  wire                  fe_wait_credit,
     input  wire                  err_busy,
     output wire                  repend,
 
@@ -113,6 +116,12 @@ module gk_tag_resolve #(
     output reg  [    `GK_SECTOR_W-1:0] shadow_sector_reg,
     output wire                        shadow_dispatch,
     output wire [           WAY_W-1:0] shadow_way,
+    output wire                        t6_waiting,
+    output wire                        t6_wb_named,
+    output wire [    `GK_SECTOR_W-1:0] t6_wb_sector,
+    output reg                         shadow_waiting_reg,
+    output reg                         shadow_wb_named_reg,
+    output reg  [    `GK_SECTOR_W-1:0] shadow_wb_sector_reg,
 
     // ------------------------------------------------------------------------
     // Victim lock
@@ -152,6 +161,7 @@ module gk_tag_resolve #(
     output wire [      `GK_SUBS-1:0] fe_wb_mask,
     output wire [      `GK_SUBS-1:0] fe_wb_poison,
     output wire [    `GK_PART_W-1:0] fe_wb_part,
+    output wire                      fe_wait,
     output wire                      mon_valid,
     output wire [    `GK_PART_W-1:0] mon_part,
     output wire                      mon_hit,
@@ -180,6 +190,7 @@ module gk_tag_resolve #(
   reg [`GK_RPL_W-1:0] t6_reason_reg;
   reg t6_stream_reg;
   reg t6_dispatch_reg;
+  reg t6_wait_reg;
   reg [`GK_FE_OP_W-1:0] t6_fe_op_reg;
   reg [WAY_W-1:0] t6_way_reg;
   reg t6_maint_reg;
@@ -317,6 +328,16 @@ module gk_tag_resolve #(
        (t5_same_sector_reg[1] && shadow_holds_reg[0]) ||
        (t5_same_sector_reg[2] && shadow_holds_reg[1]));
 
+  // Waiting dispatches that the sector search could not see. The ones two
+  // and three lookups ahead were compared at T4, and the one in T6 is
+  // compared here, from registers.
+  assign t6_waiting   = t6_valid_reg && t6_dispatch_reg && t6_wait_reg;
+  assign t6_wb_named  = t6_waiting && t6_wb_valid_reg;
+  assign t6_wb_sector = t6_wb_sector_reg;
+  wire [`GK_SECTOR_W-1:0] t5_sector = t5_info_reg[I_SECTOR+:`GK_SECTOR_W];
+  wire t5_ordered = t5_ordered_reg ||
+      (t6_waiting && (t5_t6_name_reg || (t6_wb_valid_reg && (t6_wb_sector_reg == t5_sector))));
+
   // ==========================================================================
   // T5: locked way
   // ==========================================================================
@@ -337,6 +358,7 @@ module gk_tag_resolve #(
   // ==========================================================================
   reg [`GK_CREDIT_W-1:0] nr_credits_reg;
   reg [`GK_CREDIT_W-1:0] fe_credits_reg;
+  reg [`GK_CREDIT_W-1:0] wait_credits_reg;
 
   wire t5_has_errors = |t5_set_err[0+:4*WAYS+2];
   wire t5_has_lost = |t5_set_err[2*WAYS+:2*WAYS] || t5_set_err[4*WAYS+1];
@@ -349,6 +371,7 @@ module gk_tag_resolve #(
   wire [`GK_RPL_W-1:0] decide_reason;
   wire decide_stream;
   wire decide_dispatch;
+  wire decide_waits;
   wire [`GK_FE_OP_W-1:0] decide_fe_op;
   wire [WAY_W-1:0] decide_way;
   wire decide_wb_valid;
@@ -435,6 +458,8 @@ module gk_tag_resolve #(
       .err_block           (t5_err_block || t5_snoop_lost),
       .nr_credit_ok        (nr_credits_reg != {`GK_CREDIT_W{1'b0}}),
       .fe_credit_ok        (fe_credits_reg != {`GK_CREDIT_W{1'b0}}),
+      .wait_credit_ok      (wait_credits_reg != {`GK_CREDIT_W{1'b0}}),
+      .ordered             (t5_ordered),
       .nt_hit              (nt_hit),
       .nt_busy             (nt_busy),
       .miss_hint_nt        (t5_hint_reg),
@@ -468,6 +493,7 @@ module gk_tag_resolve #(
       .dec_reason          (decide_reason),
       .stream              (decide_stream),
       .dispatch            (decide_dispatch),
+      .waits               (decide_waits),
       .fe_op               (decide_fe_op),
       .action_way          (decide_way),
       .wb_valid            (decide_wb_valid),
@@ -627,13 +653,17 @@ module gk_tag_resolve #(
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      nr_credits_reg <= `GK_NR_CREDITS;
-      fe_credits_reg <= `GK_FE_CREDITS;
+      nr_credits_reg   <= `GK_NR_CREDITS;
+      fe_credits_reg   <= `GK_FE_CREDITS;
+      wait_credits_reg <= `GK_FE_WAIT_CREDITS;
     end else begin
       nr_credits_reg <= nr_credits_reg - {{(`GK_CREDIT_W - 1) {1'b0}}, decide_stream} +
                         {{(`GK_CREDIT_W - 1) {1'b0}}, nr_credit};
       fe_credits_reg <= fe_credits_reg - {{(`GK_CREDIT_W - 1) {1'b0}}, decide_dispatch} +
                         {{(`GK_CREDIT_W - 1) {1'b0}}, fe_credit};
+      wait_credits_reg <= wait_credits_reg -
+          {{(`GK_CREDIT_W - 1) {1'b0}}, decide_dispatch && decide_waits} +
+          {{(`GK_CREDIT_W - 1) {1'b0}}, fe_wait_credit};
     end
   end
 
@@ -665,6 +695,7 @@ module gk_tag_resolve #(
     t6_reason_reg <= decide_reason;
     t6_stream_reg <= decide_stream;
     t6_dispatch_reg <= decide_dispatch;
+    t6_wait_reg <= decide_waits;
     t6_fe_op_reg <= decide_fe_op;
     t6_way_reg <= decide_way;
     t6_claim_reg <= t5_maint ? (one << t5_mway) :
@@ -711,10 +742,12 @@ module gk_tag_resolve #(
       shadow_valid_reg    <= 1'b0;
       shadow_holds_reg    <= 2'b00;
       shadow_dispatch_reg <= 2'b00;
+      shadow_waiting_reg  <= 1'b0;
     end else begin
       shadow_valid_reg    <= t6_lookup || t6_record;
       shadow_holds_reg    <= {shadow_holds_reg[0], t6_holds};
       shadow_dispatch_reg <= {shadow_dispatch_reg[0], t6_record};
+      shadow_waiting_reg  <= t6_waiting;
     end
   end
 
@@ -726,6 +759,8 @@ module gk_tag_resolve #(
       shadow_wb_mask_reg[0+:`GK_SUBS], t6_wb_valid_reg ? t6_wb_mask_reg : {`GK_SUBS{1'b0}}
     };
     shadow_sector_reg <= t6_sector;
+    shadow_wb_named_reg <= t6_wb_named;
+    shadow_wb_sector_reg <= t6_wb_sector_reg;
   end
 
   // A write-back ahead of an install is sent under a maintenance entry
@@ -768,6 +803,7 @@ module gk_tag_resolve #(
   assign fe_wb_mask         = t6_wb_mask_reg;
   assign fe_wb_poison       = t6_wb_poison_reg;
   assign fe_wb_part         = t6_wb_part_reg;
+  assign fe_wait            = t6_wait_reg;
 
   assign mrsp_valid         = t6_valid_reg && t6_maint_reg;
   assign mrsp_retry         = t6_mretry_reg;
