@@ -87,6 +87,8 @@ module tb_gk_fill;
   logic                                  nrd_nt;
   logic [`GK_NT_W-1:0]                   nrd_slot;
   logic [BANKS-1:0]                      fe_credit;
+  logic [BANKS-1:0]                      fe_wait;
+  logic [BANKS-1:0]                      fe_wait_credit;
   logic [BANKS-1:0]                      fsrch_valid;
   logic [BANKS*SET_W-1:0]                fsrch_set;
   logic [BANKS*4-1:0]                    fsrch_sub;
@@ -236,8 +238,8 @@ module tb_gk_fill;
       .fe_wb_part      (fe_wb_part),
       .fe_nt_slot      (fe_nt_slot),
       .fe_credit       (fe_credit),
-      .fe_wait         ('1),
-      .fe_wait_credit  (),
+      .fe_wait         (fe_wait),
+      .fe_wait_credit  (fe_wait_credit),
       .fsrch_valid     (fsrch_valid),
       .fsrch_set       (fsrch_set),
       .fsrch_sub       (fsrch_sub),
@@ -466,10 +468,13 @@ module tb_gk_fill;
     bit [15:0] wb_poison;
     int      wb_part;
     int      nt_slot;
+    bit      waits;
   } disp_t;
 
   disp_t pending    [BANKS][$];
   int    credits    [BANKS];
+  int    wait_credits[BANKS];
+  int    passed_dispatches = 0;
   bit    entry_busy [int];
   disp_t entry_op   [int];
   bit    entry_wdone[int];
@@ -991,19 +996,72 @@ module tb_gk_fill;
     return 1;
   endfunction
 
+  // Dispatches that the queue may hold for far memory, as the tag bank
+  // classes them. The order behind a waiting dispatch is taken from every
+  // open operation, which is never less than what the queue holds.
+  function automatic bit shares_sector(disp_t first, disp_t second);
+    automatic sector_t first_sector = first.ssaddr[39:4];
+    automatic sector_t second_sector = second.ssaddr[39:4];
+    return (first_sector == second_sector) || (first.wb_valid && first.wb_sector == second_sector) ||
+        (second.wb_valid && second.wb_sector == first_sector) ||
+        (first.wb_valid && second.wb_valid && first.wb_sector == second.wb_sector);
+  endfunction
+
+  function automatic bit disp_waits(disp_t d);
+    automatic int base = d.op & 7;
+    if (base == `GK_FE_READ_FILL || base == `GK_FE_WRITE_FILL || d.op == `GK_FE_WRITE_AROUND ||
+        d.op == `GK_FE_NT_WRITE_FULL || (d.wb_valid && d.wb_mask != 0))
+      return 1;
+    foreach (entry_busy[e])
+      if (entry_busy[e] && entry_op[e].waits && entry_op[e].bank == d.bank && shares_sector(entry_op[e], d))
+        return 1;
+    return 0;
+  endfunction
+
+  // A dispatch may pass an older one of its bank that waits for a wait
+  // credit, as a replay in the tag bank lets it, when they share no set,
+  // sector or NT buffer slot
+  function automatic bit related(disp_t older, disp_t younger);
+    return shares_sector(older, younger) || (older.ssaddr[4+:SET_W] == younger.ssaddr[4+:SET_W]) ||
+        (older.op[`GK_FE_NT_BIT] && younger.op[`GK_FE_NT_BIT] && older.nt_slot == younger.nt_slot);
+  endfunction
+
   // Present dispatches with credits
   always @(posedge clk) begin
     if (!rst_n) begin
       fe_valid <= '0;
+      fe_wait  <= '0;
       for (int b = 0; b < BANKS; b++) credits[b] = CREDITS;
+      for (int b = 0; b < BANKS; b++) wait_credits[b] = CREDITS - 1;
     end else begin
       for (int b = 0; b < BANKS; b++) if (fe_credit[b]) credits[b]++;
+      for (int b = 0; b < BANKS; b++) if (fe_wait_credit[b]) wait_credits[b]++;
       fe_valid <= '0;
       for (int b = 0; b < BANKS; b++) begin
-        if (pending[b].size() > 0 && credits[b] > 0 && $urandom_range(99, 0) < 80) begin
-          automatic disp_t d = pending[b].pop_front();
+        automatic int pick = -1;
+        automatic bit pick_waits = 0;
+        if (credits[b] > 0 && $urandom_range(99, 0) < 80) begin
+          foreach (pending[b][index]) begin
+            automatic bit waits = disp_waits(pending[b][index]);
+            automatic bit clear = !waits || wait_credits[b] > 0;
+            for (int older = 0; older < index; older++)
+              if (related(pending[b][older], pending[b][index])) clear = 0;
+            if (clear && pick < 0) begin
+              pick = index;
+              pick_waits = waits;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          automatic disp_t d = pending[b][pick];
+          pending[b].delete(pick);
+          if (pick > 0) passed_dispatches++;
+          d.waits = pick_waits;
+          entry_op[d.entry].waits = pick_waits;
           credits[b]--;
+          if (pick_waits) wait_credits[b]--;
           fe_valid[b] <= 1'b1;
+          fe_wait[b] <= pick_waits;
           fe_entry[b*ENTRY_W+:ENTRY_W] <= ENTRY_W'(d.entry);
           fe_op[b*OP_W+:OP_W] <= OP_W'(d.op);
           fe_ssaddr[b*`GK_SSADDR_W+:`GK_SSADDR_W] <= d.ssaddr;
@@ -1925,7 +1983,7 @@ module tb_gk_fill;
     automatic int entry;
     disp_t d;
     d = '{default: 0};
-    d.bank = set % BANKS; d.port = 0; d.tag = held_tag(0); d.way = 0;
+    d.bank = set % BANKS; d.port = 0; d.tag = held_tag(0); d.way = 0; d.part = 2;
     d.op = `GK_FE_WRITE_HIT; d.first = 1; d.last = 2;
     d.ssaddr = {sector, 4'(sub)};
     tags[set][0].vmask[sub] = 1;
@@ -2000,6 +2058,56 @@ module tb_gk_fill;
     held_entry = next_entry - 1;
     repeat (20) @(posedge clk);
     pass_write_hit(set_a, sector_a, 2, held_entry, 1);
+    far_hold = 0;
+  endtask
+
+  // Four evictions of one bank wait at the fill limit while far memory takes
+  // no read. Three hold the bank's wait places and the fourth waits for a
+  // wait credit. A write hit of another partition, to a set of the same
+  // bank, must finish as on an idle engine while they are held.
+  task automatic run_places();
+    automatic int set_a = set_of(0);
+    automatic sector_t sector_a = sector_of(set_a, 0);
+    automatic int held_sets[4] = '{set_of(16), set_of(20), set_of(24), set_of(28)};
+    automatic int held_entries[4];
+    automatic longint start;
+    automatic int queued_count;
+
+    foreach (held_sets[index]) begin
+      extra_sets[held_sets[index]] = 1;
+      if (held_sets[index] % BANKS != set_a % BANKS) begin
+        fail("place test sets are not in one bank");
+        return;
+      end
+    end
+    pass_install(set_a, 0, sector_a);
+    foreach (held_sets[index]) pass_install(held_sets[index], 1, sector_of(held_sets[index], 0));
+
+    far_hold = 1;
+    start = cycle;
+    while (fills_held() < `GK_FILL_BUF_LIMIT) begin
+      @(posedge clk);
+      if (entries_free() > 8) void'(generate_one(1 + $urandom_range(tb_sets - 2, 0), 1, 0));
+      if (cycle - start > 20000) begin
+        fail($sformatf("fills hold only %0d data slots", fills_held()));
+        far_hold = 0;
+        return;
+      end
+    end
+    foreach (held_sets[index]) begin
+      pass_evict(held_sets[index], 1, sector_of(held_sets[index], 1));
+      held_entries[index] = next_entry - 1;
+    end
+    repeat (40) @(posedge clk);
+
+    queued_count = 0;
+    foreach (pending[set_a % BANKS][index])
+      foreach (held_entries[held]) if (pending[set_a % BANKS][index].entry == held_entries[held]) queued_count++;
+    if (queued_count != 1 || wait_credits[set_a % BANKS] != 0)
+      fail($sformatf("%0d evictions wait for a wait credit with %0d credits, expected 1 and 0", queued_count,
+                     wait_credits[set_a % BANKS]));
+
+    pass_write_hit(set_a, sector_a, 1, held_entries[0], 1);
     far_hold = 0;
   endtask
 
@@ -2199,7 +2307,7 @@ module tb_gk_fill;
         fb_latency = 300;
         far_wr_pct = 50;
       end
-      "held", "pass": begin
+      "held", "pass", "places": begin
         tb_ways = 4;
         tb_sets = 16;
         tb_sectors = 8;
@@ -2228,6 +2336,8 @@ module tb_gk_fill;
       run_held();
     end else if (test_name == "pass") begin
       run_pass();
+    end else if (test_name == "places") begin
+      run_places();
     end else if (test_name == "reset") begin
       run_random();
       reset_midway();
@@ -2243,6 +2353,7 @@ module tb_gk_fill;
              test_name, seed, ops_done, far_reads, far_writes, readouts, rel_count, cycle);
     $display("max fill buffers %0d, max write-back slots %0d, hold cycles: refetch %0d, far write order %0d, read-out before fill %0d",
              max_fills, max_slots, raw_holds, waw_holds, link_waits);
+    $display("dispatches that passed an older one waiting for a wait credit: %0d", passed_dispatches);
     $display("ops by kind: none %0d read fill %0d write hit %0d write fill %0d write full %0d poison read %0d write-around %0d, fix-ups %0d",
              op_count[0], op_count[1], op_count[2], op_count[3], op_count[4], op_count[5], op_count[6], fixups);
     $display("table timing: read-out after record write %0d, same cycle %0d, back-to-back %0d, chained records %0d, buffer issue after write %0d",
@@ -2263,6 +2374,9 @@ module tb_gk_fill;
     if (test_name == "pass")
       $display("write hit %0d cycles behind a refill, %0d cycles behind an eviction at the fill limit",
                held_cycles[0], held_cycles[1]);
+    if (test_name == "places")
+      $display("write hit %0d cycles while three evictions hold the wait places and a fourth waits",
+               held_cycles[1]);
     if (test_name == "held")
       $display("write hit %0d cycles, full write %0d cycles with the far port held", held_cycles[0], held_cycles[1]);
     if (test_name == "random") begin

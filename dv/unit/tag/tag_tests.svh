@@ -448,7 +448,7 @@
   task automatic test_queue_full();
     int full_before = queue_full_seen;
     int low_before = lk_ready_low;
-    for (int r = 16; r < 32; r++) issue(make(`GK_OP_READ, r, tag_of(700 + r), 0, 0, 4));
+    for (int r = 16; r < 32; r++) issue(make(`GK_OP_READ, r, tag_of(700 + r), 0, 0, 8));
     drain();
     // Back-to-back writes that each change a row, with same-set neighbours
     for (int k = 0; k < 96; k++) begin
@@ -950,6 +950,8 @@
     $display("replays: inflight %0d capacity %0d resource %0d", reason_count[`GK_RPL_INFLIGHT],
              reason_count[`GK_RPL_CAPACITY], reason_count[`GK_RPL_RESOURCE]);
     $display("NT fills with no candidate way: %0d", no_candidate_count);
+    $display("wait class: %0d near-only dispatches ordered behind a waiting one, %0d replays for a wait credit",
+             ordered_count, wait_block_count);
     $display("waits for a busy victim: %0d, behind an unsure view: %0d", victim_wait_count,
              stale_wait_count);
     $display("victim lock: %0d taken, %0d handed on, %0d misses waited for the holder behind them",
@@ -971,6 +973,8 @@
         victim_wait_count == 0 || stale_wait_count == 0 ||
         reason_count[`GK_RPL_RESOURCE] == 0 || kind_count[`GK_DEC_CHAIN] == 0)
       fail("a decision kind or replay reason never occurred");
+    if (ordered_count == 0 || wait_block_count == 0)
+      fail("no dispatch ordered behind a waiting one, or no replay for a wait credit");
     if (seen_queue_forward == 0 || seen_t4_forward == 0 || seen_t5_forward == 0 || seen_recheck == 0)
       fail("a forwarding path was never used");
     if (errors == 0) $display("PASS tb_gk_tag_bank");

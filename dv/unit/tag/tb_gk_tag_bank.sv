@@ -32,6 +32,7 @@ module tb_gk_tag_bank;
 
   localparam int NR_CREDITS = `GK_NR_CREDITS;
   localparam int FE_CREDITS = `GK_FE_CREDITS;
+  localparam int WAIT_CREDITS = `GK_FE_WAIT_CREDITS;
   localparam logic [`GK_FE_OP_W-1:0] FE_WRITE_AROUND = `GK_FE_WRITE_AROUND;
 
   function automatic int check_bits(int data_bits);
@@ -77,6 +78,8 @@ module tb_gk_tag_bank;
   logic [`GK_SUB_W-1:0]          fsrch_sub;
   logic [WAYS-1:0]               fsrch_busy_ways = '0;
   logic [WAYS-1:0]               fsrch_busy_sub = '0;
+  logic [`GK_SECTOR_W-1:0]       fsrch_sector;
+  logic                          fsrch_sector_held = 1'b0;
   localparam int ROOM_W = 3;
   localparam int ROOM_CAP = (1 << (ROOM_W - 1)) - 1;
   logic [NUM_PART*ROOM_W-1:0]    cap_room_min;
@@ -124,6 +127,8 @@ module tb_gk_tag_bank;
   logic [`GK_SUBS-1:0]           fe_wb_poison;
   logic [`GK_PART_W-1:0]         fe_wb_part;
   logic                          fe_credit = 1'b0;
+  logic                          fe_wait;
+  logic                          fe_wait_credit = 1'b0;
   logic                          mon_valid;
   logic [`GK_PART_W-1:0]         mon_part;
   logic                          mon_hit;
@@ -190,8 +195,8 @@ module tb_gk_tag_bank;
       .fsrch_sub           (fsrch_sub),
       .fsrch_busy_ways     (fsrch_busy_ways),
       .fsrch_busy_sub      (fsrch_busy_sub),
-      .fsrch_sector        (),
-      .fsrch_sector_held   (1'b0),
+      .fsrch_sector        (fsrch_sector),
+      .fsrch_sector_held   (fsrch_sector_held),
       .cap_room_min        (cap_room_min),
       .cap_room_max        (cap_room_max),
       .cap_req_valid       (cap_req_valid),
@@ -238,8 +243,8 @@ module tb_gk_tag_bank;
       .fe_wb_part          (fe_wb_part),
       .fe_credit           (fe_credit),
       .fe_nt_slot          (),
-      .fe_wait             (),
-      .fe_wait_credit      (fe_credit),
+      .fe_wait             (fe_wait),
+      .fe_wait_credit      (fe_wait_credit),
       .vlock_valid         (),
       .vlock_set           (),
       .vlock_way           (),
@@ -401,6 +406,9 @@ module tb_gk_tag_bank;
     int              asked_victim_part;
     int              sub;
     logic            nt_fill;
+    logic            waits;
+    logic            wb_valid;
+    logic [35:0]     wb_sector;
     lock_t          lock_before;
   } history_t;
 
@@ -479,10 +487,37 @@ module tb_gk_tag_bank;
   int      fe_delay_max = 10;
   int      nr_spend[$];
   int      fe_spend[$];
+  int      wait_spend[$];
   int      nr_return[$];
   int      fe_return[$];
+  int      wait_return[$];
   int      nr_due[$];
-  int      fe_due[$];
+
+  // Dispatches in the fill queue stand-in. An entry is queued from the
+  // cycle after its dispatch to the cycle before its credit returns, and a
+  // waiting one returns its wait credit with the dispatch credit.
+  typedef struct {
+    int          due;
+    logic        waits;
+    logic [35:0] sector;
+    logic        wb_valid;
+    logic [35:0] wb_sector;
+    int          pushed;
+    int          left;
+  } queued_t;
+
+  queued_t queued[$];
+  int      ordered_count = 0;
+  int      wait_block_count = 0;
+
+  // Waiting entries of the stand-in that name a sector in a cycle
+  function automatic logic queue_holds(logic [35:0] sector, int at);
+    foreach (queued[i])
+      if (queued[i].waits && queued[i].pushed < at && (queued[i].left < 0 || at < queued[i].left) &&
+          (queued[i].sector == sector || (queued[i].wb_valid && queued[i].wb_sector == sector)))
+        return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic logic [WAYS-1:0] record_ways(int row, int at);
     logic [WAYS-1:0] ways = '0;
@@ -680,6 +715,7 @@ module tb_gk_tag_bank;
     logic [35:0]     wb_sector;
     logic [SUBS-1:0] wb_mask;
     logic [SUBS-1:0] wb_poison;
+    logic            waits;
     logic            hit;
     logic            vsub_inc;
     int              vsub_part;
@@ -711,6 +747,9 @@ module tb_gk_tag_bank;
     logic            write = (l.op == `GK_OP_WRITE);
     logic            nr_ok;
     logic            fe_ok;
+    logic            wait_ok;
+    logic            ordered;
+    logic [35:0]     sector = {l.tag, set_of(l.row)};
     int              row = l.row;
     int              t5 = n - 1;
     int              t3 = n - 3;
@@ -830,6 +869,19 @@ module tb_gk_tag_bank;
 
     nr_ok = NR_CREDITS - count_before(nr_spend, t5) + count_before(nr_return, t5) > 0;
     fe_ok = FE_CREDITS - count_before(fe_spend, t5) + count_before(fe_return, t5) > 0;
+    wait_ok = fe_ok &&
+        (WAIT_CREDITS - count_before(wait_spend, t5) + count_before(wait_return, t5) > 0);
+
+    // Ordered behind a waiting dispatch that the search at T3 saw in the
+    // queue, or one of the three lookups ahead that it could not see
+    ordered = queue_holds(sector, t3);
+    foreach (history[i]) begin
+      int d = l.issue - history[i].issue;
+      if (d >= 1 && d <= 3 && history[i].waits &&
+          ({history[i].tag, set_of(history[i].row)} == sector ||
+           (history[i].wb_valid && history[i].wb_sector == sector)))
+        ordered = 1'b1;
+    end
 
     // At T5 no lookup but the holder acts on the locked way. A lock handed
     // on keeps its row until the new holder's pass, so the holder is known
@@ -873,8 +925,10 @@ module tb_gk_tag_bank;
         lock_block_count++;
       end else if (!write && w.valid[l.sub]) begin
         if (nr_ok) e.kind = `GK_DEC_STREAM;
-      end else if (fe_ok) begin
+      end else if (fe_ok && (wait_ok || !(ordered || (!w.dirty[l.sub] &&
+                                                        (!write || (!w.valid[l.sub] && !l.full)))))) begin
         e.kind = `GK_DEC_DISPATCH;
+        e.waits = ordered || (!w.dirty[l.sub] && (!write || (!w.valid[l.sub] && !l.full)));
         if (!write) e.op = w.dirty[l.sub] && !w.valid[l.sub] ? `GK_FE_POISON_READ : `GK_FE_READ_FILL;
         else if (w.valid[l.sub]) e.op = `GK_FE_WRITE_HIT;
         else if (l.full) e.op = `GK_FE_WRITE_FULL;
@@ -883,8 +937,9 @@ module tb_gk_tag_bank;
     end else if (m_flag[row]) begin
       // Subsector or sector miss in a poisoned set: nothing is allocated
       around = 1'b1;
-      if (fe_ok) begin
+      if (fe_ok && (wait_ok || !(ordered || write))) begin
         e.kind = `GK_DEC_DISPATCH;
+        e.waits = ordered || write;
         e.op   = write ? FE_WRITE_AROUND : `GK_FE_POISON_READ;
         e.way  = victim >= 0 ? victim : 0;
       end
@@ -897,15 +952,17 @@ module tb_gk_tag_bank;
       if (way_locked) lock_block_count++;
       if (stale) stale_wait_count++;
     end else if (hint_nt || victim < 0) begin
-      if (fe_ok && !hint_nt) no_candidate_count++;
-      if (fe_ok) begin
+      if (wait_ok && !hint_nt) no_candidate_count++;
+      if (wait_ok) begin
         e.kind    = `GK_DEC_DISPATCH;
+        e.waits   = 1'b1;
         e.op      = !write ? `GK_FE_NT_READ_FILL : l.full ? `GK_FE_NT_WRITE_FULL : `GK_FE_NT_WRITE_FILL;
         e.way     = victim >= 0 ? victim : 0;
         h.nt_fill = 1'b1;
         h.claim_final = '0;
       end
-    end else if (!fe_ok || nt_recent_sector) begin
+    end else if (!fe_ok || nt_recent_sector ||
+                 (!wait_ok && (ordered || !(write && l.full) || |seq[victim].dirty))) begin
       e.reason = `GK_RPL_RESOURCE;
     end else if (!h.asked || !approve(m_occ, l.part, present(seq[victim]), int'(seq[victim].part))) begin
       e.reason = `GK_RPL_CAPACITY;
@@ -915,6 +972,7 @@ module tb_gk_tag_bank;
       e.kind  = `GK_DEC_DISPATCH;
       e.way   = victim;
       e.op    = !write ? `GK_FE_READ_FILL : l.full ? `GK_FE_WRITE_FULL : `GK_FE_WRITE_FILL;
+      e.waits = ordered || !(write && l.full) || |seq[victim].dirty;
       install = 1'b1;
     end
 
@@ -1006,6 +1064,14 @@ module tb_gk_tag_bank;
         m_plru[row] = plru_touch(m_plru[row], way);
       end
     end
+    h.waits = (e.kind == `GK_DEC_DISPATCH) && e.waits;
+    h.wb_valid = e.wb_valid;
+    h.wb_sector = e.wb_sector;
+    if (h.waits && ordered && e.op inside {`GK_FE_WRITE_HIT, `GK_FE_WRITE_FULL, `GK_FE_POISON_READ} &&
+        !e.wb_valid)
+      ordered_count++;
+    if (e.kind == `GK_DEC_REPLAY && e.reason == `GK_RPL_RESOURCE && fe_ok && !wait_ok)
+      wait_block_count++;
     history.push_back(h);
     if (history.size() > 16) void'(history.pop_front());
     return e;
@@ -1055,8 +1121,12 @@ module tb_gk_tag_bank;
                           fe_wb_sector != e.wb_sector || fe_wb_part != 4'(l.part))))
         fail($sformatf("write-back: valid %0d mask %h, expected %0d mask %h",
                        fe_wb_valid, fe_wb_mask, e.wb_valid, e.wb_mask));
+      if (fe_wait != e.waits) fail($sformatf("wait class %0d, expected %0d", fe_wait, e.waits));
       fe_spend.push_back(n - 1);
-      fe_due.push_back(n + 1 + $urandom_range(fe_delay_max));
+      if (e.waits) wait_spend.push_back(n - 1);
+      queued.push_back('{due: n + 1 + $urandom_range(fe_delay_max), waits: e.waits,
+                         sector: {l.tag, set_of(l.row)}, wb_valid: e.wb_valid,
+                         wb_sector: e.wb_sector, pushed: n, left: -1});
     end
     if (mon_valid != (e.kind == `GK_DEC_STREAM || e.kind == `GK_DEC_DISPATCH))
       fail("monitor valid");
@@ -1090,6 +1160,8 @@ module tb_gk_tag_bank;
       lk_valid        <= 1'b0;
       nr_credit       <= 1'b0;
       fe_credit       <= 1'b0;
+      fe_wait_credit  <= 1'b0;
+      fsrch_sector_held <= 1'b0;
       srch_chain      <= 1'b0;
       fsrch_busy_ways <= '0;
       fsrch_busy_sub  <= '0;
@@ -1138,6 +1210,11 @@ module tb_gk_tag_bank;
       srch_chain <= srch_valid && chain_answer[srch_entry];
       fsrch_busy_ways <= fsrch_valid ? live_ways(int'(fsrch_set) >> 2, cyc) : '0;
       fsrch_busy_sub <= fsrch_valid ? live_subs(int'(fsrch_set) >> 2, int'(fsrch_sub), cyc) : '0;
+      fsrch_sector_held <= fsrch_valid && queue_holds(fsrch_sector, cyc);
+
+      // A dispatch outside the wait class names no sector of a waiting entry
+      if (fe_valid && !fe_wait && queue_holds(fe_ssaddr[`GK_SUB_W+:36], cyc))
+        fail($sformatf("dispatch outside the wait class names queued sector %h", fe_ssaddr[`GK_SUB_W+:36]));
 
       // Decisions
       if (dec_valid) begin
@@ -1189,18 +1266,29 @@ module tb_gk_tag_bank;
       // Credit returns, one pulse per cycle
       nr_credit <= 1'b0;
       fe_credit <= 1'b0;
+      fe_wait_credit <= 1'b0;
       nr_due.sort();
-      fe_due.sort();
       if (nr_due.size() > 0 && nr_due[0] <= cyc + 1) begin
         void'(nr_due.pop_front());
         nr_credit <= 1'b1;
         nr_return.push_back(cyc + 1);
       end
-      if (fe_due.size() > 0 && fe_due[0] <= cyc + 1) begin
-        void'(fe_due.pop_front());
-        fe_credit <= 1'b1;
-        fe_return.push_back(cyc + 1);
+      begin
+        automatic int first = -1;
+        foreach (queued[i])
+          if (queued[i].left < 0 && (first < 0 || queued[i].due < queued[first].due)) first = i;
+        if (first >= 0 && queued[first].due <= cyc + 1) begin
+          queued[first].left = cyc + 1;
+          fe_credit <= 1'b1;
+          fe_return.push_back(cyc + 1);
+          if (queued[first].waits) begin
+            fe_wait_credit <= 1'b1;
+            wait_return.push_back(cyc + 1);
+          end
+        end
       end
+      while (queued.size() > 0 && queued[0].left >= 0 && queued[0].left < cyc - 64)
+        void'(queued.pop_front());
 
       // Capacity stand-in
       begin
@@ -1272,10 +1360,12 @@ module tb_gk_tag_bank;
     records.delete();
     nr_spend.delete();
     fe_spend.delete();
+    wait_spend.delete();
     nr_return.delete();
     fe_return.delete();
+    wait_return.delete();
     nr_due.delete();
-    fe_due.delete();
+    queued.delete();
     last_issue = -100;
     m_lock = '{default: 0};
     foreach (m_waiter[i]) m_waiter[i] = 1'b0;
