@@ -573,6 +573,18 @@ eight and four entries deep. A bank spends a credit at T5 and gets it back
 when the receiver pops the entry, so a T6 dispatch is never refused. A
 lookup that finds no credit replays.
 
+A bank also has three wait credits for the fill and eviction engine. A
+dispatch in the wait class (see gurkha-slc System Cache Interface, Token
+buckets) spends a wait credit beside its dispatch credit, carries its
+class bit on fe_wait, and the queue returns both credits when the entry
+pops. So at most three of the four queue places hold dispatches that can
+wait for far memory. A lookup is ordered behind a waiting dispatch when
+its sector is named by a waiting entry in the queue, which the fill engine
+answers at T4 from the T3 search on fsrch_sector, or by a waiting dispatch
+of a lookup ahead that the search could not see. The lookups two and three
+ahead are compared at T4, and the one in T6 is compared at T5 from
+registers, so the T5 decision only selects the credit that a path needs.
+
 2.7 Capacity approval
 ---------------------
 

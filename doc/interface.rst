@@ -757,12 +757,13 @@ below are met, and a test can arrange every one of them.
 * No subsector of the holder's sector is in the NT buffer. Each buffered
   subsector is written back or dropped on a pass of its own before the
   install.
-* The holder never waits for a dispatch credit of its bank. The fill and
-  eviction engine holds at most four dispatches of a bank and returns a
-  credit as each one leaves. A dispatch leaves at once unless no entry or
-  data slot is free or it waits for far memory (see Token buckets), and
-  later dispatches of the bank pass one that waits for far memory unless
-  they name its sector or the sector that it writes back.
+* The holder never waits for a dispatch place of its bank. The fill and
+  eviction engine holds at most four dispatches of a bank, at most three
+  of them in the wait class (see Token buckets), and frees a place as each
+  one leaves. The holder is a fill, so it needs one of those three. A dispatch outside the class
+  leaves as soon as a fill and eviction entry and a data slot are free,
+  and later dispatches of the bank pass one that waits for far memory
+  unless they name its sector or the sector that it writes back.
 
 With one request outstanding no other lookup meets the lock, and the
 holder chooses its pseudo-LRU victim on every pass, so placement is
@@ -1035,11 +1036,28 @@ also held back while a write-back of its subsector is unacknowledged (see
 Data order), and a dispatch that carries a write-back while no write-back
 record is free. The later dispatches of the same tag bank pass a dispatch
 that is held back in these ways, except those that name its sector or the
-sector that it writes back, which keep their order. A write hit, or a full
-write or NT write that evicts no dirty data, is therefore held back only
-while no buffer or fill and eviction entry is free, whatever the fills
-hold, or while all four dispatches that its tag bank may have in the
-engine are held back for far memory.
+sector that it writes back, which keep their order.
+
+Each tag bank may have four dispatches in the fill and eviction engine.
+At most three of them may be in the wait class, which holds every
+dispatch that can be held back for far memory:
+
+* a fill, including a fill of the NT buffer,
+* a write-around,
+* a dispatch that carries a write-back (an eviction of dirty data, a clean
+  by maintenance, a write-back from the NT buffer),
+* a dispatch that names, as its sector, the sector or the write-back
+  sector of a dispatch of its bank in the class that is still queued.
+
+One place of each bank is therefore always free for, or taken by, a
+dispatch outside the class. A write hit, a full write or NT write that
+evicts no dirty data, a poison read and an NT buffer hit are outside the
+class unless they are ordered behind a queued dispatch in it. Such a
+dispatch is held back only while no buffer or fill and eviction entry is
+free, whatever the fills hold. A dispatch in the class, for example
+another partition's fill, can still wait for one of the three places
+while other dispatches in the class that are held back for far memory
+take them.
 
 Read and write batching
 -----------------------

@@ -853,11 +853,12 @@ other failure in them fails CI (see the test plan's Testbench section).
   that waits for a free write-back record, unless they name its sector or
   the sector that it writes back (`dispatch_far_wait`, both builds: the
   reserved partition's write hit took 31 to 32 cycles behind either,
-  against 31 solo). A bank whose four dispatch credits are all taken by
-  held dispatches takes no further dispatch until one of them leaves, so a
-  write hit of another partition in that bank then waits as well. No test
-  covers that case. A dispatch also stays behind every older queued
+  against 31 solo). A dispatch also stays behind every older queued
   dispatch that shares its sector, even for another subsector.
+- A dispatch that may wait for far memory (a fill, a write-around, one
+  that carries a write-back or one ordered behind such a dispatch), for
+  example another partition's fill, can still wait for one of the three
+  places per tag bank that other such dispatches hold.
 - Every entry of the four dispatch queues is now compared with the
   write-back records for the far-write hazard, which grew `gk_fill_slots`
   from 17,969 to 29,733 cells in the small build at 256 sets
