@@ -385,6 +385,45 @@ rule of the specification that it checks, and the builds it runs in.
        beside its solo figure. The refill must not be issued before the B,
        and every subsector written is read back and checked against the
        model
+   * - Token buckets: a write hit while its tag bank's dispatches wait
+       for write-back records
+     - held_dispatch_places
+     - large, small
+     - Partition 2, with a reserve of two tracker entries, holds one sector
+       in set 1064, and partition 1 holds dirty sectors in every way of set
+       1000 in the same bank. A 32-byte write hit of partition 2 at port 0
+       is timed first on the idle block. Far memory then holds B, and
+       partition 1 presents GK_WRITES full 256-byte writes to new sectors
+       of set 1000 (24, and 19 for one seed) at the ports other than port
+       0, each with an ID of its own and each evicting dirty data. After
+       1,000 cycles the 16 write-back records must be live, shown by 16 of
+       the writes done and 16 far write-backs waiting for B, and the other
+       writes must be waiting. Partition 2's write hit then follows. Near memory
+       answers in 4 cycles and far memory in 30. The write hit must
+       complete within its solo latency plus the reserved-tracker bound
+       with no write of another partition at the port (54 cycles in the
+       large build and 30 in the small build) while far memory keeps its
+       hold for 5,000 cycles. Its latency and the cycle of its near write
+       are reported, and every sector written is read back and checked
+       against the model, as is the final image after a full clean
+   * - Token buckets: write hits beside a stream of dirty evictions
+     - write_hit_far_evict
+     - large, small
+     - Partition 1 holds dirty sectors in every way of eight sets of bank
+       0 (1000 to 1028), and partition 2, with a reserve of two tracker
+       entries, holds one sector in set 1064. A 32-byte write hit of
+       partition 2 at port 0 is timed first on the idle block. Partition 1
+       then keeps 8 full 256-byte writes to new sectors of the eight sets
+       in flight at each port other than port 0, so that every write
+       evicts dirty data. After 3,000 cycles, partition 2 presents the
+       write hit every 150 to 250 cycles for 20,000 cycles, one at a time. Near memory
+       answers in 4 cycles and far memory in 150. Every write hit must
+       complete within its solo latency plus the reserved-tracker bound
+       with no write of another partition at the port, plus 32 cycles for
+       four dispatches of the bank ahead of it at near memory, each with a
+       four-beat write and a four-beat read-out. The solo, median and worst
+       latencies are reported, and the final image after a full clean is
+       checked against the model
    * - Data order and meeting points with far memory stalled (refill
        after a write-back, write-backs of one subsector, fill limit)
      - far_stall_traffic

@@ -67,6 +67,8 @@
 `include "gk_test_reserved_wide_read.sv"
 `include "gk_test_dispatch_far_wait.sv"
 `include "gk_test_far_stall_traffic.sv"
+`include "gk_test_held_dispatch_places.sv"
+`include "gk_test_write_hit_far_evict.sv"
 
 `define GK_TEST_CASE(NAME, CLASS) \
     NAME: begin \
@@ -141,6 +143,8 @@ function automatic gk_test gk_make_test(string name);
     `GK_TEST_CASE("reserved_wide_read", gk_test_reserved_wide_read)
     `GK_TEST_CASE("dispatch_far_wait", gk_test_dispatch_far_wait)
     `GK_TEST_CASE("far_stall_traffic", gk_test_far_stall_traffic)
+    `GK_TEST_CASE("held_dispatch_places", gk_test_held_dispatch_places)
+    `GK_TEST_CASE("write_hit_far_evict", gk_test_write_hit_far_evict)
     default: return null;
   endcase
 endfunction
