@@ -859,6 +859,12 @@ other failure in them fails CI (see the test plan's Testbench section).
   that carries a write-back or one ordered behind such a dispatch), for
   example another partition's fill, can still wait for one of the three
   places per tag bank that other such dispatches hold.
+- With far memory at 150 cycles and another partition's full writes
+  evicting dirty data in the same tag bank, a few write hits still take
+  longer than the bound of `write_hit_far_evict` (large build 1 of 98,
+  worst 123 against 118 cycles; small build 5 of 98, worst 127 against
+  94; medians 45 and 44 against 32 solo). They no longer wait for a fill
+  queue place, and the cause of the remaining delay has not been traced.
 - Every entry of the four dispatch queues is now compared with the
   write-back records for the far-write hazard, which grew `gk_fill_slots`
   from 17,969 to 29,733 cells in the small build at 256 sets
