@@ -38,7 +38,6 @@ module gk_tag_bank_chk #(
     input logic [`GK_CREDIT_W-1:0] wait_credits,
     input logic                    spend_wait,
     input logic                    fe_wait,
-    input logic [ `GK_FE_OP_W-1:0] fe_op,
     input logic                    fe_wb_valid,
 
     input logic              install,
@@ -518,7 +517,6 @@ bind gk_tag_bank gk_tag_bank_chk #(
     .wait_credits (u_resolve.wait_credits_reg),
     .spend_wait   (u_resolve.decide_dispatch && u_resolve.decide_waits),
     .fe_wait      (fe_wait),
-    .fe_op        (fe_op),
     .fe_wb_valid  (fe_wb_valid),
     .install      (u_resolve.decide_cap_want && u_resolve.cap_use),
     .victim_busy  (u_resolve.t5_victim_busy_reg || u_resolve.t5_view_stale_reg),
