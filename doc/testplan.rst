@@ -172,9 +172,18 @@ rule of the specification that it checks, and the builds it runs in.
      - large, small
      - In a one-way partition, a sector miss arrives 5 to 125 cycles after
        the far read of a subsector of the only resident sector, while that
-       fill is in flight. The miss waits for the busy way, then evicts the resident sector, whose dirty subsector is
-       written back after the fill has ended. No clean subsector is written
-       back, and every subsector reads back correctly
+       fill is in flight. The miss waits for the busy way, then evicts the
+       resident sector, whose dirty subsector is written back after the
+       fill has ended. No clean subsector is written back, and every
+       subsector reads back correctly. In three more rounds another
+       partition holds the fill limit with 40 far reads in flight, so the
+       fill of the resident sector is not issued, and a full write of a
+       new sector of the set follows the fill's AR by 40, 80 or 120
+       cycles. The test checks that the limit was held from the write's AW
+       to its B. The write must pass over the way and go to the NT buffer,
+       the dirty subsector must not be written back, the fill must later
+       be written to the way, and the three subsectors must read back as
+       hits with no far read
    * - Corner case: a partial write to an absent subsector racing a read
        of it
      - corner_partial_race
@@ -559,8 +568,8 @@ rule of the specification that it checks, and the builds it runs in.
        build and the PART_WEIGHT registers. In the small build, whose one
        near port carries the stream too, the read must be answered while
        the stream runs. Data is checked against the model
-   * - Busy victim ways and token buckets: a miss whose victim way is busy
-       with the waiting fill of a share-0 partition
+   * - Busy victim ways and token buckets: a miss in a set where a
+       share-0 partition's fill waits for far memory
      - victim_share_zero
      - large, small
      - Near memory answers in 10 cycles and far memory in 300. PART_SHARE
@@ -569,23 +578,29 @@ rule of the specification that it checks, and the builds it runs in.
        and the commit must be accepted. A keeps 40 read misses of 256 bytes
        to new sectors, each in a set of its own, in flight at every slave
        port. 3,000 cycles later Z reads 32 bytes of a new sector of set
-       1028 at port 0, and Z's fill must still wait for far memory when Y
-       arrives. 200 cycles later B installs a sector in each other way of
+       1028 at port 0, and Z's fill must not have been issued when Y's AR
+       is taken. 200 cycles later B installs a sector in each other way of
        the set by full writes at port 0, one at a time, and Y, which owns
        no way of the set, then reads 32 bytes of a new sector of it. The
-       pseudo-LRU computed by the test from the specification's rules puts
-       Z's sector, each install and Y's sector in the ways that the near
-       writes show, so Y's sector goes to Z's way. Y's far read must follow
-       the near B of Z's fill. Y's R beat must come while A's stream runs,
-       with every port still holding at least 38 of A's reads and A's far
-       reads still issued, within the specification's wait bound for busy
-       victim ways with n = 1 plus T_p and Y's own fill (4,696 cycles in
-       the large build and 3,100 in the small build, with B taken as the
-       far latency plus 48 four-beat far transfers). The stream then stops,
-       a late read is reported with the cycles it took after the stop, and
-       all read data is checked against the model. GK_CASE=one gives Z a
-       share of 1 under the same bound, and +GK_OBSERVE=n keeps the stream
-       running up to n cycles after Y's AR
+       pseudo-LRU, computed by the test from the specification's rules,
+       then points at Z's way. Z's sector and each install must be in the
+       ways that it gives, and Y's sector in the way that it gives among
+       the candidates without Z's way. Y's far read must come before Z's
+       far read, because Z is served only while no eligible partition has
+       work. Y's R beat must come while A's stream runs, with every port
+       still holding at least 38 of A's reads and A's far reads still
+       issued, within the specification's wait bound for busy victim ways
+       with n = 1 plus T_p and Y's own fill. B is the floor of 255 cycles,
+       because no candidate way is busy, and Y's own fill is taken as the
+       far latency plus 48 four-beat far transfers, so the bound is 4,222
+       cycles in the large build and 2,626 in the small build. The stream
+       then stops, a late read is reported with the cycles it took after
+       the stop, and all read data is checked against the model.
+       GK_CASE=one gives Z a share of 1. Z's fill must then be issued
+       before Y's AR, Y's sector must go to Z's way and its far read must
+       follow the near B of Z's fill. B is then the same fill time as Y's
+       own, so the bound is 4,696 and 3,100 cycles. +GK_OBSERVE=n keeps the
+       stream running up to n cycles after Y's AR
 
 Coverage
 ========

@@ -1,5 +1,5 @@
 // ============================================================================
-// gk_test_victim_share_zero.sv : miss locked on a share-0 partition's way
+// gk_test_victim_share_zero.sv : miss beside a waiting share-0 fill
 // ============================================================================
 class gk_test_victim_share_zero extends gk_test;
 
@@ -45,21 +45,28 @@ class gk_test_victim_share_zero extends gk_test;
 
   // Bound on the reader's R beat after its AR handshake, from the
   // specification's wait bound for busy victim ways with n = 1,
-  //   T_p + 24 + n x 2 x (B + 64 + 8N) + B + 32
+  //   T_p + 24 + n x 2 x (B + 64 + 8N) + F + 32
   // where the reader is the only miss of its bank that waits, because every
   // read of the stream takes a set of its own and the installs are placed
-  // before the reader arrives. B is the far latency of 300 cycles plus the
-  // longest far transfer queue, 48 buffers of four beats at one beat per
-  // cycle (192 cycles), so 492 cycles. N is 40 reads per port plus the two
-  // reads in set S. T_p is the reserved-tracker bound at the reset weights
-  // (444 and 128 cycles), 24 cycles cover the AR split and the pipeline to
-  // the first lookup, and B + 32 cycles the reader's own fill after its
-  // placement.
-  //   large: 444 + 24 + 2 x (492 + 64 + 8 x 162) + 492 + 32 = 4696
-  //   small: 128 + 24 + 2 x (492 + 64 + 8 x 82)  + 492 + 32 = 3100
-  localparam int BUSY        = LF + 48 * 4;
-  localparam int LARGE_BOUND = 444 + 24 + 2 * (BUSY + 64 + 8 * (4 * PER_PORT + 2)) + BUSY + 32;
-  localparam int SMALL_BOUND = 128 + 24 + 2 * (BUSY + 64 + 8 * (2 * PER_PORT + 2)) + BUSY + 32;
+  // before the reader arrives. N is 40 reads per port plus the two reads in
+  // set S. T_p is the reserved-tracker bound at the reset weights (444 and
+  // 128 cycles), and 24 cycles cover the AR split and the pipeline to the
+  // first lookup. F + 32 cycles cover the reader's own fill after its
+  // placement, where F is the far latency of 300 cycles plus the longest
+  // far transfer queue, 48 buffers of four beats at one beat per cycle
+  // (192 cycles), so 492 cycles.
+  // B counts only candidate ways. With a share of 0, Z's fill is not issued
+  // while the reader is looked up, so Z's way is no candidate. Nothing
+  // keeps the installed ways busy, and B is its floor of 255 cycles. With a
+  // share of 1, Z's issued fill can keep its way busy, so B is F.
+  //   large, share 0: 444 + 24 + 2 x (255 + 64 + 8 x 162) + 492 + 32 = 4222
+  //   small, share 0: 128 + 24 + 2 x (255 + 64 + 8 x 82)  + 492 + 32 = 2626
+  //   large, share 1: 444 + 24 + 2 x (492 + 64 + 8 x 162) + 492 + 32 = 4696
+  //   small, share 1: 128 + 24 + 2 x (492 + 64 + 8 x 82)  + 492 + 32 = 3100
+  localparam int FILL       = LF + 48 * 4;
+  localparam int BUSY_FLOOR = 255;
+  localparam int LARGE_TP   = 444;
+  localparam int SMALL_TP   = 128;
 
   string     case_name  = "zero";
   int        zero_share = 0;
@@ -84,7 +91,9 @@ class gk_test_victim_share_zero extends gk_test;
   endfunction
 
   function int read_bound();
-    return env.small_build ? SMALL_BOUND : LARGE_BOUND;
+    int busy   = (zero_share == 0) ? BUSY_FLOOR : FILL;
+    int tokens = env.small_build ? SMALL_TP : LARGE_TP;
+    return tokens + 24 + 2 * (busy + 64 + 8 * (env.num_sp * PER_PORT + 2)) + FILL + 32;
   endfunction
 
   function int pool();
@@ -118,10 +127,8 @@ class gk_test_victim_share_zero extends gk_test;
     end
   endfunction
 
-  // Ways of Z's sector, of each install and of the reader's sector. S is
-  // untouched since reset, so its bits start at 0 and every install takes
-  // an invalid way. The reader owns no way of S, and Z and B hold sectors
-  // above their minimum of 0, so every way is a candidate for it.
+  // Ways of Z's sector and of each install. S is untouched since reset, so
+  // its bits start at 0 and every install takes an invalid way.
   function void predict_ways();
     int invalid = all_ways();
     plru_bits = 0;
@@ -132,10 +139,18 @@ class gk_test_victim_share_zero extends gk_test;
       invalid &= ~(1 << way);
       plru_access(way);
     end
-    predicted.push_back(plru_choose(all_ways()));
-    if (predicted[env.ways] != predicted[0])
+    if (plru_choose(all_ways()) != predicted[0])
       gk_tb::error($sformatf("set-up: the pseudo-LRU of set %0d points at way %0d after the installs, Z holds way %0d",
-                             SET, predicted[env.ways], predicted[0]));
+                             SET, plru_choose(all_ways()), predicted[0]));
+  endfunction
+
+  // The reader owns no way of S, and Z and B hold sectors above their
+  // minimum of 0, so every way is a candidate for it except Z's while Z's
+  // fill waits to be issued
+  function int reader_way(bit zero_waiting);
+    int candidates = all_ways();
+    if (zero_waiting) candidates &= ~(1 << predicted[0]);
+    return plru_choose(candidates);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -336,7 +351,9 @@ class gk_test_victim_share_zero extends gk_test;
     $display("GK_FIGURE %-38s %8d reads", "far reads in flight at Y's AR",
              far_in_flight(reader.t_addr));
     if (zero_share == 0 && zero_far != null)
-      gk_tb::error("set-up: Z's fill was issued before Y's AR, so Z's way was not busy");
+      gk_tb::error("set-up: Z's fill was issued before Y's AR, so Z's way was a candidate");
+    if (zero_share != 0 && zero_far == null)
+      gk_tb::error("set-up: Z's fill was not issued before Y's AR, so Z's way may not be a candidate");
 
     // GK_OBSERVE keeps the stream running past the bound, to see how long
     // Y's read waits while it runs
@@ -382,7 +399,7 @@ class gk_test_victim_share_zero extends gk_test;
       $display("GK_FIGURE %-38s %8d cycles", "Y's R after the stream stopped",
                reader.t_first - stopped);
 
-    // Y waited for Z's way: its far read follows the near write of Z's fill
+    // Far read of Y against Z's fill
     env.wait_cycles(64);
     zero_far    = far_read(zero.addr);
     reader_far  = far_read(reader.addr);
@@ -394,17 +411,29 @@ class gk_test_victim_share_zero extends gk_test;
                              reader_near != null));
       return;
     end
-    gk_tb::info($sformatf("Z's far read %0d cycles after Z's AR, %0d after Y's AR and %0d after A's stream stopped, near B of Z's fill at %0d, Y's far read %0d cycles after Y's AR",
+    gk_tb::info($sformatf("Z's far read %0d cycles after Z's AR, %0d after Y's AR and %0d after A's stream stopped, near B of Z's fill at %0d, Y's far read at %0d, %0d cycles after Y's AR",
                           zero_far.t_accept - zero.t_addr, zero_far.t_accept - reader.t_addr,
-                          zero_far.t_accept - stopped, zero_near.t_done,
+                          zero_far.t_accept - stopped, zero_near.t_done, reader_far.t_accept,
                           reader_far.t_accept - reader.t_addr));
     $display("GK_FIGURE %-38s %8d cycles", "Z's far read after Z's AR",
              zero_far.t_accept - zero.t_addr);
     $display("GK_FIGURE %-38s %8d cycles", "Y's far read after Y's AR",
              reader_far.t_accept - reader.t_addr);
-    check("wait_order", reader_far.t_accept > zero_near.t_done,
-          $sformatf("Y's far read at %0d, before the near B of Z's fill at %0d", reader_far.t_accept,
-                    zero_near.t_done));
+
+    // A share-0 partition is served only while no eligible partition has
+    // work, and Y's fill is eligible from its dispatch, so Y's far read must
+    // come while Z's fill still waits. An issued fill's far AR waits only
+    // behind earlier far ARs, so this also shows that Z's fill was not
+    // issued when Y was looked up. With a share of 1, Z's fill is issued
+    // before Y's AR, so Y takes Z's way and waits until that fill has ended.
+    if (zero_share == 0)
+      check("wait_order", reader_far.t_accept < zero_far.t_accept,
+            $sformatf("Y's far read at %0d, not before Z's far read at %0d", reader_far.t_accept,
+                      zero_far.t_accept));
+    else
+      check("wait_order", reader_far.t_accept > zero_near.t_done,
+            $sformatf("Y's far read at %0d, before the near B of Z's fill at %0d",
+                      reader_far.t_accept, zero_near.t_done));
 
     // Ways taken against the pseudo-LRU
     check("victim_way", near_way(zero_near) == predicted[0],
@@ -418,10 +447,13 @@ class gk_test_victim_share_zero extends gk_test;
               $sformatf("install %0d in way %0d, pseudo-LRU gives way %0d", index,
                         near_way(burst), predicted[index+1]));
     end
-    check("victim_way", near_way(reader_near) == predicted[env.ways],
-          $sformatf("Y's fill in way %0d, pseudo-LRU gives way %0d", near_way(reader_near),
-                    predicted[env.ways]));
+    check("victim_way", near_way(reader_near) == reader_way(zero_share == 0),
+          $sformatf("Y's fill in way %0d, pseudo-LRU gives way %0d%s", near_way(reader_near),
+                    reader_way(zero_share == 0),
+                    (zero_share == 0) ? $sformatf(" without Z's way %0d", predicted[0]) : ""));
     gk_tb::info($sformatf("Z's way %0d, Y's way %0d", near_way(zero_near), near_way(reader_near)));
+    $display("GK_FIGURE %-38s %8d", "Z's way", near_way(zero_near));
+    $display("GK_FIGURE %-38s %8d", "Y's way", near_way(reader_near));
 
     // B's sectors read back
     foreach (installs[index])
