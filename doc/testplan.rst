@@ -174,7 +174,7 @@ rule of the specification that it checks, and the builds it runs in.
        the far read of a subsector of the only resident sector, while that
        fill is in flight. The miss waits for the busy way, then evicts the
        resident sector, whose dirty subsector is written back after the
-       fill has ended. No clean subsector is written back, and every
+       near B of the fill. No clean subsector is written back, and every
        subsector reads back correctly. In three more rounds another
        partition holds the fill limit with 40 far reads in flight, so the
        fill of the resident sector is not issued, and a full write of a

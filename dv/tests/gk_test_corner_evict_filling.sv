@@ -75,14 +75,17 @@ class gk_test_corner_evict_filling extends gk_test;
       int          delay  = 5 + 40 * (round % 4);
       int          rd_mark;
       int          wr_mark;
+      int          near_mark;
       gk_mem_burst fill;
+      gk_mem_burst filled;
       gk_mem_burst back;
 
       // A holds one dirty subsector in way 0
       env.write(0, 1, dirty, 7, 5);
       env.wait_cycles(200);
-      rd_mark = env.far.rd_log.size();
-      wr_mark = env.far.wr_log.size();
+      rd_mark   = env.far.rd_log.size();
+      wr_mark   = env.far.wr_log.size();
+      near_mark = env.near.wr_log.size();
 
       // Fill of another subsector of A, then a miss on B in the same way
       env.master[0].send(env.make_read(0, 1, absent | 48'((round % 4) * 64), 7, 5, 1, 1));
@@ -102,15 +105,20 @@ class gk_test_corner_evict_filling extends gk_test;
       env.wait_idle();
       env.wait_cycles(600);
 
-      fill = far_burst(env.far.rd_log, rd_mark, absent);
-      back = far_burst(env.far.wr_log, wr_mark, dirty);
+      // The fill ends with the near B of its write to way 0
+      fill   = far_burst(env.far.rd_log, rd_mark, absent);
+      filled = near_write(near_mark, set, 0, 9);
+      back   = far_burst(env.far.wr_log, wr_mark, dirty);
       if (fill == null) gk_tb::error($sformatf("round %0d: no far read of %012h", round, absent));
+      else if (filled == null)
+        gk_tb::error($sformatf("round %0d: no near write of the fill of %012h to way 0", round,
+                               absent));
       else if (back == null)
         gk_tb::error($sformatf("round %0d: dirty subsector %012h of the evicted sector never written back",
                                round, dirty));
-      else if (back.t_accept < fill.t_done)
+      else if (back.t_accept < filled.t_done)
         gk_tb::error($sformatf("round %0d: dirty subsector %012h written back at %0d from a way that the fill of %012h kept busy until %0d",
-                               round, dirty, back.t_accept, absent, fill.t_done));
+                               round, dirty, back.t_accept, absent, filled.t_done));
       if (far_burst(env.far.wr_log, wr_mark, absent) != null)
         gk_tb::error($sformatf("round %0d: clean subsector %012h written back", round, absent));
 
