@@ -898,8 +898,13 @@ other failure in them fails CI (see the test plan's Testbench section).
   evicting dirty data in the same tag bank, a few write hits still take
   longer than the bound of `write_hit_far_evict` (large build 1 of 98,
   worst 123 against 118 cycles; small build 5 of 98, worst 127 against
-  94; medians 45 and 44 against 32 solo). They no longer wait for a fill
-  queue place, and the cause of the remaining delay has not been traced.
+  94; medians 45 and 44 against 32 solo). They leave the fill queue in 2
+  to 3 cycles. Their write data then waits behind the other partition's
+  NT buffer writes, which share near port 0's write data stream and its
+  four job places and which the NT store takes one command at a time
+  (traced with a temporary probe on seed 162). The specification does not
+  bound this wait. A separate data stream for NT writes, or letting a
+  near job pass a stalled NT job, would remove it.
 - Every entry of the four dispatch queues is now compared with the
   write-back records for the far-write hazard, which grew `gk_fill_slots`
   from 17,969 to 29,733 cells in the small build at 256 sets
