@@ -1084,9 +1084,10 @@ cycle without a grant. The quantum is the share shifted left by 0, 1 or
 candidate is funded only when every candidate has share 0, and those
 candidates then gain 4 beats each.
 
-In a read batch a partition whose bucket holds the cost, which has no
-fill waiting but holds tracker entries, also gains its quantum at a
-refill while its deficit is below one quantum. The tracker registers for
+In a read batch a partition that has no fill waiting but holds tracker
+entries also gains its quantum at a refill while its deficit is below one
+quantum. Like a candidate, it must have the cost in its bucket unless no
+partition with work has tokens. The tracker registers for
 every partition whether it holds an entry (``part_held``). A partition
 whose misses reach the regulator one or two at a time, as with a reserve
 of three entries, would otherwise miss every refill that falls in the gap

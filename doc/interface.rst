@@ -1025,11 +1025,13 @@ proportion to the shares even when the far port delivers less than its
 peak. When no eligible partition has work, the partitions with work are
 served in the same proportion without waiting for tokens, so the port
 never idles while work waits. A partition with a share of 0 is served only
-in that case. An eligible partition that holds tracker entries but has no
-far read waiting when the quanta are renewed still gains its quantum while
-its deficit is below one quantum, so it never holds two. Its next miss is
-then on its way, and a short gap between its misses must not give its
-turns to the others. Other details of the deficit round robin are free.
+in that case. A partition that holds tracker entries but has no far read
+waiting when the quanta are renewed still gains its quantum while its
+deficit is below one quantum, so it never holds two. Its next miss is then
+on its way, and a short gap between its misses must not give its turns to
+the others. The partition must be eligible for this gain, unless no
+eligible partition has work and the quanta go to every partition with
+work. Other details of the deficit round robin are free.
 
 Fills take a fill and eviction buffer when they are issued, so a fill that
 waits for tokens holds no buffer. Fills hold at most 40 of the 48 buffers.

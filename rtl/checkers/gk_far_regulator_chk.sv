@@ -9,6 +9,8 @@ module gk_far_regulator_chk #(
     input logic                rst_n,
     input logic [NUM_PART-1:0] work,
     input logic [NUM_PART-1:0] held,
+    input logic [NUM_PART-1:0] eligible,
+    input logic                ignore_tokens,
     input logic                ready,
     input logic                grant_valid,
     input logic                any_urgent,
@@ -16,8 +18,8 @@ module gk_far_regulator_chk #(
     input logic                refill,
     input logic [NUM_PART-1:0] candidate,
     input logic [NUM_PART-1:0] absent_gain,
-    input logic [   DEF_W-1:0] deficit_reg[NUM_PART],
-    input logic [   DEF_W-1:0] quantum    [NUM_PART]
+    input logic [   DEF_W-1:0] deficit_reg  [NUM_PART],
+    input logic [   DEF_W-1:0] quantum      [NUM_PART]
 );
 
   default clocking @(posedge clk);
@@ -47,6 +49,11 @@ module gk_far_regulator_chk #(
     assert property (absent_gain[gpart] |-> held[gpart] && !work[gpart])
     else $error("far regulator: partition %0d gains while absent without held entries", gpart);
 
+    // While tokens decide the candidates, only an eligible partition gains
+    assert property (absent_gain[gpart] |-> ignore_tokens || eligible[gpart] ||
+                                            !(|(work & eligible)))
+    else $error("far regulator: ineligible partition %0d gains while tokens decide", gpart);
+
     logic [DEF_W:0] two_quanta;
     always_ff @(posedge clk) two_quanta <= {quantum[gpart], 1'b0};
 
@@ -62,17 +69,19 @@ bind gk_far_regulator gk_far_regulator_chk #(
     .NUM_PART(NUM_PART),
     .DEF_W   (DEF_W)
 ) u_far_regulator_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .work       (work),
-    .held       (held),
-    .ready      (ready),
-    .grant_valid(grant_valid),
-    .any_urgent (any_urgent),
-    .rr_grant   (rr_grant),
-    .refill     (refill),
-    .candidate  (candidate),
-    .absent_gain(absent_gain),
-    .deficit_reg(deficit_reg),
-    .quantum    (quantum)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .work         (work),
+    .held         (held),
+    .eligible     (eligible),
+    .ignore_tokens(ignore_tokens),
+    .ready        (ready),
+    .grant_valid  (grant_valid),
+    .any_urgent   (any_urgent),
+    .rr_grant     (rr_grant),
+    .refill       (refill),
+    .candidate    (candidate),
+    .absent_gain  (absent_gain),
+    .deficit_reg  (deficit_reg),
+    .quantum      (quantum)
 );

@@ -95,7 +95,8 @@ module gk_far_regulator #(
   reg [NUM_PART-1:0] eligible_reg;
   reg [NUM_PART-1:0] funded;
   wire [NUM_PART-1:0] eligible_work = work & eligible_reg;
-  wire [NUM_PART-1:0] candidate = (ignore_tokens || !(|eligible_work)) ? work : eligible_work;
+  wire tokens_off = ignore_tokens || !(|eligible_work);
+  wire [NUM_PART-1:0] candidate = tokens_off ? work : eligible_work;
 
   // A share-0 candidate is funded only when every candidate has share 0,
   // so a deficit left from such a turn cannot pass the others.
@@ -185,12 +186,14 @@ module gk_far_regulator #(
   // A partition whose work is absent at a refill while it holds tracker
   // entries still gains its quantum while it holds less than one, so it
   // never reaches two. Its next miss is on the way and would otherwise find
-  // its turns given away.
+  // its turns given away. Eligibility counts only while tokens decide the
+  // candidates, as it does for the partitions with work.
   reg [NUM_PART-1:0] absent_gain;
 
   always @(*) begin
     for (part = 0; part < NUM_PART; part = part + 1) begin
-      absent_gain[part] = held[part] && !work[part] && eligible_reg[part] && !zero_only &&
+      absent_gain[part] = held[part] && !work[part] && (tokens_off || eligible_reg[part]) &&
+          !zero_only &&
           (deficit_reg[part] < quantum[part]);
     end
   end

@@ -278,37 +278,34 @@ module tb_gk_far_sched;
     end
   endtask
 
-  // Partition 4 keeps ENTRIES reads, each back at the regulator GAP cycles
-  // after its grant, as a partition with a small reserve does
-  localparam int GAP = 40;
+  // Partition 4 keeps three reads, each back at the regulator a gap after
+  // its grant, as a partition with a small reserve does. The others in
+  // worked always have work, and every partition in worked holds entries.
   localparam int ENTRIES = 3;
   int gap_shares [8] = '{1, 4, 5, 5, 10, 3, 5, 5};
+  int idle_shares [6] = '{12, 8, 6, 4, 2, 0};
 
-  task automatic gapped_phase();
-    int     shares [PARTS];
+  task automatic gapped_phase(string label, int shares[PARTS], logic [PARTS-1:0] worked,
+                              int room_period, int gap);
     int     ready_count;
     longint due [$];
     bit     granted;
-    logic [PARTS-1:0] worked;
-    foreach (shares[p]) shares[p] = (p < 8) ? gap_shares[p] : 0;
     set_shares(shares);
     rd_work = '0;
     rd_room = 1'b0;
     repeat (200) @(negedge clk);
-    worked = '0;
-    for (int p = 0; p < 8; p++) worked[p] = 1'b1;
     rd_work = worked;
     rd_held = worked;
     ready_count = ENTRIES;
     clear_counts();
     for (int step = 0; step < 60000; step++) begin
-      rd_room = (step % 5) == 0;
+      rd_room = (step % room_period) == 0;
       #0.5;
       granted = grant_valid && !grant_write && int'(grant_part) == 4;
       @(negedge clk);
       if (granted) begin
         ready_count--;
-        due.push_back(cycle + GAP);
+        due.push_back(cycle + gap);
       end
       while (due.size() > 0 && due[0] <= cycle) begin
         void'(due.pop_front());
@@ -316,7 +313,7 @@ module tb_gk_far_sched;
       end
       rd_work[4] = ready_count > 0;
     end
-    check_ratio("three reads with a gap", 0, worked, 3.0);
+    check_ratio(label, 0, worked, 3.0);
   endtask
 
   int base_shares [PARTS];
@@ -408,12 +405,25 @@ module tb_gk_far_sched;
     wr_waiting = 0;
     wr_work = '0;
 
-    // A partition whose next read is on the way keeps its turns. Partition
-    // 4 has one read at a time, and the next one arrives GAP cycles after
-    // each grant, while it holds tracker entries. The port runs below its
-    // peak, so the buckets stay full and the deficit round robin alone sets
-    // the shares.
-    gapped_phase();
+    // A partition whose next read is on the way keeps its turns. The port
+    // first runs below its peak, so the buckets stay full and the deficit
+    // round robin alone sets the shares. Then it runs at its peak with two
+    // partitions idle, so no bucket keeps the cost of a transfer and every
+    // partition with work is served without tokens.
+    begin
+      int          shares [PARTS];
+      logic [PARTS-1:0] worked;
+      foreach (shares[p]) shares[p] = (p < 8) ? gap_shares[p] : 0;
+      worked = '0;
+      for (int p = 0; p < 8; p++) worked[p] = 1'b1;
+      gapped_phase("three reads with a gap", shares, worked, 5, 40);
+      foreach (shares[p]) shares[p] = (p < 6) ? idle_shares[p] : 0;
+      worked = '0;
+      worked[0] = 1'b1;
+      worked[2] = 1'b1;
+      worked[4] = 1'b1;
+      gapped_phase("three reads with a gap, two idle", shares, worked, 4, 100);
+    end
 
     // A partition that holds entries but has no work gains at most two quanta
     rd_work = '1;

@@ -307,7 +307,7 @@ from `make test-long` says so.
 | Solo p99 read latency of partition 0 | reported | 78 cycles | 78 cycles | `perf_isolation` |
 | Far bytes per partition against its share, worst partition | within 3% | 0.03% | 0.12% | `perf_share` |
 | The same in the small build on a full cache, every partition busy | within 3% | in `make test-long` only | 2.32% | `perf_share` |
-| The same on a full cache, two partitions idle | within 3% | in `make test-long` only | 22.84%, missed (Known issues) | `perf_share` |
+| The same on a full cache, two partitions idle | within 3% | in `make test-long` only | 0.01% | `perf_share` |
 | Bytes to the share-0 partition on a full cache | 0% | in `make test-long` only | 0.01%, missed (Known issues) | `perf_share` |
 | Far bytes against share, eight partitions with a reserve of 3 each, worst partition | within 3% | no such arrangement | 0.03% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
@@ -694,17 +694,8 @@ other failure in them fails CI (see the test plan's Testbench section).
   partition's AR alone. Within the limit the ratio is 1.03. The guarantee
   at a shared port also needs different AXI IDs per partition, as the
   specification states.
-- In the small build on a full cache with partitions 1 and 3 idle, the
-  share-2 partition gets 7.72% of the far bytes against 10% (`perf_share`,
-  seed 182, check `share`). It keeps 4 reads of two fills each in flight
-  and 3 tracker entries, and it has a fill waiting at the far regulator
-  in 75.7% of read-batch cycles, while about 0.5 of its entries wait in a
-  sector chain or for a replay (both figures from a monitor of the
-  regulator's inputs and the tracker's entry states in the same run). With
-  every partition busy in the same arrangement every share is within
-  2.32% (seed 181).
-- In the same arrangement with every partition busy, the share-0
-  partition gets 1,024 far bytes (0.01%) in the window (`perf_share`,
+- In the small build on a full cache with every partition busy, the
+  share-0 partition gets 1,024 far bytes (0.01%) in the window (`perf_share`,
   seed 181, check `share_zero`). The regulator serves it only in cycles
   in which no partition with a share has a fill waiting, as the
   specification's token bucket rules require, so that the port never
