@@ -43,6 +43,9 @@ while IFS=$'\t' read -r id unit _ _ _ _ _ test; do
 done < <(grep -v '^#' "${table}" | sed '/^$/d')
 mapfile -t ids < <(printf '%s\n' "${ids[@]}" | sort -s -k1,1n | cut -d' ' -f2)
 
+# Units whose builds take turns share the lock folder of this tree
+export GK_BUILD_LOCKS="${PWD}/build/locks"
+
 mutants_mk="${out}/mutants.mk"
 rm -f "${out}"/*.verdict
 {

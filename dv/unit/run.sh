@@ -15,6 +15,7 @@
 #   pass    <pattern of the pass line>
 #   show    <pattern of the summary line>
 #   timeout <seconds per run>
+#   turns                           builds take turns with other copies
 # GK_FIRST_FAIL=1 stops at the first failure. GK_NO_LINT=1 skips the lint,
 # elab and macro steps, which the mutant runs do because a mutant that
 # fails them has not been caught by a test.
@@ -76,6 +77,7 @@ steps=()
 pass="^PASS"
 show=""
 limit=600
+turns=0
 while read -r key rest; do
   case "$key" in '' | '#'*) continue ;; esac
   read -ra words <<< "$rest"
@@ -86,6 +88,7 @@ while read -r key rest; do
     pass) pass=$rest ;;
     show) show=$rest ;;
     timeout) limit=$rest ;;
+    turns) turns=1 ;;
     lint | elab | macro | build | run) steps+=("$key $rest") ;;
     *)
       echo "FAIL setup: $list: cannot parse '$key $rest'"
@@ -147,12 +150,22 @@ macro_step() {
   fi
 }
 
+# A unit marked turns builds under one lock shared by every copy of the
+# repository that the mutants use (GK_BUILD_LOCKS names its folder), so that
+# no two of its builds compile at once and exhaust the memory
+lock=()
+if [ "$turns" = 1 ]; then
+  locks="${GK_BUILD_LOCKS:-$root/build/locks}"
+  mkdir -p "$locks"
+  lock=(flock "$locks/unit-$unit")
+fi
+
 declare -A top_of
 build_step() {
   local name=$1 top=$2
   shift 2
   rm -rf "$out/obj_$name"
-  if verilator --binary --timing --assert -j 2 --build-jobs 2 "$@" -Mdir "$out/obj_$name" \
+  if "${lock[@]}" verilator --binary --timing --assert -j 2 --build-jobs 2 "$@" -Mdir "$out/obj_$name" \
     --top-module "$top" -o "$top" "${files[@]}" "${tb[@]}" > "$out/build_$name.log" 2>&1; then
     top_of[$name]=$top
   else

@@ -306,12 +306,12 @@ from `make test-long` says so.
 | Isolation, every port shared within the upstream limit (2 miss reads per partition and port, 4 in the small build): hit-rate loss | 2 points or fewer | 0.00 | 0.00 | `perf_isolation` |
 | Isolation, every port shared within the upstream limit: p99 latency ratio | 1.3 or less | 1.03 | 1.05 | `perf_isolation` |
 | Isolation, every port shared above the upstream limit (4 miss reads per partition and port): hit-rate loss | 2 points or fewer | 0.00 | no such arrangement | `perf_isolation` |
-| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.26, missed (Known issues) | no such arrangement | `perf_isolation` |
+| Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.33, missed (Known issues) | no such arrangement | `perf_isolation` |
 | Solo p99 read latency of partition 0 | reported | 78 cycles | 78 cycles | `perf_isolation` |
 | Far bytes per partition against its share, worst partition | within 3% | 0.03% | 0.12% | `perf_share` |
 | The same in the small build on a full cache, every partition busy | within 3% | in `make test-long` only | 2.32% | `perf_share` |
 | The same on a full cache, two partitions idle | within 3% | in `make test-long` only | 0.01% | `perf_share` |
-| Bytes to the share-0 partition on a full cache | 0% | in `make test-long` only | 0.01%, missed (Known issues) | `perf_share` |
+| Bytes to the share-0 partition on a full cache | 0% | in `make test-long` only | 0.00% (Known issues) | `perf_share` |
 | Far bytes against share, eight partitions with a reserve of 3 each, worst partition | within 3% | no such arrangement | 0.03% | `perf_share` |
 | Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
 | Far port utilization, two partitions idle | 90% or more | 94.1% | 94.1% | `perf_share` |
@@ -690,19 +690,20 @@ other failure in them fails CI (see the test plan's Testbench section).
 
 - With every port shared between partition 0 and fifteen miss partitions
   that keep 4 reads each in flight per port, partition 0's p99 read
-  latency is 2.26 times solo in the large build (`perf_isolation`, seed
+  latency is 2.33 times solo in the large build (`perf_isolation`, seed
   66, check `over_p99`). That arrangement holds 60 miss bursts per port,
   above the specification's upstream limit of 48 read bursts and 64 read
   pieces per port, and AXI gives the port no way to refuse one
   partition's AR alone. Within the limit the ratio is 1.03. The guarantee
   at a shared port also needs different AXI IDs per partition, as the
   specification states.
-- In the small build on a full cache with every partition busy, the
-  share-0 partition gets 1,024 far bytes (0.01%) in the window (`perf_share`,
-  seed 181, check `share_zero`). The regulator serves it only in cycles
-  in which no partition with a share has a fill waiting, as the
-  specification's token bucket rules require, so that the port never
-  idles while work waits.
+- A share-0 partition is served whenever no partition with a share has a
+  fill waiting at the far regulator, as the specification's token bucket
+  rules require so that the port never idles while work waits. On a full
+  small-build cache with every partition busy it got no far bytes in the
+  window on this version (`perf_share`, seed 181), but it got 1,024 bytes
+  (0.01%) on the same seed before the regulator's held-partition gain
+  followed the token rule, so a zero is not guaranteed by the design.
 - `rc4_rob_reserve` keeps 68 (large) or 100 (small) read bursts
   outstanding at one port, above the upstream limit, so partition 2 waits
   on the in-order AR channel. `rc4_rob_limit` checks the same reserve
