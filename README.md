@@ -535,27 +535,27 @@ builds, and not from one `make pnr`, which was not run as a whole.
 Memory allowed one layout of about 25,000 cells at a time, and three
 detailed routings (`gk_tag_front` bank 0, `gk_tag_compare` and
 `gk_nt_store`) were stopped by the kernel's out-of-memory killer at 8 to
-11 GB. The register unit (PREADY now held low in reset), the tracker
-pool (shared tokens taken back from idle ports), the port read half's
-queues (read loads held while a head waits for staged reorder slots)
-and the fill pop unit and fill queue (dispatches that pass one held for
-far memory) were laid out again on this version after their changes, the
-fill units beside two CI runs. The six rows of the
-earlier layout are from an earlier version, on RTL unchanged since except
-for the far scheduler, with 900 ps on every port and no hold
-margin. The registered delays only relax setup and the margin only adds
-hold buffers, so those passes stand, but they were not rerun. A row that
-did not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. The far
-scheduler (held partitions keep their quanta), the tracker pool (the
-registered `part_held`), the NT entries and store (the read fill pin) and
-the fill table (NT read fills done at far issue) changed after their rows
-were taken, which are marked earlier RTL and are to be laid out or
-synthesized again. 29 of the 50 runs pass on this version's RTL.
+11 GB in an earlier version. The fill queue (the wait class of
+dispatches), fill search (the wait ways of unissued fills), tag resolve
+unit (wait credits), far scheduler (held partitions keep their quanta)
+and tracker pool (the registered `part_held`) were laid out on this
+version's RTL after their changes, two at a time beside a CI run and the
+test suite. The fill search finished for the first time. The tag compare
+unit (the wait ways and the order behind waiting dispatches), the NT
+entries and store (the read fill pin) and the fill table (NT read fills
+done at far issue) changed after their rows were taken, which are marked
+earlier RTL, and they were not laid out to the end on this version. The
+six rows of the earlier layout are from an earlier version, on RTL
+unchanged since, with 900 ps on every port and no hold margin. The
+registered delays only relax setup and the margin only adds hold
+buffers, so those passes stand, but they were not rerun. A row that did
+not finish gives the last stage reached, and its setup slack at
+synthesis is before placement and sizing. Slack is in ps. 32 of the 50
+runs pass on this version's RTL.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
 |------|----------------|-------|-------|-------------|----------|---------|----------|---------|------|----------|-----|--------|
-| `gk_far_sched` | earlier RTL | finish | 23,409 | 30.9% | +377.0 | +32.5 | +827.6 | +26.0 | 24,553 | 0 | 0 | pass |
+| `gk_far_sched` | this version | finish | 24,089 | 30.8% | +586.0 | +32.5 | +929.0 | +26.0 | 25,247 | 0 | 0 | pass |
 | `gk_capacity` | earlier layout, same RTL | finish | 8,016 | 31.6% | +304.4 | +94.7 | +791.8 | +43.6 | 8,311 | 0 | 0 | pass |
 | `gk_maint` | earlier layout, same RTL | finish | 3,524 | 31.3% | +1,514.9 | +76.3 | +1,842.7 | +43.2 | 3,649 | 0 | 0 | pass |
 | `gk_rsp_mux` | earlier layout, same RTL | finish | 4,354 | 13.9% | +530.1 | +72.8 | +861.3 | +55.6 | 5,931 | 0 | 0 | pass |
@@ -575,13 +575,13 @@ synthesized again. 29 of the 50 runs pass on this version's RTL.
 | `gk_tracker_link` | this version | finish | 6,525 | 16.8% | +834.7 | +19.1 | +1,031.6 | +22.5 | 7,226 | 0 | 0 | pass |
 | `gk_tracker_wake` | this version | finish | 6,203 | 32.4% | +452.9 | +26.0 | +870.9 | +6.5 | 6,897 | 0 | 0 | pass |
 | `gk_tracker_lookup` | this version | finish | 2,887 | 35.7% | +684.4 | +73.2 | +978.6 | +44.8 | 3,293 | 0 | 0 | pass |
-| `gk_tracker_pool` | earlier RTL | finish | 4,286 | 31.5% | +877.6 | +102.9 | +1,061.4 | +48.0 | 4,472 | 0 | 0 | pass |
+| `gk_tracker_pool` | this version | finish | 4,556 | 31.7% | +874.2 | +95.0 | +1,061.0 | +44.4 | 4,730 | 0 | 0 | pass |
 | `gk_tag_front_BANK0` | this version | synth | 26,574 | - | +1,003.0 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK1` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK2` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK3` | this version | synth | 26,533 | - | +1,009.6 | - | - | - | - | - | - | not laid out |
-| `gk_tag_compare` | before the unissued-fill rule | grt | 10,643 | - | +132.7 | - | - | - | - | - | - | not laid out |
-| `gk_tag_resolve` | this version | finish | 11,364 | 31.0% | +52.6 | +36.8 | +676.7 | +31.2 | 12,188 | 0 | 0 | pass |
+| `gk_tag_compare` | earlier RTL | grt | 10,643 | - | +132.7 | - | - | - | - | - | - | not laid out |
+| `gk_tag_resolve` | this version | finish | 11,353 | 30.6% | +39.1 | +34.3 | +669.8 | +31.3 | 12,180 | 0 | 0 | pass |
 | `gk_tag_nt_check` | this version | finish | 1,252 | 36.7% | +641.6 | +32.5 | +949.0 | +26.0 | 1,642 | 0 | 0 | pass |
 | `gk_tag_err_drain` | this version | finish | 1,018 | 34.3% | +954.7 | +53.1 | +1,088.2 | +44.1 | 1,153 | 0 | 0 | pass |
 | `gk_tag_fixup_BANK0` | this version | finish | 319 | 33.6% | +951.7 | +71.5 | +1,084.6 | +45.6 | 366 | 0 | 0 | pass |
@@ -594,7 +594,7 @@ synthesized again. 29 of the 50 runs pass on this version's RTL.
 | `gk_nt_visit` | this version | finish | 5,265 | 31.8% | +488.4 | +31.5 | +846.3 | +21.6 | 5,990 | 0 | 0 | pass |
 | `gk_nt_store` | earlier RTL | grt | 14,639 | - | +1,180.2 | - | - | - | - | - | - | not laid out |
 | `gk_fill_table` | earlier RTL | synth | 39,474 | - | +817.4 | - | - | - | - | - | - | not laid out |
-| `gk_fill_search` | earlier RTL | synth | 18,174 | - | +1,538.0 | - | - | - | - | - | - | not laid out |
+| `gk_fill_search` | this version | finish | 19,933 | 15.9% | +874.2 | +104.9 | +1,533.2 | +45.7 | 21,740 | 0 | 0 | pass |
 | `gk_fill_issue` | this version | route | 10,638 | - | - | - | - | - | - | - | - | stopped in detailed routing |
 | `gk_fill_slots` | this version | synth | 29,733 | - | +444.0 | - | - | - | - | - | - | not laid out |
 | `gk_fill_pop` | this version | finish | 14,086 | 31.3% | +134.8 | +59.6 | +787.7 | +15.9 | 14,832 | 0 | 0 | pass |
@@ -603,7 +603,7 @@ synthesized again. 29 of the 50 runs pass on this version's RTL.
 | `gk_fill_dslot` | this version | finish | 8,673 | 32.4% | +751.3 | +66.5 | +999.6 | +46.5 | 9,195 | 0 | 0 | pass |
 | `gk_fill_reader` | this version | finish | 13,609 | 20.7% | +1,283.4 | +73.5 | +1,702.9 | +41.5 | 15,841 | 0 | 0 | pass |
 | `gk_fill_store` | this version | synth | 34,863 | - | +558.8 | - | - | - | - | - | - | not laid out |
-| `gk_fill_queue` | before the unissued-fill rule | finish | 5,155 | 32.0% | +1,226.5 | +57.6 | +1,542.8 | +45.1 | 5,289 | 0 | 0 | pass |
+| `gk_fill_queue` | this version | finish | 5,928 | 31.9% | +1,251.0 | +57.6 | +1,564.7 | +44.8 | 6,100 | 0 | 0 | pass |
 | `gk_fill_fixup` | this version | finish | 671 | 16.1% | +1,100.5 | +29.2 | +1,154.1 | +9.6 | 829 | 0 | 0 | pass |
 
 `gk_port_wr` fails setup at synthesis by 464 ps on its path from
@@ -741,13 +741,13 @@ other failure in them fails CI (see the test plan's Testbench section).
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version
-  (see Layout). 31 of its 50 runs pass on this version's RTL. `gk_port_wr` fails setup at
+  (see Layout). 32 of its 50 runs pass on this version's RTL. `gk_port_wr` fails setup at
   synthesis by 464 ps on its `init_busy` to `cand_full` path through the
   unit. The tag fronts, tag compare, NT store, NT entries and key
   halves, the port read half's piece table, burst table and order unit,
-  and the fill table, store, search, slots, forward and issue units
-  were not laid out to the end, for lack of time and of memory beside
-  the other builds. The units laid out by their children are timed
+  and the fill table, store, slots, forward and issue units were not laid
+  out to the end, for lack of time and of memory beside the other
+  builds. The units laid out by their children are timed
   alone, with the registered delays only where a register meets the
   port, so paths that cross several children (such as `init_busy`
   through the port read half's intake and queues) are not timed in one
