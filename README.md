@@ -453,7 +453,11 @@ The cells of every unit in the previous version's whole synthesis are
 given below, counted by instance path in the synthesized database,
 against the architecture's budget per instance. The units that were not
 restructured in this version (near scheduler, far scheduler, registers,
-capacity, maintenance and response muxes) keep these figures.
+capacity, maintenance and response muxes) keep these figures, except the
+far scheduler, whose regulator now keeps quanta for partitions that hold
+tracker entries. Synthesized alone in the large build
+(`GK_TOP=gk_far_sched bash syn/synth.sh`) it has 32,268 cells against
+31,947 before and the budget of 30,000, with +345.3 ps setup slack.
 
 | Unit | Instances | Cells per instance | Macros per instance | Budget |
 |------|-----------|--------------------|---------------------|--------|
