@@ -756,6 +756,15 @@ other failure in them fails CI (see the test plan's Testbench section).
   port, so paths that cross several children (such as `init_busy`
   through the port read half's intake and queues) are not timed in one
   piece, and top-level timing of the layouts was not run.
+- The tag compare unit, synthesized alone in the large build with the wait
+  ways of unissued fills (`GK_TOP=gk_tag_compare bash syn/synth.sh`), had
+  17,012 cells and -21.5 ps setup slack at the slow corner, on a path from
+  its `t6_sector` input through the row patch, the victim classes and the
+  pseudo-LRU pick to `t5_victim_busy_reg`. The input carries the top's
+  900 ps delay there, although it comes from a register of the tag bank,
+  and the new mask is not on that path. The order check against waiting
+  dispatches added after it was not synthesized, and the unit was not laid
+  out on this version.
 - `make gates` over every unit was run on the RTL before the port read
   half and NT tags were split and before the fill forward qualified its
   flags with `frr_valid`. Only the fill engine was rerun since, and it
