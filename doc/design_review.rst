@@ -879,3 +879,65 @@ written and read in one cycle.
        memory at 150 cycles (fails on the earlier RTL, passes), fill unit
        test held (fails on the earlier RTL, passes), and the checker's
        a_fill_limit assertion in every fill run
+
+Isolation faults in far-memory waits
+====================================
+
+The faults below were found by top-level runs of tenants that wait for far
+memory beside tenants that do not. Each is listed with its fix and the
+tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Partition X fills the 16 write-back records with evictions of dirty
+       data while far memory holds B, and four more of its writes that
+       evict dirty data wait in one tag bank's dispatch queue for a record.
+       A write hit of partition Y in another set of that bank is never
+       dispatched, because the bank's four dispatch places are all held.
+     - Isolation, hang
+     - Each bank keeps one of its four places for dispatches that can never
+       wait for far memory. Fills, write-arounds, dispatches with a
+       write-back and dispatches ordered behind one of these form a wait
+       class that takes at most three places, counted by wait credits in
+       the tag bank, and the bank's sector search classes a dispatch behind
+       a queued member of the class.
+     - held_dispatch_places, both builds (fails on the earlier RTL,
+       passes), fill unit test places, write_hit_far_evict (improved, still
+       a known issue for another cause), and the fill queue checker
+   * - F2
+     - Partition Z has share 0 and its fill waits for the far port while
+       partition A keeps it busy. Y's read miss in the same set picks Z's
+       way by pseudo-LRU, finds it busy and waits with the bank's victim
+       lock, so Y and every waiting miss of the bank wait as long as A's
+       stream runs.
+     - Isolation, hang
+     - A way that holds a main-array fill not yet issued to far memory is
+       no candidate for a sector miss. Issuing such a fill ahead of the
+       shares was rejected, because it gives a share-0 partition far bytes.
+     - victim_share_zero, both builds (fails on the earlier RTL, passes),
+       corner_evict_filling pass-over rounds, tag unit test wait-way cases,
+       and the tag bank checker's a_victim_not_waiting
+   * - F3
+     - Small build, shares 12, 8, 6, 4, 2 and 0 on a full cache: about 40%
+       of the fills go to the NT buffer and each keeps its tracker entry
+       until it is written, so the share-12 partition has a far read
+       waiting in only 70% of cycles and gets 34.2% of the far bytes
+       against 37.5%. With eight partitions of a reserve of 3 the share-10
+       partition gets 24.0% against 26.3%.
+     - Performance (shares target)
+     - An NT read fill is done at its far issue, and its NT entry stays
+       pinned until its data is written. A partition that holds tracker
+       entries but has no far read waiting at a quantum renewal still
+       gains its quantum, below one quantum, by the same eligibility rule
+       as the partitions with work.
+     - perf_share small seeds 181, 182 and 183 over 200,000 cycles on a
+       full cache (fail on the earlier RTL, pass), far unit test two-idle
+       case, NT unit test and fill unit test ntfill
