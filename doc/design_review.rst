@@ -941,3 +941,88 @@ tests that cover it.
      - perf_share small seeds 181, 182 and 183 over 200,000 cycles on a
        full cache (fail on the earlier RTL, pass), far unit test two-idle
        case, NT unit test and fill unit test ntfill
+
+Review of the far-memory isolation changes
+==========================================
+
+The three changes above were reviewed by a reviewer who had no part in
+them and read only the requirements and the changed specification. Each
+finding is listed with its state in this version. R1, R2 and R4 were
+checked against the RTL by reading, and the text was corrected where it
+had left the point open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 10 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or state
+     - Covered by
+   * - R1
+     - Three share-0 read misses in one tag bank wait for tokens while
+       another partition keeps the far port busy, take the bank's three
+       wait-class places, and a read miss of a partition with a share is
+       refused a place for as long as the stream runs.
+     - Hang (as read from the text)
+     - No fault. A fill leaves its bank's places when it starts to wait for
+       far issue (the pending lists of the fill engine), so a fill that
+       waits for tokens holds no place. Token buckets now says so.
+     - victim_share_zero and perf_share (share-0 fills wait for tokens
+       beside every other partition's misses)
+   * - R2
+     - A full write of the sector that a share-0 fill writes back is
+       ordered behind that fill and keeps its new way busy for as long as
+       the fill waits for tokens.
+     - Hang (as read from the text)
+     - No fault, for the reason of R1. The write stays behind the fill only
+       while the fill is queued, which its own holds bound (a free
+       write-back record, a write-back's far B).
+     - dispatch_far_wait, far_stall_traffic
+   * - R3
+     - A whole-cache clean, or a commit walk after a way mask change,
+       visits a way or NT entry that a share-0 fill keeps busy or pinned
+       while it waits for tokens, and retries it for as long as other
+       partitions keep the far port busy.
+     - Hang of maintenance
+     - Not fixed. Listed among the known issues of the README. It was
+       present before these changes.
+     - None
+   * - R4
+     - An NT read fill is done at its far issue. A temporal miss of another
+       subsector of its sector then installs the sector and drops the
+       buffered subsector before the fill's data is written.
+     - Data corruption (as read from the text)
+     - No fault. The install writes back or drops a buffered subsector on a
+       pass of its own, and that pass waits while the entry is pinned,
+       which a read fill's entry is until its data is written.
+     - NT unit test and the fill unit test ntfill, nt_traffic
+   * - R5
+     - The meeting-points row said that a way with an unissued fill is
+       never chosen, while Busy victim ways lets a miss choose a way whose
+       fill was dispatched too late for its record search.
+     - Documentation
+     - The row now says that such a way is passed over once the record
+       search sees it.
+     - Not applicable
+   * - R6
+     - The text said that a lock holder is a fill, but a full write that
+       evicts no dirty data can hold the lock, and write-around was not
+       defined where the wait class lists it.
+     - Documentation
+     - Both corrected.
+     - Not applicable
+   * - R7
+     - The held-partition gain asks for eligibility, which is defined by the
+       cost of a next transfer that a held partition does not have.
+     - Documentation
+     - The cost of a four-beat transfer is used, as the RTL does.
+     - Far unit test two-idle case
+   * - R8
+     - The performance section gave near memory at 60 cycles for every
+       arrangement, and two rows shared one name.
+     - Documentation
+     - Each arrangement row names its latency where it differs, and the
+       equal-reserve row has a name of its own.
+     - Not applicable

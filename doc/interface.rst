@@ -578,7 +578,7 @@ Same-ID reads in different partition queues               Leave the port in AR o
 Lookup refused for capacity, record, NT slot or credit    Replays and keeps its place at the head of its chain, so no younger piece to the sector passes it
 Piece whose subsector is still being moved                Replays until that fill, write or read-out has ended
 Victim choice against a sector in use                     A busy way is never evicted. The miss waits until the way is no longer busy, then chooses again.
-Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way. A way whose fill has not been issued is never chosen (see Victim order).
+Sector miss whose chosen way is busy                      Waits as above. It is not placed in another way or in the NT buffer because of the busy way. A way whose fill has not been issued is passed over once the record search sees it (see Victim order).
 Misses of one bank waiting for busy ways                  One at a time holds the bank's lock, which passes to the next waiter in rotating order of tracker entry. Each is placed within the bound of the section on busy victim ways.
 Hit to a way locked by a waiting miss                     Replays while the way is locked, and misses once a holder has evicted its sector
 Sector installed while one of its subsectors is buffered  The buffered subsector is written back (dirty or poisoned) or dropped (clean) before the install
@@ -791,7 +791,7 @@ below are met, and a test can arrange every one of them.
 * The holder never waits for a dispatch place of its bank. The fill and
   eviction engine holds at most four dispatches of a bank, at most three
   of them in the wait class (see Token buckets), and frees a place as each
-  one leaves. The holder is a fill, so it needs one of those three. A dispatch outside the class
+  one leaves. A holder that is a fill or evicts dirty data needs one of those three. A dispatch outside the class
   leaves as soon as a fill and eviction entry and a data slot are free,
   and later dispatches of the bank pass one that waits for far memory
   unless they name its sector or the sector that it writes back.
@@ -1057,16 +1057,20 @@ proportion to the shares even when the far port delivers less than its
 peak. When no eligible partition has work, the partitions with work are
 served in the same proportion without waiting for tokens, so the port
 never idles while work waits. A partition with a share of 0 is served only
-in that case. A partition that holds tracker entries but has no far read
+in that case. A partition that holds tracker entries but has no far transfer
 waiting when the quanta are renewed still gains its quantum while its
 deficit is below one quantum, so it never holds two. Its next miss is then
 on its way, and a short gap between its misses must not give its turns to
-the others. The partition must be eligible for this gain, unless no
+the others. The partition must be eligible for this gain, with the cost
+of a four-beat transfer (4 x SUM tokens) as its next cost, unless no
 eligible partition has work and the quanta go to every partition with
 work. Other details of the deficit round robin are free.
 
 Fills take a fill and eviction buffer when they are issued, so a fill that
-waits for tokens holds no buffer. Fills hold at most 40 of the 48 buffers.
+waits for tokens holds no buffer. A fill leaves its tag bank's dispatch
+places when it starts to wait for far issue, so it holds no place then
+either. Only the holds below, or no free fill and eviction entry, keep a
+dispatch in its place. Fills hold at most 40 of the 48 buffers.
 Write-arounds, and writes that evict dirty data until that data has been
 read out, count against the same 40, and such a write is held back while
 39 or more buffers count against the limit. A fill or write-around is
@@ -1081,7 +1085,8 @@ At most three of them may be in the wait class, which holds every
 dispatch that can be held back for far memory:
 
 * a fill, including a fill of the NT buffer,
-* a write-around,
+* a write-around (a write miss in a poisoned set, which is written to
+  far memory and not placed),
 * a dispatch that carries a write-back (an eviction of dirty data, a clean
   by maintenance, a write-back from the NT buffer),
 * a dispatch that names, as its sector, the sector or the write-back
@@ -1478,15 +1483,18 @@ of the block. Their targets apply when the upstream keeps the limits given
 in the section on blocking at a shared port, with AXI IDs of its own for
 each partition at a port, and when each partition keeps enough misses of
 its own outstanding to use its share. The tests measure them with the
-arrangements below, near memory at 60 cycles and far memory at 150
-cycles.
+arrangements below, far memory at 150 cycles and near memory at 60 cycles
+unless a row gives another latency. The bandwidth-sharing target is
+measured in the six-partition arrangement and in the equal-reserve
+arrangement (Equal reserves below), and far utilization in the
+six-partition one.
 
 ================= ========================================================================================================================================================================================================================================================================================================================================================
 Target            Upstream arrangement
 ================= ========================================================================================================================================================================================================================================================================================================================================================
 Isolation         Every port carries partition 0 and the 15 miss partitions. Each miss partition keeps 2 reads of one piece in flight at each port (4 in the small build, which has 7 miss partitions). Partition 0 sends a 64-byte read every 4 cycles to the ports in turn, with at most 16 in flight at a port.
 Bandwidth sharing Six partitions with shares 12, 8, 6, 4, 2 and 0 and reserves 28, 22, 18, 14, 10 and 0 (8, 6, 5, 4, 3 and 0 in the small build) keep at most 16, 10, 10, 6, 4 and 4 reads in flight. Each read is 64 bytes across a subsector boundary and needs two fills. In the small build each read takes a new sector and the window starts once the cache is full.
-Bandwidth sharing Small build, near memory at 10 cycles. Eight partitions with shares 1, 4, 5, 5, 10, 3, 5 and 5 and a reserve of 3 each keep at most 3, 9, 11, 11, 20, 7, 11 and 11 reads of 64 bytes in flight, each in one subsector of a new sector.
+Equal reserves    Small build, near memory at 10 cycles. Eight partitions with shares 1, 4, 5, 5, 10, 3, 5 and 5 and a reserve of 3 each keep at most 3, 9, 11, 11, 20, 7, 11 and 11 reads of 64 bytes in flight, each in one subsector of a new sector.
 ================= ========================================================================================================================================================================================================================================================================================================================================================
 
 Behaviour left free

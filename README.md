@@ -708,6 +708,11 @@ other failure in them fails CI (see the test plan's Testbench section).
   window on this version (`perf_share`, seed 181), but it got 1,024 bytes
   (0.01%) on the same seed before the regulator's held-partition gain
   followed the token rule, so a zero is not guaranteed by the design.
+- A maintenance walk (a whole-cache clean, or a commit walk after a way
+  mask change) retries a visit to a way or NT entry that a waiting fill
+  keeps busy or pinned. A fill of a share-0 partition can wait for tokens
+  for as long as other partitions keep the far port busy, so such a walk
+  can take as long. No test covers it.
 - `rc4_rob_reserve` keeps 68 (large) or 100 (small) read bursts
   outstanding at one port, above the upstream limit, so partition 2 waits
   on the in-order AR channel. `rc4_rob_limit` checks the same reserve
