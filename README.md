@@ -541,20 +541,21 @@ detailed routings (`gk_tag_front` bank 0, `gk_tag_compare` and
 `gk_nt_store`) were stopped by the kernel's out-of-memory killer at 8 to
 11 GB in an earlier version. The fill queue (the wait class of
 dispatches), fill search (the wait ways of unissued fills), tag resolve
-unit (wait credits), far scheduler (held partitions keep their quanta)
+unit (wait credits), tag compare unit (the wait ways and the order behind
+waiting dispatches), far scheduler (held partitions keep their quanta)
 and tracker pool (the registered `part_held`) were laid out on this
-version's RTL after their changes, two at a time beside a CI run and the
-test suite. The fill search finished for the first time. The tag compare
-unit (the wait ways and the order behind waiting dispatches), the NT
-entries and store (the read fill pin) and the fill table (NT read fills
-done at far issue) changed after their rows were taken, which are marked
-earlier RTL, and they were not laid out to the end on this version. The
+version's RTL after their changes, one or two at a time beside a CI run
+and the test suite. The fill search and tag compare units finished for
+the first time, the tag compare unit with 4 cores. The NT entries and
+store (the read fill pin) and the fill table (NT read fills done at far
+issue) changed after their rows were taken, which are marked earlier
+RTL, and they were not laid out to the end on this version. The
 six rows of the earlier layout are from an earlier version, on RTL
 unchanged since, with 900 ps on every port and no hold margin. The
 registered delays only relax setup and the margin only adds hold
 buffers, so those passes stand, but they were not rerun. A row that did
 not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. 32 of the 50
+synthesis is before placement and sizing. Slack is in ps. 33 of the 50
 runs pass on this version's RTL.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
@@ -584,7 +585,7 @@ runs pass on this version's RTL.
 | `gk_tag_front_BANK1` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK2` | this version | synth | 26,581 | - | +969.4 | - | - | - | - | - | - | not laid out |
 | `gk_tag_front_BANK3` | this version | synth | 26,533 | - | +1,009.6 | - | - | - | - | - | - | not laid out |
-| `gk_tag_compare` | earlier RTL | grt | 10,643 | - | +132.7 | - | - | - | - | - | - | not laid out |
+| `gk_tag_compare` | this version | finish | 10,682 | 9.4% | +181.8 | +19.0 | +1,195.0 | +25.7 | 11,810 | 0 | 0 | pass |
 | `gk_tag_resolve` | this version | finish | 11,353 | 30.6% | +39.1 | +34.3 | +669.8 | +31.3 | 12,180 | 0 | 0 | pass |
 | `gk_tag_nt_check` | this version | finish | 1,252 | 36.7% | +641.6 | +32.5 | +949.0 | +26.0 | 1,642 | 0 | 0 | pass |
 | `gk_tag_err_drain` | this version | finish | 1,018 | 34.3% | +954.7 | +53.1 | +1,088.2 | +44.1 | 1,153 | 0 | 0 | pass |
@@ -750,9 +751,9 @@ other failure in them fails CI (see the test plan's Testbench section).
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version
-  (see Layout). 32 of its 50 runs pass on this version's RTL. `gk_port_wr` fails setup at
+  (see Layout). 33 of its 50 runs pass on this version's RTL. `gk_port_wr` fails setup at
   synthesis by 464 ps on its `init_busy` to `cand_full` path through the
-  unit. The tag fronts, tag compare, NT store, NT entries and key
+  unit. The tag fronts, NT store, NT entries and key
   halves, the port read half's piece table, burst table and order unit,
   and the fill table, store, slots, forward and issue units were not laid
   out to the end, for lack of time and of memory beside the other
@@ -767,9 +768,10 @@ other failure in them fails CI (see the test plan's Testbench section).
   its `t6_sector` input through the row patch, the victim classes and the
   pseudo-LRU pick to `t5_victim_busy_reg`. The input carries the top's
   900 ps delay there, although it comes from a register of the tag bank,
-  and the new mask is not on that path. The order check against waiting
-  dispatches added after it was not synthesized, and the unit was not laid
-  out on this version.
+  and the new mask is not on that path. Laid out in the small build at
+  256 sets with the order check against waiting dispatches added after it,
+  the unit meets timing (+181.8 ps at WC, see Layout), but the large build
+  was not synthesized again.
 - `make gates` over every unit was run on the RTL before the port read
   half and NT tags were split and before the fill forward qualified its
   flags with `frr_valid`. Only the fill engine was rerun since, and it
