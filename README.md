@@ -95,35 +95,28 @@ versions, extra seeds and the other large-build runs are in
 `dv/tests/list_long.txt` (`make test-long`).
 
 `.ci/run` was run on a clean clone of this version's code with an empty
-HOME, pinned to six of the eight cores of the shared 23 GiB machine
-(`taskset`, so that it ran with six jobs), and ran in 3,418 s (57.0 min).
-Beside it ran a two-core run of the code before the fill engine's
-dispatch change (every test of this version, with the dispatch tests
-still failing as listed known issues) and two unit layouts. In the
-six-core run 115 top-level runs passed and 3 failed as listed known
-issues, lint, elab, the unit tests, the proofs and coverage passed
-(99.7% of lines, 3,965 of 3,977, 99.5% of branches, 1,738 of 1,746, and
-all 114 cover points), and of the 66 mutant rows 57 were killed, 5 were
-proved equivalent by eqy and 3 survived as waived. The remaining row,
-M01, reported NOBUILD, because the build of its fill unit testbench
-failed while the machine carried both runs and a layout, and its build
-log is removed with the mutant copy. That made the run fail. Run alone
-afterwards on the same code (`bash dv/mutants/run_one.sh build/mutants
-M01`), M01 was killed. The two-core run passed in 7,546 s
-(125.8 min) on the loaded machine, so the two-core time of this version
-alone is not known. The previous version passed in 76.8 min alone on two
-cores, and the tests added since take about 9 minutes of processor time
-in all, so this version is expected near the 90 minutes allowed on two
-cores (see Known issues). Only the README and the figures in the reason
-text of one row of `dv/tests/known_issues.txt` changed after the run.
+HOME, pinned to two of the eight cores of the shared 23 GiB machine
+(`taskset`, so that it ran with two jobs), and passed in 5,304 s (88.4
+min), 1.6 minutes inside the 90 allowed on two cores. Beside it, on the
+other cores, ran the top-level suite on the same code and unit layouts.
+126 top-level runs passed and 5 failed as listed known issues, lint,
+elab, the unit tests, the proofs and coverage passed (99.7% of lines,
+4,010 of 4,023, 99.5% of branches, 1,753 of 1,762, and all 114 cover
+points), and of the 66 mutant rows 58 were killed, 5 were proved
+equivalent by eqy and 3 survived as waived. Only the README, the
+specification's text and the review findings changed after the run. An
+earlier two-core run of this code, before the fill unit's builds took
+turns, reported M17 as not built, because two fill unit builds of over 10
+GiB each ran at once beside a layout and one was stopped by the kernel's
+out-of-memory killer.
 
-| Phase | Six cores, seconds after the start of `.ci/run` |
+| Phase | Two cores, seconds after the start of `.ci/run` |
 |-------|-------------------------------------------------|
-| Proofs (all passed by) | 147 |
-| First mutant verdict, after both testbench builds | 510 |
-| Top-level runs, 118, summary | 3,374 |
-| Coverage report | 3,381 |
-| Last mutant verdict, end of `make ci` | 3,418 |
+| Proofs (all passed by) | 372 |
+| First mutant verdict, after both testbench builds | 447 |
+| Top-level runs, 131, summary | 3,945 |
+| Last mutant verdict | 5,054 |
+| Coverage report, end of `make ci` | 5,304 |
 
 `make test-long` was run in part, on the RTL before the port read half
 and NT tags were split, with two jobs on the shared machine, and stopped
@@ -289,10 +282,10 @@ The features below are built and run at the top level in `make test`.
 
 The figures below were measured by `make test` (the top-level test named in
 each row) in the previous version's eight-core clean-clone run. The
-`perf_bandwidth`, `perf_isolation`, `reserved_write_hit`,
-`reserve_shared_one` and `apb_reset` rows and the coverage rows come from
-this version's two-core clean-clone run (see Running). The other rows
-were not compared again. A large-build figure that comes
+`perf_latency`, `perf_bandwidth`, `perf_isolation`, `perf_share`,
+`reserved_write_hit`, `reserve_shared_one` and `apb_reset` rows and the
+coverage rows come from this version's two-core clean-clone run (see
+Running). The other rows were not compared again. A large-build figure that comes
 from `make test-long` says so.
 
 | Figure | Target | Large build | Small build | Measured by |
@@ -308,13 +301,13 @@ from `make test-long` says so.
 | Isolation, every port shared above the upstream limit (4 miss reads per partition and port): hit-rate loss | 2 points or fewer | 0.00 | no such arrangement | `perf_isolation` |
 | Isolation, every port shared above the upstream limit: p99 latency ratio | 1.3 or less | 2.33, missed (Known issues) | no such arrangement | `perf_isolation` |
 | Solo p99 read latency of partition 0 | reported | 78 cycles | 78 cycles | `perf_isolation` |
-| Far bytes per partition against its share, worst partition | within 3% | 0.03% | 0.12% | `perf_share` |
-| The same in the small build on a full cache, every partition busy | within 3% | in `make test-long` only | 2.32% | `perf_share` |
+| Far bytes per partition against its share, worst partition | within 3% | 0.01% | 0.05% | `perf_share` |
+| The same in the small build on a full cache, every partition busy | within 3% | in `make test-long` only | 0.01% | `perf_share` |
 | The same on a full cache, two partitions idle | within 3% | in `make test-long` only | 0.01% | `perf_share` |
-| Bytes to the share-0 partition on a full cache | 0% | in `make test-long` only | 0.00% (Known issues) | `perf_share` |
-| Far bytes against share, eight partitions with a reserve of 3 each, worst partition | within 3% | no such arrangement | 0.03% | `perf_share` |
-| Far port utilization, every partition busy | 90% or more | 94.1% | 94.1% | `perf_share` |
-| Far port utilization, two partitions idle | 90% or more | 94.1% | 94.1% | `perf_share` |
+| Bytes to the share-0 partition on a full cache | 0% | in `make test-long` only | 0.00% (see Known issues) | `perf_share` |
+| Far bytes against share, eight partitions with a reserve of 3 each, worst partition | within 3% | no such arrangement | 0.05% | `perf_share` |
+| Far port utilization, every partition busy | 90% or more | 94.1% | 94.1%, 91.0% on a full cache | `perf_share` |
+| Far port utilization, two partitions idle | 90% or more | 94.1% | 94.1%, 90.5% on a full cache | `perf_share` |
 | Bytes to the share-0 partition while others have tokens | 0% | 0.00% | 0.00% | `perf_share` |
 | Write hit of a reserved partition while 40 misses of another wait at every port, far ARREADY held 5,000 cycles: latency, solo in brackets | within the test's bound (94 and 70 cycles) | 32 (32) | 32 (32) | `reserved_write_hit` |
 | The same with far memory at 150 cycles | within the test's bound (94 and 70 cycles) | 44 (32) | 44 (32) | `reserved_write_hit` |
@@ -327,14 +320,10 @@ from `make test-long` says so.
 | Longest wait of a miss for busy victim ways in one set | within the test's bound (6,016 cycles, small) | in `make test-long` only | 1,273 and 1,486 | `wait_bounds` |
 | Longest wait of a miss for the victim lock, several misses of one bank waiting | within the specification's wait bound | 6,637 (bound 423,020) | 3,807 and 2,792 (bounds 84,240 and 79,920) | `wait_bounds` |
 | Clean of a dirty NT entry under back-to-back read hits | within the test's bound (10,176 cycles, small) | in `make test-long` only | 5,688 and 5,691 | `wait_bounds` |
-| RTL lines covered, both builds merged | 90% or more | 99.7% (3,925 of 3,938) | merged | `make coverage` |
-| RTL branches covered, both builds merged | 90% or more | 99.5% (1,732 of 1,741) | merged | `make coverage` |
+| RTL lines covered, both builds merged | 90% or more | 99.7% (4,010 of 4,023) | merged | `make coverage` |
+| RTL branches covered, both builds merged | 90% or more | 99.5% (1,753 of 1,762) | merged | `make coverage` |
 | Cover points hit | every one | 114 of 114 | merged | `make coverage` |
 
-The `perf_share` and `perf_isolation` rows come from runs of the RTL in
-which an NT read fill releases its tracker entry at far issue and the
-regulator keeps quanta for partitions that hold tracker entries (both
-builds, the list's seeds), and the other rows from the CI run above.
 
 `perf_share` measures 200,000 cycles in the large build after a warm-up of
 5,000 cycles. The small build measures 200,000 cycles once every way of the
@@ -870,14 +859,15 @@ other failure in them fails CI (see the test plan's Testbench section).
   tracker's sector search answer is not covered by the proofs, because
   the harness issues no search. The port order proof covers the order
   unit against assumptions taken from the read side of the port.
-- The two-core time of `.ci/run` on this version was not measured
-  alone. A two-core run of the code before the fill engine's dispatch
-  change, beside a six-core run and two layouts, passed but took 125.8
-  min. The previous version took 76.8 min alone on two
-  cores, and this version adds 11 top-level runs (about 9 minutes of
-  processor time), so it is expected near, and may exceed, the 90
-  minutes allowed on two cores. Moving runs to `dv/tests/list_long.txt`
-  or splitting the mutants would be needed if it does.
+- `.ci/run` took 88.4 minutes on two cores, beside other work on the
+  other cores, against the 90 allowed, so the margin is small. The fill
+  engine's unit testbench compiles one C++ file of about 100 MB, which
+  takes over 10 GiB and about 3.5 minutes for each of its builds and for
+  each of the 10 fill mutants, and it now builds in turns across the
+  mutant copies to stay inside the memory. Moving runs to
+  `dv/tests/list_long.txt`, or splitting the testbench's test program so
+  that Verilator does not inline every task into one function, would be
+  needed to grow the suite.
 - While an eligible read head waits for staged reorder slots, the port
   loads no read piece, and the test looks at every eligible head rather
   than the granted one, to keep the grant off the send path. A port that
