@@ -534,18 +534,18 @@ unit (wait credits), tag compare unit (the wait ways and the order behind
 waiting dispatches), far scheduler (held partitions keep their quanta)
 and tracker pool (the registered `part_held`) were laid out on this
 version's RTL after their changes, one or two at a time beside a CI run
-and the test suite, as was the NT store (the read fill pin). The fill
-search, tag compare and NT store finished for the first time, the last
-two with 4 cores. The NT entries (the read fill pin) and the fill table
-(NT read fills done at far issue) changed after their rows were taken,
-which are marked earlier RTL, and they were not laid out to the end on
-this version. The
+and the test suite, as were the NT store and NT entries (the read fill
+pin). The fill search, tag compare, NT store and NT entries finished for
+the first time, the last three with 4 cores. The fill table (NT read
+fills done at far issue) changed after its row was taken, which is
+marked earlier RTL, and it was not laid out to the end on this
+version. The
 six rows of the earlier layout are from an earlier version, on RTL
 unchanged since, with 900 ps on every port and no hold margin. The
 registered delays only relax setup and the margin only adds hold
 buffers, so those passes stand, but they were not rerun. A row that did
 not finish gives the last stage reached, and its setup slack at
-synthesis is before placement and sizing. Slack is in ps. 34 of the 50
+synthesis is before placement and sizing. Slack is in ps. 35 of the 50
 runs pass on this version's RTL.
 
 | Unit | RTL and delays | Stage | Cells | Utilization | WC setup | WC hold | BC setup | BC hold | Nets | Unrouted | DRC | Result |
@@ -583,7 +583,7 @@ runs pass on this version's RTL.
 | `gk_tag_fixup_BANK1` | this version | finish | 321 | 33.7% | +1,043.3 | +70.6 | +1,127.8 | +45.7 | 368 | 0 | 0 | pass |
 | `gk_tag_fixup_BANK2` | this version | finish | 322 | 33.7% | +1,045.7 | +71.6 | +1,128.6 | +46.0 | 368 | 0 | 0 | pass |
 | `gk_tag_fixup_BANK3` | this version | finish | 322 | 35.3% | +1,010.7 | +67.4 | +1,113.5 | +46.2 | 369 | 0 | 0 | pass |
-| `gk_nt_entries` | earlier RTL | synth | 23,593 | - | +217.1 | - | - | - | - | - | - | not laid out |
+| `gk_nt_entries` | this version | finish | 24,383 | 31.0% | +27.3 | +74.8 | +652.1 | +34.9 | 24,812 | 0 | 0 | pass |
 | `gk_nt_match_BASE0` | this version | synth | 16,710 | - | +1,336.8 | - | - | - | - | - | - | not laid out |
 | `gk_nt_match_BASE32` | this version | synth | 16,711 | - | +1,335.7 | - | - | - | - | - | - | not laid out |
 | `gk_nt_visit` | this version | finish | 5,265 | 31.8% | +488.4 | +31.5 | +846.3 | +21.6 | 5,990 | 0 | 0 | pass |
@@ -741,10 +741,10 @@ other failure in them fails CI (see the test plan's Testbench section).
   logic is no longer shared across the new boundaries. The port read
   half's children add up to 67,929 cells against 67,398 before its split.
 - `make pnr` fails, and the whole target was not run on this version
-  (see Layout). 34 of its 50 runs pass on this version's RTL. `gk_port_wr` fails setup at
+  (see Layout). 35 of its 50 runs pass on this version's RTL. `gk_port_wr` fails setup at
   synthesis by 464 ps on its `init_busy` to `cand_full` path through the
-  unit. The tag fronts, NT entries and key
-  halves, the port read half's piece table, burst table and order unit,
+  unit. The tag fronts, NT key halves, the port read half's piece
+  table, burst table and order unit,
   and the fill table, store, slots, forward and issue units were not laid
   out to the end, for lack of time and of memory beside the other
   builds. The units laid out by their children are timed
